@@ -1,0 +1,269 @@
+Interface
+=========
+
+hx_detector is a soft-output K-best MIMO detector with one clock, one
+active-low asynchronous reset, a 256-bit AXI4-Stream input, a 128-bit
+AXI4-Stream output, an APB4 register port and one level interrupt. This
+document gives everything that is seen at those ports. The arithmetic that
+turns a job into LLRs is in the datapath chapters (``front.rst``, ``qr.rst``,
+``cond.rst``, ``context.rst``, ``rotation.rst``, ``tree.rst`` and
+``llr.rst``), and the boundaries between units are in ``units.rst``.
+
+Ports
+-----
+
+=================  =====  ======  ==================================================
+port               dir    width   meaning
+=================  =====  ======  ==================================================
+clk                in     1       clock, about 400 MHz
+rst_ni             in     1       asynchronous reset, active low
+s_axis_tdata       in     256     input beat
+s_axis_tvalid      in     1
+s_axis_tready      out    1
+s_axis_tlast       in     1       last beat of a job
+m_axis_tdata       out    128     LLRs or a job status beat
+m_axis_tvalid      out    1
+m_axis_tready      in     1
+m_axis_tlast       out    1       last beat of a vector packet, or a status beat
+m_axis_tkeep       out    16      byte enables
+m_axis_tuser       out    16      tag, vector index and beat kind
+psel               in     1       APB4
+penable            in     1
+pwrite             in     1
+paddr              in     12      byte address, bits [1:0] ignored
+pwdata             in     32
+pstrb              in     4       must be all ones on a write
+pprot              in     3       ignored
+prdata             out    32
+pready             out    1
+pslverr            out    1
+irq                out    1       level, high while an enabled source is pending
+=================  =====  ======  ==================================================
+
+Reset
+-----
+
+rst_ni is asserted asynchronously and released through a two-flop
+synchronizer, so the internal reset ends on the second rising edge of clk
+after rst_ni rises. While rst_ni is low and until the internal reset ends,
+s_axis_tready, m_axis_tvalid and pready are low and irq is low. Every job in
+flight, every counter, the error log, the configuration sets and the staging
+registers return to their reset values. An APB access that starts in the
+first cycle after rst_ni rises is held with pready low until the internal
+reset has ended and then completes normally. The block has one clock domain,
+so there is no partial reset.
+
+Numbers
+-------
+
+H, y and σ² are given for constellations of unit average energy.
+
+============  ==========================  ========================================
+quantity      format                      notes
+============  ==========================  ========================================
+H, y          signed 16 bit, 11 fraction  value = code / 2048, range ±16
+σ²            unsigned 24 bit, 18 frac.   value = code / 2^18, minimum code 16
+LLR           signed 8 bit                −127 to 127, positive favours bit 0
+κ threshold   unsigned 16 bit, 8 frac.    reset 10.0 (0x0A00)
+LTV, HTV      unsigned 24 bit, 14 frac.   PED units, reset 0.75 and 3.0
+LLR scale     unsigned 8 bit, 4 frac.     reset 2.0 (0x20)
+============  ==========================  ========================================
+
+A σ² code below 16, zero included, is replaced by 16 and the job's status beat
+carries the clamp flag. Detection goes on.
+
+Input packets
+-------------
+
+A job is one packet on s_axis, closed by TLAST. With n the stream count and
+m the antenna count of the named configuration set, it holds:
+
+#. one header beat;
+#. n channel beats, beat c holding column c of H (stream c);
+#. one noise beat;
+#. 1 to 64 vector beats, one received vector each.
+
+Header beat:
+
+========  ============  ===============================================
+bits      field         rule
+========  ============  ===============================================
+2:0       set           configuration set, must be enabled
+7:3       reserved      must be zero
+14:8      count         declared vector count, 1 to 64
+15        reserved      must be zero
+31:16     group         tone-group identifier, returned in the status
+255:32    reserved      must be zero
+========  ============  ===============================================
+
+Channel and vector beats carry antenna a in bits [32a+31:32a], with I in the
+low half and Q in the high half. Antennas at and above m are ignored. The
+noise beat carries σ² in bits [23:0], and its other bits are ignored.
+
+A header that fails a rule, or that names a set whose own fields are out of
+range (streams 0 or above 8, antennas below streams or above 8, a used
+stream's modulation code above 4, a K field of 0 or above 16), rejects the
+job. The rest of the packet is dropped through TLAST and the job gets one
+status beat. The same happens when TLAST arrives on a header, channel or noise
+beat. A job whose TLAST comes on a vector beat before the declared count has
+its received vectors detected and reports truncation. Beats after the declared
+count are dropped through TLAST and the job reports overlong.
+
+Output packets
+--------------
+
+Every detected vector leaves as one packet of ⌈B/16⌉ beats, where B is the
+vector's LLR count (the sum over streams of the bits per symbol). Byte k of
+beat j carries LLR 16j + k. LLRs are in original stream order, and within a
+stream the I bits come first and then the Q bits, each most significant bit
+first. The bit labels follow the IEEE 802.11 Gray mapping: on each axis the
+PAM levels −(P−1), …, P−1 carry the Gray codes of 0, …, P−1 (gray(u) =
+u xor u>>1). m_axis_tkeep is all ones except on the last beat, where it
+covers the remaining LLRs from byte 0 upward.
+
+Every job, accepted or rejected, leaves exactly one status beat after its
+last vector packet and before the next job's first vector packet. Jobs leave
+in arrival order, and vectors in arrival order within a job.
+
+m_axis_tuser:
+
+========  ============  ===============================================
+bits      field         meaning
+========  ============  ===============================================
+7:0       tag           job tag, assigned in arrival order modulo 256
+13:8      index         vector index inside the job, 0 on a status beat
+14        status        the beat is a job status beat
+15        reserved      zero
+========  ============  ===============================================
+
+Status beat (m_axis_tlast and all of m_axis_tkeep set):
+
+========  ============  ===============================================
+bits      field         meaning
+========  ============  ===============================================
+7:0       tag           job tag
+11:8      status        status code below
+12        clamped       σ² was clamped to the minimum code
+22:16     delivered     vectors detected
+30:24     declared      vector count from the header
+47:32     group         tone-group identifier from the header
+50:48     set           configuration set from the header
+127:51    reserved      zero
+========  ============  ===============================================
+
+Fields of a rejected job that the header did not supply are zero.
+
+======  ===========  ===========================================================
+code    name         meaning
+======  ===========  ===========================================================
+0       OK           all declared vectors detected
+1       TRUNCATED    TLAST on a vector beat before the declared count
+2       OVERLONG     beats after the declared count, dropped through TLAST
+3       DISABLED     the named set is not enabled, job rejected
+4       COUNT        declared count is 0 or above 64, job rejected
+5       RESERVED     a reserved header bit is set, job rejected
+6       SHAPE        the named set's own fields are out of range, job rejected
+7       SHORT        TLAST on the header, a channel beat or the noise beat,
+                     job rejected
+======  ===========  ===========================================================
+
+When several header rules fail, the lowest code from 3 upward is reported.
+
+Configuration sets
+------------------
+
+There are eight sets. Each job names one, and its fields are copied when the
+header is accepted, so every vector of a job is detected under exactly one
+version of a set. A set is referenced from the acceptance of a header that
+names it, unless that header is rejected, until the job's status beat has
+been accepted on m_axis.
+
+Software writes a new version of a set into the staging registers, then
+writes the set's number to COMMIT. The commit copies every staging field into
+the set in one cycle. A commit to a referenced set is refused: pslverr is
+returned, the set is unchanged, the set's bit in REFUSED is set and the
+REFUSED interrupt source is raised. When a commit and a header naming the same
+set meet in one cycle, the header wins: the job takes the old fields and its
+reference, and the commit is refused. Staging writes are never refused.
+
+Registers
+---------
+
+All registers are 32 bits. Accesses complete with no wait states after reset.
+A write with pstrb other than 4'b1111, a write to a read-only register and any
+access to an unmapped address return pslverr and change nothing. Unmapped
+reads return zero.
+
+=======  =============  ====  ===========  =========================================
+offset   name           type  reset        fields
+=======  =============  ====  ===========  =========================================
+0x000    ID             RO    0x48584D31   block identifier
+0x004    CTRL           RW    0x00000001   [0] IN_EN, [1] CNT_CLR (write 1, reads 0)
+0x008    STATUS         RO    0            [0] BUSY, [15:8] jobs in flight
+0x00C    IRQ_STATUS     W1C   0            [0] ERR, [1] REFUSED, [2] LOG_OVF, [3] DONE
+0x010    IRQ_ENABLE     RW    0            [3:0] as IRQ_STATUS
+0x014    SET_LOCK       RO    0            [7:0] set is referenced
+0x018    REFUSED        W1C   0            [7:0] a commit to the set was refused
+0x01C    COMMIT         WO    0            [2:0] set to commit, reads 0
+0x020    STG_SHAPE      RW    see below    [0] enable, [7:4] streams, [11:8] antennas,
+                                           [13:12] K policy, [16] SIC enable
+0x024    STG_MOD        RW    0x00249249   [3i+2:3i] modulation of stream i
+0x028    STG_K          RW    0x000C020A   [4:0] fixed K, [12:8] K_low, [20:16] K_high
+0x02C    STG_KGAMMA     RW    0x0002050A   [4:0] K at γ ≤ LTV, [12:8] K at
+                                           LTV < γ ≤ HTV, [20:16] K at γ > HTV
+0x030    STG_KAPPA      RW    0x00000A00   [15:0] κ threshold
+0x034    STG_LTV        RW    0x00003000   [23:0] LTV
+0x038    STG_HTV        RW    0x0000C000   [23:0] HTV
+0x03C    STG_LLR        RW    0x00004020   [7:0] LLR scale, [14:8] clip value
+0x040    CNT_JOBS       RO    0            status beats sent
+0x044    CNT_VECTORS    RO    0            vector packets sent
+0x048    CNT_ERRORS     RO    0            status beats with a code other than OK
+0x04C    CNT_NODES_LO   RO    0            visited nodes [31:0], reading latches HI
+0x050    CNT_NODES_HI   RO    0            visited nodes [63:32] as latched
+0x054    CNT_KSUM_LO    RO    0            sum of chosen K [31:0], reading latches HI
+0x058    CNT_KSUM_HI    RO    0            sum of chosen K [63:32] as latched
+0x05C    CNT_KDEC       RO    0            K decisions
+0x060    ERRLOG_STATUS  RO    0            [3:0] entries held
+0x064    ERRLOG_POP     RO    0            [0] valid, [4:1] status, [12:5] tag,
+                                           [15:13] set, [31:16] group; a read pops
+0x100    SET0_SHAPE     RO    0x00000880   set 0, layout of 0x020 to 0x03C
+...      ...            RO                 set s at 0x100 + 0x20·s
+0x1FC    SET7_LLR       RO    0x00004020   set 7
+=======  =============  ====  ===========  =========================================
+
+STG_SHAPE and every SETs_SHAPE reset to 0x00000880: disabled, eight streams,
+eight antennas, fixed K, SIC off. The modulation codes are 0 QPSK, 1 16-QAM,
+2 64-QAM, 3 256-QAM and 4 1024-QAM. The K policy codes are 0 fixed K,
+1 channel K, 2 γ K and 3 the smaller of channel K and γ K.
+
+Register fields are stored as written, and unused bits read as zero. CTRL.IN_EN
+low holds s_axis_tready low from the next header onward, so a packet that has
+started is always completed.
+
+Counters count up and wrap. CTRL.CNT_CLR clears all of them. A visited node is
+a child PED computed by a level engine, and a K decision is one engine's
+choice of K for one bundle. The error log holds up to eight entries, one for
+every status beat with a code other than OK, pushed when the beat is sent. A
+push into a full log is dropped and raises LOG_OVF.
+
+Interrupt sources are sticky. ERR is raised by every error log push, REFUSED
+by every refused commit, LOG_OVF by a dropped push and DONE by every status
+beat. irq is high while (IRQ_STATUS & IRQ_ENABLE) is not zero.
+
+Requests that meet
+------------------
+
+=========================================  =========================================
+case in one cycle                          outcome
+=========================================  =========================================
+COMMIT and a header naming that set        header takes old fields, commit refused
+COMMIT and the status beat freeing the     commit refused; it sees the reference
+set's last reference                       count before the release
+ERRLOG_POP read and an error log push      read returns the head before the push;
+                                           the pop makes room, so a push into a
+                                           full log is kept
+counter read and its increment             read returns the value before it
+CNT_CLR and an increment                   the counter reads 0 afterwards
+IRQ_STATUS or REFUSED write-1 and a new    the bit stays set
+event on the same bit
+=========================================  =========================================

@@ -1,0 +1,117 @@
+Units and their boundaries
+==========================
+
+The detector is split into the units below. Every boundary is a valid/ready
+pair carrying one struct from ``rtl/hx_pkg.sv``, except the context broadcast
+and the tree's record streams, which cannot stall. A unit hands over a whole
+item (a channel, a context, a bundle, a vector) and starts an item only when
+the receiver has room for all of it, so backpressure from m_axis reaches
+s_axis without deadlock.
+
+.. code-block:: text
+
+    s_axis ─► hx_front ─┬─ chan ─► hx_qr ─ qr_res ─► hx_cond ─ ctx ─► hx_ctx ─┬─ bcast ─► rot, tree, llr
+                        │                                                     └─ dispatch ─► hx_rot
+                        ├─ vec (raw vector buffer, 512 entries) ─────────────────────────► hx_rot
+                        └─ eoj ───────────────────────────────────────────────────────────► hx_out
+    hx_rot ─ root ─► hx_tree (16 × hx_lvl + hx_kctl) ─ leaf ─► hx_llr ─ llr ─► hx_out ─► m_axis
+    hx_out ─ done ─► hx_cfg (release), hx_ctx (free), hx_regs (counters, log, irq)
+    APB ─► hx_regs ◄─► hx_cfg ─ sets ─► hx_front
+
+Boundaries
+----------
+
+==========  ================  ================  ==================================================
+name        from              to                item and rule
+==========  ================  ================  ==================================================
+sets        hx_cfg            hx_front          the eight live sets, always visible
+take        hx_front          hx_cfg            pulse with set number when a header is accepted and
+                                                takes a reference
+chan        hx_front          hx_qr             hx_chan_t, one per job in order, rejected jobs too
+                                                (status set, H zero)
+vec         hx_front          hx_rot            hx_vec_t, one per accepted vector beat, job_end on
+                                                the last vector the job delivered
+eoj         hx_front          hx_out            hx_eoj_t, one per job in order, pushed when the job's
+                                                TLAST (or the drop) is seen
+qr_res      hx_qr             hx_cond           hx_qr_res_t, one per job in order
+ctx         hx_cond           hx_ctx            hx_ctx_t, one per job in order
+bcast       hx_ctx            rot, tree, llr    hx_bcast_t, one beat per cycle, no stall
+dispatch    hx_ctx            hx_rot            hx_dispatch_t, one per job that holds a context, in
+                                                order, offered only after its slot is loaded
+root        hx_rot            hx_tree           one root record and its bundle sideband per bundle
+leaf        hx_tree           hx_llr            the last engine's records, one per cycle, no stall;
+                                                a bundle starts only while hx_llr offers room
+llr         hx_llr            hx_out            hx_llr_vec_t, one per vector in order
+done        hx_out            cfg, ctx, regs    hx_done_t, one pulse per status beat accepted
+==========  ================  ================  ==================================================
+
+Rejected jobs travel the chan, qr_res and ctx boundaries so that every job
+keeps its place. QR and the estimator pass them in order without computing,
+and the context store gives them a descriptor entry with no SRAM words and no
+detection slot. They have no vectors and no dispatch.
+
+The context store frees its oldest descriptor entry, and that job's context
+and detection slot, on every done pulse. hx_cfg releases the job's reference
+on the same pulse when ``holds_ref`` is set.
+
+Context broadcast
+-----------------
+
+The loader reads a job's context once and sends it to every consumer as 17
+beats on consecutive cycles: one BcDesc beat with the hx_slot_desc_t in the
+low bits of the payload, eight BcQh beats (row i of Q1^H in the low 256 bits,
+antenna a in bits [32a+31:32a]), and eight BcRcol beats. The BcRcol beat for
+complex column b holds r(b,b) in bits [17:0] and r(a,b) for a < b, I then Q,
+in bits [36a+35:36a+18]. Bits for a ≥ b are zero. ``last`` marks the final
+beat. Each consumer keeps its own part in the slot's copy. A slot's copy is
+written only while that slot is being loaded, and a slot is loaded only after
+its previous job's done pulse.
+
+Tree records
+------------
+
+A bundle holds ``members`` vectors of one job, 1 for configurations of more
+than four streams. Member m uses engine positions mL to mL+L−1, with L = 2n.
+Engine position e of member m works on real level L−1−(e−mL) of that member,
+counted from the bottom of its real R. Real level j belongs to detection
+column j/2, the real part for even j and the imaginary part for odd j.
+
+The root record carries, in ``res[e]``, the rotated vector component that
+engine position e slices, for every member. ``path[e]`` receives the symbol
+index chosen at position e. Records of a bundle leave an engine on
+consecutive cycles, ascending in the current member's PED. Finished members
+ride as passengers: the candidate at record index i of member m, for m below
+the current member, is present when ``pass_live[m]`` is set, and its PED is
+``pass_ped[m]``.
+
+Out of the last engine, record i holds candidate i of every member: the last
+member's candidate when ``live`` is set (its PED in ``ped``), and earlier
+members' candidates as passengers. The symbols of member m's candidate are in
+``path[mL]`` to ``path[mL+L−1]``. The last engine asserts first and last on
+the bundle's first and final records.
+
+Budgets
+-------
+
+The latency budget at 8x8, K = 10, with the job's context resident and no
+backpressure, is the architecture's: 4 cycles for the front end and raw
+vector buffer, 10 for rotation, 4 from ŷ to the top engine's first survivor,
+K + 3 per further level (195), 9 for the remaining leaves, 4 for the LLR
+generator and 2 for the output formatter, 228 in all against 240.
+
+==========================  ===========================================================
+unit                        throughput
+==========================  ===========================================================
+raw vector buffer           512 entries on two 256x256 one-port macros interleaved by
+                            entry parity, one read and one write a cycle except on a
+                            bank conflict, where the read wins
+QR                          an 8x8 channel complete within 160 cycles of its noise beat
+                            and a new one every 160 cycles; one channel of four streams
+                            or fewer every 80 cycles
+condition-number estimator  one 8x8 channel every 160 cycles; one channel of four
+                            streams or fewer every 80 cycles
+context loader              at most 24 cycles a job, overlapped with the previous job
+rotation                    one vector or bundle in at most 8 cycles
+level engine                one survivor a cycle, a new bundle every K cycles
+LLR generator and output    one bundle every K cycles
+==========================  ===========================================================
