@@ -56,11 +56,11 @@ module hx_fifo #(
 
   // ASSERTIONS
   a_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_ni) push |-> !full || pop)
+  assert property (@(posedge clk) disable iff (!rst_ni) !push || !full || pop)
   else $error("hx_fifo: push while full");
 
   a_no_underflow :
-  assert property (@(posedge clk) disable iff (!rst_ni) pop |-> !empty)
+  assert property (@(posedge clk) disable iff (!rst_ni) !pop || !empty)
   else $error("hx_fifo: pop while empty");
 
 endmodule

@@ -53,7 +53,7 @@ module hx_sram_sp #(
   // ASSERTIONS
 `ifndef SYNTHESIS
   a_addr_range :
-  assert property (@(posedge clk) en |-> 32'(addr) < Words)
+  assert property (@(posedge clk) !en || 32'(addr) < Words)
   else $error("hx_sram_sp: address out of range");
 `endif
 
