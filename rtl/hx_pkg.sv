@@ -324,6 +324,24 @@ package hx_pkg;
     hx_group_t group;
   } hx_err_t;
 
+  // REGISTER BLOCK TO CONFIGURATION SETS
+  typedef struct packed {
+    logic stg_write;  // staging word write
+    logic commit;  // COMMIT write, set number in wdata[2:0]
+    logic [2:0] word;  // staging word, 0 SHAPE to 7 LLR
+    logic [ApbDataWidth-1:0] wdata;
+    logic rd_set;  // read a committed set, else staging
+    hx_set_t rd_index;  // committed set to read
+    logic [2:0] rd_word;
+  } hx_cfg_req_t;
+
+  // CONFIGURATION SETS TO REGISTER BLOCK
+  typedef struct packed {
+    logic [ApbDataWidth-1:0] rdata;  // word chosen by rd_set, rd_index and rd_word
+    logic refused;  // the commit of this cycle is refused
+    logic [NumSets-1:0] locked;  // set holds at least one reference
+  } hx_cfg_rsp_t;
+
   // HELPERS
   function automatic int unsigned hx_off_index(input int unsigned row, input int unsigned col);
     // row-major over row < col
