@@ -1,0 +1,482 @@
+#pragma once
+
+#include <array>
+#include <cstdint>
+#include <deque>
+#include <string>
+#include <vector>
+
+namespace hx {
+
+// SIZES
+constexpr int kMaxStreams = 8;
+constexpr int kMaxAntennas = 8;
+constexpr int kMaxLevels = 2 * kMaxStreams;
+constexpr int kMaxK = 16;
+constexpr int kNumSets = 8;
+constexpr int kNumSlots = 8;
+constexpr int kNumContexts = 64;
+constexpr int kMaxVectors = 64;
+constexpr int kErrLogDepth = 8;
+constexpr int kOffDiag = kMaxStreams * (kMaxStreams - 1) / 2;
+constexpr int kMaxBits = 2 * 5 * kMaxStreams;
+
+// NUMBER FORMATS
+constexpr int kSampleWidth = 16;
+constexpr int kSampleFrac = 11;
+constexpr int kSigma2Width = 24;
+constexpr int kSigma2Frac = 18;
+constexpr uint32_t kSigma2Min = 16;
+constexpr int kSigmaWidth = 18;
+constexpr int kSigmaFrac = 15;
+constexpr int kInvSigma2Width = 24;
+constexpr int kInvSigma2Frac = 10;
+constexpr int kRWidth = 18;
+constexpr int kRFrac = 11;
+constexpr int kQWidth = 16;
+constexpr int kQFrac = 14;
+constexpr int kGramWidth = 32;
+constexpr int kGramFrac = 16;
+constexpr int kResWidth = 20;
+constexpr int kResFrac = 11;
+constexpr int kPedWidth = 24;
+constexpr int kPedFrac = 14;
+constexpr uint32_t kPedMax = (1u << kPedWidth) - 1;
+constexpr int kKappaWidth = 16;
+constexpr int kKappaFrac = 8;
+constexpr int kSymWidth = 5;
+constexpr int kKWidth = 5;
+constexpr int kLlrWidth = 8;
+constexpr int kBcastWidth = kRWidth + (kMaxStreams - 1) * 2 * kRWidth;
+
+// PACKED WIDTHS, equal to $bits() of the hx_pkg structs
+constexpr int kCfgBits = 145;
+constexpr int kJobBits = 209;
+constexpr int kEojBits = 47;
+constexpr int kChanBits = 2257;
+constexpr int kRMatBits = 1152;
+constexpr int kGramBits = 2048;
+constexpr int kQrResBits = 5505;
+constexpr int kCtxBits = 3479;
+constexpr int kSlotDescBits = 206;
+constexpr int kBcastBits = 280;
+constexpr int kDoneBits = 48;
+constexpr int kDispatchBits = 17;
+constexpr int kVecBits = 265;
+constexpr int kRecBits = 625;
+constexpr int kBndBits = 27;
+constexpr int kLlrVecBits = 662;
+constexpr int kStatBits = 25;
+constexpr int kErrBits = 31;
+
+constexpr int words_for(int bits) { return (bits + 31) / 32; }
+
+// ENUMS
+enum Mod : uint8_t { kQpsk = 0, k16Qam = 1, k64Qam = 2, k256Qam = 3, k1024Qam = 4 };
+enum KPolicy : uint8_t { kKFixed = 0, kKChannel = 1, kKGamma = 2, kKMin = 3 };
+enum Status : uint8_t {
+  kStOk = 0,
+  kStTruncated = 1,
+  kStOverlong = 2,
+  kStDisabled = 3,
+  kStCount = 4,
+  kStReserved = 5,
+  kStShape = 6,
+  kStShort = 7
+};
+enum BcKind : uint8_t { kBcDesc = 0, kBcQh = 1, kBcRcol = 2 };
+
+inline bool rejected(uint8_t status) { return status >= kStDisabled; }
+inline int mod_bits(uint8_t mod) { return mod + 1; }  // bits per real dimension
+inline int pam_size(uint8_t mod) { return 2 << mod; }
+int off_index(int row, int col);  // hx_off_index, row < col
+
+// STRUCTS, one per hx_pkg struct; signed fields hold sign-extended values
+struct Cplx {
+  int32_t i = 0;
+  int32_t q = 0;
+  bool operator==(const Cplx&) const = default;
+};
+
+struct Cfg {
+  bool enable = false;
+  uint8_t streams = 8;
+  uint8_t antennas = 8;
+  std::array<uint8_t, kMaxStreams> mod{1, 1, 1, 1, 1, 1, 1, 1};  // per original stream
+  uint8_t k_policy = kKFixed;
+  uint8_t k_fixed = 10;
+  uint8_t k_low = 2;
+  uint8_t k_high = 12;
+  uint8_t k_gamma_low = 10;
+  uint8_t k_gamma_mid = 5;
+  uint8_t k_gamma_high = 2;
+  bool sic_en = false;
+  uint16_t kappa_th = 0x0A00;
+  uint32_t ltv = 12288;
+  uint32_t htv = 49152;
+  uint8_t llr_scale = 0x20;
+  uint8_t llr_clip = 64;
+  bool operator==(const Cfg&) const = default;
+};
+
+struct Job {
+  uint8_t tag = 0;
+  uint8_t set = 0;
+  uint16_t group = 0;
+  uint8_t declared = 0;
+  uint8_t status = kStOk;
+  bool holds_ref = false;
+  bool sigma2_clamped = false;
+  uint32_t sigma2 = 0;
+  Cfg cfg;
+  bool operator==(const Job&) const = default;
+};
+
+struct Eoj {
+  uint8_t tag = 0;
+  uint8_t set = 0;
+  uint16_t group = 0;
+  uint8_t status = kStOk;
+  uint8_t declared = 0;
+  uint8_t delivered = 0;
+  bool holds_ref = false;
+  bool sigma2_clamped = false;
+  bool operator==(const Eoj&) const = default;
+};
+
+using CMat = std::array<std::array<Cplx, kMaxAntennas>, kMaxStreams>;
+
+struct Channel {
+  Job job;
+  CMat h;  // h[column][antenna], Q4.11
+  bool operator==(const Channel&) const = default;
+};
+
+struct RMat {
+  std::array<int32_t, kMaxStreams> diag{};  // Q6.11
+  std::array<Cplx, kOffDiag> off{};         // index off_index(row, column)
+  bool operator==(const RMat&) const = default;
+};
+
+struct Gram {
+  std::array<int32_t, kMaxStreams> diag{};  // Q15.16
+  std::array<Cplx, kOffDiag> off{};
+  bool operator==(const Gram&) const = default;
+};
+
+using Perm = std::array<uint8_t, kMaxStreams>;  // perm[i] = original stream of detection column i
+
+struct QrRes {
+  Job job;
+  Perm perm{};
+  RMat r;     // R of [H; sigma I] in detection order
+  Gram gram;  // H^H H in detection order
+  CMat qh;    // qh[row][antenna], Q1.14
+  uint32_t inv_sigma2 = 0;
+  bool operator==(const QrRes&) const = default;
+};
+
+struct Ctx {
+  Job job;
+  Perm perm{};
+  RMat r;  // columns scaled to the integer constellation grid
+  CMat qh;
+  uint32_t inv_sigma2 = 0;
+  uint16_t kappa = 0;
+  uint8_t chan_k = 0;
+  bool singular = false;
+  bool operator==(const Ctx&) const = default;
+};
+
+struct SlotDesc {
+  uint8_t tag = 0;
+  uint8_t set = 0;
+  uint8_t streams = 0;
+  uint8_t antennas = 0;
+  std::array<uint8_t, kMaxStreams> mod_det{};  // modulation per detection column
+  Perm perm{};
+  uint8_t k_policy = 0;
+  uint8_t k_fixed = 0;
+  uint8_t chan_k = 0;
+  uint8_t k_gamma_low = 0;
+  uint8_t k_gamma_mid = 0;
+  uint8_t k_gamma_high = 0;
+  bool sic_en = false;
+  uint32_t ltv = 0;
+  uint32_t htv = 0;
+  uint32_t sigma2 = 0;
+  uint32_t inv_sigma2 = 0;
+  uint8_t llr_scale = 0;
+  uint8_t llr_clip = 0;
+  bool operator==(const SlotDesc&) const = default;
+};
+
+struct Bcast {
+  bool valid = false;
+  uint8_t slot = 0;
+  uint8_t kind = kBcDesc;
+  uint8_t index = 0;
+  bool last = false;
+  std::array<uint32_t, words_for(kBcastWidth)> payload{};  // little-endian words
+  bool operator==(const Bcast&) const = default;
+};
+
+struct Done {
+  bool valid = false;
+  Eoj eoj;
+  bool operator==(const Done&) const = default;
+};
+
+struct Dispatch {
+  uint8_t slot = 0;
+  uint8_t tag = 0;
+  uint8_t ctx = 0;
+  bool operator==(const Dispatch&) const = default;
+};
+
+struct Vec {
+  std::array<Cplx, kMaxAntennas> y{};  // Q4.11
+  uint8_t tag = 0;
+  bool job_end = false;
+  bool operator==(const Vec&) const = default;
+};
+
+struct Record {
+  bool live = false;
+  std::array<uint8_t, kMaxLevels> path{};  // symbol index per engine position
+  uint32_t ped = 0;
+  uint8_t pass_live = 0;  // bit m: member m's candidate present
+  std::array<uint32_t, kMaxStreams> pass_ped{};
+  std::array<int32_t, kMaxLevels> res{};  // Q8.11 per engine position
+  bool operator==(const Record&) const = default;
+};
+
+struct Bundle {
+  uint8_t slot = 0;
+  uint8_t tag = 0;
+  uint8_t first_index = 0;
+  uint8_t members = 1;
+  uint8_t levels = 0;
+  bool job_end = false;
+  bool operator==(const Bundle&) const = default;
+};
+
+struct LlrVec {
+  uint8_t tag = 0;
+  uint8_t index = 0;
+  bool job_end = false;
+  uint8_t bytes = 0;
+  std::array<int8_t, kMaxBits> llr{};  // llr[0] is stream 0, bit 0
+  bool operator==(const LlrVec&) const = default;
+};
+
+struct Stat {
+  bool valid = false;
+  uint16_t nodes = 0;
+  uint8_t decisions = 0;
+  uint16_t k_sum = 0;
+  bool operator==(const Stat&) const = default;
+};
+
+struct Err {
+  uint8_t status = 0;
+  uint8_t tag = 0;
+  uint8_t set = 0;
+  uint16_t group = 0;
+  bool operator==(const Err&) const = default;
+};
+
+// BIT FIELDS
+// Words are little-endian 32-bit words, as Verilator holds a packed value
+// (VlWide for more than 64 bits, m_storage order). Bit 0 is the LSB of word 0.
+uint64_t get_bits(const uint32_t* words, int lsb, int width);  // width <= 64
+void set_bits(uint32_t* words, int lsb, int width, uint64_t value);
+int64_t sign_extend(uint64_t value, int width);
+using Words = std::vector<uint32_t>;
+uint64_t to_u64(const Words& words);  // for structs of 64 bits or fewer
+Words from_u64(uint64_t value, int bits);
+
+// PACK AND UNPACK, first declared member most significant
+Words pack(const Cfg&);
+Words pack(const Job&);
+Words pack(const Eoj&);
+Words pack(const Channel&);
+Words pack(const RMat&);
+Words pack(const Gram&);
+Words pack(const QrRes&);
+Words pack(const Ctx&);
+Words pack(const SlotDesc&);
+Words pack(const Bcast&);
+Words pack(const Done&);
+Words pack(const Dispatch&);
+Words pack(const Vec&);
+Words pack(const Record&);
+Words pack(const Bundle&);
+Words pack(const LlrVec&);
+Words pack(const Stat&);
+Words pack(const Err&);
+
+void unpack(const uint32_t* words, Cfg&);
+void unpack(const uint32_t* words, Job&);
+void unpack(const uint32_t* words, Eoj&);
+void unpack(const uint32_t* words, Channel&);
+void unpack(const uint32_t* words, RMat&);
+void unpack(const uint32_t* words, Gram&);
+void unpack(const uint32_t* words, QrRes&);
+void unpack(const uint32_t* words, Ctx&);
+void unpack(const uint32_t* words, SlotDesc&);
+void unpack(const uint32_t* words, Bcast&);
+void unpack(const uint32_t* words, Done&);
+void unpack(const uint32_t* words, Dispatch&);
+void unpack(const uint32_t* words, Vec&);
+void unpack(const uint32_t* words, Record&);
+void unpack(const uint32_t* words, Bundle&);
+void unpack(const uint32_t* words, LlrVec&);
+void unpack(const uint32_t* words, Stat&);
+void unpack(const uint32_t* words, Err&);
+
+template <class T>
+T unpack_as(const Words& words) {
+  T value;
+  unpack(words.data(), value);
+  return value;
+}
+
+// Field visitor width, for the self-test against kCfgBits and the rest
+template <class T>
+int packed_bits();
+
+// CONFIGURATION REGISTERS
+// Register words of a set, in the layout of STG_SHAPE to STG_LLR
+std::array<uint32_t, 8> cfg_to_regs(const Cfg&);
+Cfg cfg_from_regs(const std::array<uint32_t, 8>&);
+bool cfg_shape_ok(const Cfg&);  // the set's own fields are in range
+
+// UNIT FUNCTIONS
+// Real R1 of the scaled complex R, in engine-position order of one member:
+// r[a][b] couples real level a to real level b, counted from the bottom.
+struct RColumns {
+  int levels = 0;
+  std::array<std::array<int32_t, kMaxLevels>, kMaxLevels> r{};
+};
+
+struct TreeStats {
+  uint64_t nodes = 0;      // child PEDs computed
+  uint64_t decisions = 0;  // K decisions
+  uint64_t k_sum = 0;      // sum of chosen K
+};
+
+Job parse_header(const uint32_t* header_words, const std::array<Cfg, kNumSets>& sets,
+                 uint8_t tag);
+uint32_t clamp_sigma2(uint32_t code, bool* clamped);
+
+QrRes qr(const Channel&);
+Ctx cond(const QrRes&);
+SlotDesc slot_desc(const Ctx&);
+RColumns r_columns(const SlotDesc&, const RMat&);
+std::vector<Bcast> broadcast(const Ctx&, uint8_t slot);
+Record rotate(const Ctx&, const SlotDesc&, const std::vector<Vec>& members, uint8_t slot,
+              uint8_t first_index, bool job_end, Bundle& bundle);
+std::vector<Record> tree(const SlotDesc&, const RColumns&, const Record& root, const Bundle&,
+                         TreeStats* stats = nullptr);
+std::vector<LlrVec> llr(const SlotDesc&, const std::vector<Record>&, const Bundle&);
+
+// Bundle size for a slot: 1 above four streams, otherwise floor(16 / (2 n))
+int bundle_members(int streams);
+
+// OUTPUT BEATS
+struct OutBeat {
+  std::array<uint32_t, 4> tdata{};
+  uint16_t tkeep = 0;
+  uint16_t tuser = 0;
+  bool tlast = false;
+  bool operator==(const OutBeat&) const = default;
+};
+
+std::vector<OutBeat> vector_beats(const LlrVec&);
+OutBeat status_beat(const Eoj&);
+std::string describe(const OutBeat&);
+
+// DETECTOR, transaction level
+struct ApbResult {
+  uint32_t prdata = 0;
+  bool pslverr = false;
+};
+
+class Detector {
+ public:
+  Detector();
+  void reset();
+
+  // APB4, one completed access each
+  ApbResult apb_write(uint32_t addr, uint32_t data, uint8_t strb = 0xF);
+  ApbResult apb_read(uint32_t addr);
+
+  // s_axis; a beat is offered only while in_ready() holds
+  bool in_ready() const;
+  void in_beat(const uint32_t words[8], bool last);
+
+  // m_axis; expected beats in order. pop_out() marks the head beat accepted,
+  // which applies a status beat's release, counters, error log and interrupt.
+  bool out_pending() const { return !out_.empty(); }
+  size_t out_count() const { return out_.size(); }
+  const OutBeat& out_head() const { return out_.front().beat; }
+  OutBeat pop_out();
+
+  bool irq() const;
+
+  // State for benches
+  const std::array<Cfg, kNumSets>& sets() const { return sets_; }
+  uint8_t set_lock() const;
+  int jobs_in_flight() const { return jobs_in_flight_; }
+  const TreeStats& tree_stats() const { return stats_; }
+  // Contexts of accepted jobs in order, for unit benches downstream of QR
+  const std::vector<Ctx>& contexts() const { return contexts_; }
+
+ private:
+  enum class InState { kHeader, kChannel, kNoise, kVectors, kDrop };
+
+  void finish_job();
+  void start_drop(uint8_t status);
+  void detect_job();
+
+  // registers
+  std::array<Cfg, kNumSets> sets_;
+  Cfg staging_;
+  bool in_en_ = true;
+  uint8_t irq_status_ = 0;
+  uint8_t irq_enable_ = 0;
+  uint8_t refused_ = 0;
+  uint32_t cnt_jobs_ = 0;
+  uint32_t cnt_vectors_ = 0;
+  uint32_t cnt_errors_ = 0;
+  uint64_t cnt_nodes_ = 0;
+  uint64_t cnt_ksum_ = 0;
+  uint32_t cnt_kdec_ = 0;
+  uint32_t nodes_hi_latch_ = 0;
+  uint32_t ksum_hi_latch_ = 0;
+  std::deque<Err> errlog_;
+  std::array<int, kNumSets> refs_{};
+  int jobs_in_flight_ = 0;
+
+  // input parser
+  InState in_state_ = InState::kHeader;
+  uint8_t next_tag_ = 0;
+  Job job_;
+  Channel chan_;
+  int columns_seen_ = 0;
+  std::vector<Vec> vectors_;
+  uint8_t drop_status_ = kStOk;
+
+  // output
+  struct Pending {
+    OutBeat beat;
+    bool is_status = false;
+    Eoj eoj;
+  };
+  std::deque<Pending> out_;
+  TreeStats stats_;
+  std::vector<Ctx> contexts_;
+};
+
+}  // namespace hx

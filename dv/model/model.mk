@@ -1,0 +1,41 @@
+MODEL_DIR := dv/model
+MODEL_BUILD := build/model
+MODEL_CXX ?= g++
+MODEL_CXXFLAGS := -std=c++20 -O2 -Wall -Wextra -Werror -I$(MODEL_DIR)
+MODEL_SRCS := $(wildcard $(MODEL_DIR)/hx_*.cpp)
+MODEL_HDRS := $(MODEL_DIR)/hx_model.h
+MODEL_PYTHON ?= python3
+
+# Package constants that the probe does not read are not a fault of the probe.
+MODEL_VLT_WAIVERS := -Wno-UNUSEDPARAM
+
+.PHONY: model-check ber kappa model-lib
+
+UNIT_TESTS += model-check
+
+$(MODEL_BUILD)/libhx_model.a: $(MODEL_SRCS) $(MODEL_HDRS)
+	@mkdir -p $(MODEL_BUILD)/obj
+	for src in $(MODEL_SRCS); do \
+	  $(MODEL_CXX) $(MODEL_CXXFLAGS) -fPIC -c $$src -o $(MODEL_BUILD)/obj/$$(basename $$src .cpp).o || exit 1; \
+	done
+	rm -f $@
+	ar rcs $@ $(MODEL_BUILD)/obj/*.o
+
+$(MODEL_BUILD)/%: $(MODEL_DIR)/test/%.cpp $(MODEL_BUILD)/libhx_model.a
+	$(MODEL_CXX) $(MODEL_CXXFLAGS) $< $(MODEL_BUILD)/libhx_model.a -o $@
+
+$(MODEL_BUILD)/hx_model_cli: $(MODEL_DIR)/test/hx_model_cli.cpp $(MODEL_BUILD)/libhx_model.a
+	$(MODEL_CXX) $(MODEL_CXXFLAGS) $< $(MODEL_BUILD)/libhx_model.a -o $@
+
+$(MODEL_BUILD)/probe/pack_probe: $(MODEL_DIR)/test/hx_pack_probe.sv $(MODEL_DIR)/test/pack_probe_main.cpp \
+    $(MODEL_DIR)/hx_pack.cpp $(MODEL_HDRS) rtl/hx_pkg.sv
+	verilator --cc --exe --build --assert -Wall $(MODEL_VLT_WAIVERS) -O2 -CFLAGS "-O2 -std=c++20 -I$(CURDIR)/$(MODEL_DIR)" \
+	  --Mdir $(MODEL_BUILD)/probe --top-module hx_pack_probe -o pack_probe \
+	  rtl/hx_pkg.sv $(MODEL_DIR)/test/hx_pack_probe.sv $(CURDIR)/$(MODEL_DIR)/test/pack_probe_main.cpp \
+	  $(CURDIR)/$(MODEL_DIR)/hx_pack.cpp
+
+model-lib: $(MODEL_BUILD)/libhx_model.a
+
+model-check: $(MODEL_BUILD)/pack_selftest $(MODEL_BUILD)/probe/pack_probe
+	$(MODEL_BUILD)/pack_selftest
+	$(MODEL_BUILD)/probe/pack_probe
