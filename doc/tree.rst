@@ -1,0 +1,302 @@
+Tree search
+===========
+
+The tree is a chain of sixteen level engines (``hx_lvl``), each with its own K
+controller (``hx_kctl``), wrapped in ``hx_tree``. Engine position e (0 at the
+root end, 15 at the leaf end) works on one real level of one bundle member. A
+bundle enters as a single root record, crosses every engine in order and
+leaves the last engine as a list of up to 16 records, one per cycle. The
+search is the distributed K-best of "A Low Complexity K-Best MIMO Detector
+with Adaptive Self-Adjusting Mechanism" (sections III and IV), on the
+real-valued model of "Efficient MIMO detection algorithms" (section on the
+K-Best sphere decoder).
+
+This chapter gives the arithmetic bit for bit, so that a model written from it
+matches the RTL's records exactly, and then the timing that each engine keeps.
+
+Geometry
+--------
+
+For a slot with n streams, L = 2n real levels make one member. A bundle holds
+``members`` vectors (from ``hx_bnd_t``), member m on positions mL to mL+L-1.
+
+=====================  ==============================================
+quantity               value at engine position e
+=====================  ==============================================
+member                 m = floor(e / L)
+real level             j = L - 1 - (e - mL), counted from the bottom
+complex column         i = floor(j / 2)
+part                   t = j mod 2 (0 real, 1 imaginary)
+pass-through           e >= members * L
+member's first engine  e = mL (the member's root level, j = L - 1)
+=====================  ==============================================
+
+The real matrix follows from the scaled complex R of the slot. For rows 2a+u
+and columns 2b+t (u, t in {0, 1}) and a <= b:
+
+=========  =============  =============
+           t = 0          t = 1
+=========  =============  =============
+u = 0      Re r(a,b)      -Im r(a,b)
+u = 1      Im r(a,b)      Re r(a,b)
+=========  =============  =============
+
+The diagonal entries r(b,b) are real, so the block on the diagonal is
+r(b,b) times the identity and R(2b, 2b+1) = 0. Every entry is a signed Q6.11
+value of 18 bits, taken from the context broadcast without change. Negating
+-Im r(a,b) is done in 19 bits, so -(-2^17) = 2^17 is exact.
+
+An engine takes from the BcRcol beat of its column i, for the slot being
+loaded: R(j,j) = r(i,i), and R(l,j) for every l < j (the real column j below
+the diagonal). The BcRcol payload for column b holds r(b,b) in bits [17:0] and
+r(a,b) in bits [36a+53:36a+18], I in the low 18 bits and Q in the high 18
+bits. From the BcDesc beat it takes the stream count, ``mod_det[i]``, the K
+policy fields, ``chan_k``, LTV, HTV and ``sic_en``. A slot's copy is written
+only while that slot is loaded.
+
+Symbols
+-------
+
+A level with PAM size P (2, 4, 8, 16 or 32 for QPSK to 1024-QAM, from
+``mod_det[i]``) has the symbol indices u = 0 to P-1 with values
+s = 2u - (P-1). ``path[e]`` holds u.
+
+Fixed point
+-----------
+
+The engine forms distances from two rounded values, so that every later step
+is an exact integer addition:
+
+* level residual z, signed Q8.11 (20 bits): zr = floor((z + 8) / 16), 17 bits,
+  in units of 2^-7;
+* diagonal R(j,j), signed Q6.11: rr = max(0, floor((R(j,j) + 8) / 16)), 14
+  bits, in units of 2^-7, at most 8192.
+
+Both roundings are an add of 8 and an arithmetic shift right by 4. For a symbol
+value s the distance is d(s) = zr - rr * s, exact in 20 signed bits, and its
+increment is
+
+* d(s)^2 when |d(s)| < 4096,
+* 2^24 - 1 otherwise.
+
+The increment is an unsigned U10.14 value, because (2^-7)^2 = 2^-14. A child's
+PED is min(parent PED + increment, 2^24 - 1), so a PED saturates at 2^24 - 1
+and never wraps.
+
+First child
+-----------
+
+The first child of a parent is the nearest symbol, clipped to the PAM range,
+with a tie on a midpoint going to the lower symbol:
+
+    u0 = number of k in 0 .. P-2 with zr > rr * (2k - P + 2)
+
+and s0 = 2 u0 - (P-1). With rr = 0 every midpoint is 0, so u0 is P-1 for
+zr > 0 and 0 otherwise.
+
+Enumeration order
+-----------------
+
+Each parent lists its children in zigzag order. The first child comes first.
+After that there are two sides, up (s0+2, s0+4, ... up to P-1) and down
+(s0-2, s0-4, ... down to -(P-1)), each in that order. The next child is the
+head of the side whose PED is lower, and the down side on equal PEDs. When a
+side is used up, the other one continues alone. The rank of a child is its
+place in this list, starting from 0.
+
+While PEDs are below saturation and rr > 0, rank order is the same as ordering
+by PED and then by lower symbol value. Among saturated children of one parent
+it is not, and rank order applies.
+
+Survivors
+---------
+
+All children of all parents of a level are ordered by the key (PED, parent
+slot, rank), where the parent slot is the index of the parent record in the
+bundle, 0 to K_in - 1. The level's survivors are the first K_out children in
+that order, and they leave the engine in that order. Because the two sides of
+a parent are monotonic in PED, the order is also the order in which the
+minimum finder picks them.
+
+Residuals
+---------
+
+A live record leaving engine e with symbol value s carries, for every deeper
+level l < j of its member (position e + j - l):
+
+    res'[e + j - l] = sat20(res[e + j - l] - R(l,j) * s)
+
+The product is exact and sat20 clips to -2^19 .. 2^19 - 1. Every other
+position of ``res`` is copied from the parent record. The position of the
+member's next level (e + 1) is the value that the enumerator carries, and the
+deeper ones follow two cycles later (see Timing).
+
+K control
+---------
+
+The K controller sets K_out, the number of survivors, once for every bundle
+that an engine detects. Let C = K_in * P, the number of children.
+
+===========  ========================================================
+policy       requested K
+===========  ========================================================
+fixed        ``k_fixed``
+channel      ``chan_k``
+γ            max(2, K_γ)
+min          min(``chan_k``, max(2, K_γ))
+===========  ========================================================
+
+K_γ is ``k_gamma_low`` when PED(second) <= PED(first) + LTV,
+``k_gamma_mid`` when it is above that but at most PED(first) + HTV, and
+``k_gamma_high`` otherwise. PED(first) and PED(second) are the PEDs of the
+level's first two survivors, and the sums are exact in 25 bits. K_γ cannot go
+below 2, because two survivors have left by the time it is known. A requested
+K of 0 is taken as 1, and one above 16 as 16. Then K_out = min(requested K,
+C). The cap is what stops a QPSK root from asking for ten children of a
+single parent.
+
+SIC applies when ``sic_en`` is set, K_in >= 2 and more than half of the
+level's first children have the best first child's symbol (2 * count > K_in).
+The best first child is the one first in (PED, parent slot). A member's first
+engine has one parent, so SIC never applies there. Under SIC the survivors are
+the K_in first children, K_out = K_in, and they still leave in key order. No
+sibling is ever enumerated.
+
+Records
+-------
+
+Records of one bundle leave an engine on consecutive cycles. An engine that
+detects a bundle emits N = max(K_out, Q) records, where Q is the number of
+passengers (below). Record index x = 0 .. N-1 is made of:
+
+* the survivor part, when x < K_out: ``live`` set, ``ped`` the survivor's
+  PED, ``path`` positions mL to e-1 and every position above e from the
+  parent, ``path[e]`` the survivor's u, and ``res`` as in Residuals;
+* the survivor part, when x >= K_out: ``live``, ``ped``, ``res`` and
+  ``path`` positions mL upward all zero;
+* the passenger part, when x < Q: ``pass_live``, ``pass_ped`` and ``path``
+  positions below mL from passenger x;
+* the passenger part, when x >= Q: all zero.
+
+Inside a member, every incoming record is a passenger, passenger x being the
+incoming record x, and the parents are the incoming records with ``live``
+set, which are the first K_in of them.
+
+A member's first engine restarts the search. Its single parent has PED 0 and
+the ``res`` and ``path`` of incoming record 0, and K_in = 1. Every incoming
+record x becomes passenger x. For m > 0 the previous member is folded into the
+passengers: bit m-1 of ``pass_live`` takes the record's ``live`` and
+``pass_ped[m-1]`` its ``ped``. For m = 0 the passenger fields are taken as
+they arrive, and Q = 1 for the root record.
+
+A pass-through engine sends every incoming record on unchanged, in order, so
+N is the incoming count.
+
+Out of the last engine, record x holds candidate x of every member: the last
+member's candidate when ``live`` is set, and member m's when bit m of
+``pass_live`` is set, with its PED in ``pass_ped[m]`` and its symbols in
+``path[mL]`` to ``path[mL+L-1]``. ``leaf_first_o`` and ``leaf_last_o`` mark
+the bundle's first and final records. The ``res`` field of a leaf record is
+zero, because no later level needs it.
+
+Statistics
+----------
+
+``stat_o`` is valid every cycle. ``nodes`` counts, over all engines, the
+first children written into a parent bank and the siblings that a win
+enumerates. A win enumerates a sibling when SIC does not apply and the winning
+parent has a child left. ``decisions`` counts the K decisions made in the
+cycle and ``k_sum`` adds their K_out. A decision is made at a bundle's second
+win when the requested K depends on γ (the γ policy, and the min policy with
+``chan_k`` above 2, both without SIC), and at its first win otherwise.
+Pass-through engines make none.
+
+Timing
+------
+
+Between engines, a record's ``res`` positions above e+1 arrive two cycles after
+the rest of the record, which is when the receiving engine writes its parent
+bank. Cycle counts below are from the cycle in which a record is at an
+engine's input.
+
+=========================================  ===============================
+event                                      cycle
+=========================================  ===============================
+first-child slicer                         arrival
+square                                     arrival + 1
+add parent PED, load bank and comparators  arrival + 2
+first win, last parent arrived at a        a + 3 at the earliest
+record of a win at w leaves                w + 1
+deeper residuals of that record            w + 3
+root accepted at r, first survivor leaves  r + 4
+=========================================  ===============================
+
+At 8x8 this gives K + 3 cycles per level from one engine's first record to
+the next engine's first record when no engine waits.
+
+An engine has two parent banks. One loads a bundle while the other emits, so
+at fixed K the engine takes a new bundle every N cycles with no gap. An
+engine starts a bundle only when the bank that the bundle will load into at
+the next engine is free by the time its first record is written there, three
+cycles after the start. The next engine reports that time as a count of
+cycles (0 to 7, where 7 also means unknown), and the engine starts when it is
+3 or less. A bundle then leaves without a stall. The last engine starts a
+bundle only in a cycle with ``leaf_room_i`` high. The root is accepted when
+the first engine's count is 2 or less.
+
+Engines
+-------
+
+The first-child pipeline slices every live parent in one cycle against the
+P - 1 midpoints and, in parallel, subtracts every odd multiple of rr, so the
+slicer's count selects d(s0), d(s0+2) and d(s0-2) from the subtractor bank.
+The multiples of rr are kept per slot. The next stage squares the three
+distances in 12 bits and the third adds the parent PED and loads the slot's
+first child, its two side heads and its row of the comparison matrix.
+
+Each slot holds a current contender and the next one, so one slot can win in
+consecutive cycles. Each side holds its head's PED, symbol, next-level
+residual and first difference. Along a side, the increment follows
+
+    inc(s + 2g) = inc(s) + f,   f(next) = f + 8 rr^2
+
+where g is +1 up and -1 down, and the first differences start at
+inc(s0+2) - inc(s0) + 8 rr^2 and inc(s0-2) - inc(s0) + 8 rr^2. A side whose
+PED reaches 2^24 - 1 stays there, because |d| never falls along a side. The
+next-level residual steps by -2 R(j-1,j) g, kept unsaturated in 24 bits and
+clipped when the record leaves.
+
+The minimum finder is a K x K matrix of registered comparisons. A slot wins
+when it is below every other slot, and only the winner's row and column are
+compared again, against its next contender. The survivor's deeper residuals
+are read from the parent bank in the cycle after the win and updated by
+shift-and-add in the two cycles that follow.
+
+The controller gates the emit side of its engine (contender registers,
+comparison matrix, survivor registers and residual update) through the
+clock-gate wrapper whenever the engine has no bundle to emit, carries a
+pass-through bundle, or has sent its last survivor. The first-child pipeline,
+the bank loading and the handshake counters stay on the free-running clock.
+
+Ports
+-----
+
+=============  ====  ==========  ============================================
+port           dir   type        meaning
+=============  ====  ==========  ============================================
+clk            in    logic
+rst_ni         in    logic       asynchronous reset, active low
+test_en_i      in    logic       clock-gate test enable, low in operation
+bcast_i        in    hx_bcast_t  context broadcast
+root_valid_i   in    logic       root record of a bundle
+root_ready_o   out   logic
+root_rec_i     in    hx_rec_t
+root_bnd_i     in    hx_bnd_t
+leaf_valid_o   out   logic       record of the last engine
+leaf_first_o   out   logic       first record of a bundle
+leaf_last_o    out   logic       final record of a bundle
+leaf_rec_o     out   hx_rec_t
+leaf_bnd_o     out   hx_bnd_t
+leaf_room_i    in    logic       a bundle may start
+stat_o         out   hx_stat_t   nodes and K decisions of the cycle
+=============  ====  ==========  ============================================
