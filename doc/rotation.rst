@@ -1,0 +1,182 @@
+Rotation
+========
+
+hx_rot takes the received vectors of the dispatched jobs in order, groups
+them into bundles, rotates each vector by the Q1^H of its job and hands the
+tree one root record per bundle. It works from its own copy of Q1^H for each
+of the eight detection slots, which it captures from the context broadcast.
+
+Design
+------
+
+The unit has four parts:
+
+* a slot table, with one 1R1W register file of 64 words of 256 bits (word
+  8·slot + row holds row ``row`` of Q1^H) and, in flops, the stream count and
+  tag of each slot;
+* the job register, which holds the head dispatched job (slot, tag, stream
+  count, next vector index);
+* an issue stage with eight complex multiply-accumulate units, which forms
+  one row of ŷ = Q1^H y per cycle;
+* two bundle buffers used in turn, each holding one root record and its
+  sideband while it is filled and until the tree takes it.
+
+The rotation pipeline has three stages. In the issue cycle the 32 real
+products of one Q1^H row and the vector are formed and registered. The
+second stage adds them into four partial sums for the real part and four for
+the imaginary part. The third adds the partial sums and the rounding
+constant, shifts, saturates and writes the two real levels into the bundle
+buffer. Each stage holds one multiply or two adds.
+
+The first row of a vector is multiplied in the cycle the vector is popped,
+straight from ``vec_i``, and the vector is kept in a register for its other
+rows. ``vec_i`` must therefore come from a register in the raw vector buffer.
+The register file is read one cycle ahead of each issue. While no row is in
+progress it keeps reading the top row of the head job's slot, so a vector
+that arrives can start at once.
+
+Ports
+-----
+
+================  ===  ==============  ============================================
+port              dir  type            meaning
+================  ===  ==============  ============================================
+clk               in   logic
+rst_ni            in   logic           asynchronous reset, active low
+dispatch_valid_i  in   logic           a loaded job is offered
+dispatch_ready_o  out  logic           the job is taken when both are high
+dispatch_i        in   hx_dispatch_t   slot, tag and ring index of the job
+vec_valid_i       in   logic           a received vector is offered
+vec_ready_o       out  logic           the vector is popped when both are high
+vec_i             in   hx_vec_t        antenna samples, tag and job-end flag
+bcast_i           in   hx_bcast_t      context broadcast, no stall
+root_valid_o      out  logic           a root record is offered
+root_ready_i      in   logic           engine 0 takes the bundle when both are high
+root_rec_o        out  hx_rec_t        root record
+root_bnd_o        out  hx_bnd_t        bundle sideband
+================  ===  ==============  ============================================
+
+All three handshakes are plain valid/ready. The offering side holds its item
+stable from the cycle valid rises until the transfer, and valid never
+depends on ready. While rst_ni is low, dispatch_ready_o, vec_ready_o and
+root_valid_o are low.
+
+Slot capture
+------------
+
+A BcDesc beat stores the slot's stream count and tag and the antenna count
+of the load. A BcQh beat with index i writes row i into word 8·slot + i.
+Antennas at and above the load's antenna count are written as zero, so the
+samples that the raw vector buffer carries for unused antennas never reach
+ŷ. BcRcol beats are ignored. A slot is rewritten only while no dispatched
+job holds it, so no read ever meets a write of the same slot.
+
+Jobs and vectors
+----------------
+
+The job register takes the head of the dispatch queue when it is empty, or
+in the cycle the current job's last vector is popped. Vectors are then
+popped for that job until the one with ``job_end`` set, never by a count.
+The tag of every popped vector must equal the job's tag (an assertion). The
+first vector of a job has index 0 and every pop adds one.
+
+Bundles
+-------
+
+A bundle holds up to B vectors (its members) of one job, with n the job's
+stream count and L = 2n:
+
+========  =====  =============
+n         B      rows per bundle
+========  =====  =============
+1         8      8
+2         4      8
+3         2      6
+4         2      8
+5 to 8    1      n
+========  =====  =============
+
+A bundle is started in a free buffer by the first vector popped for it. The
+bundle closes when any of these holds:
+
+* it has B members;
+* its last member has ``job_end`` set;
+* no row is being issued, no vector is offered, the other buffer holds no
+  closed bundle and ``root_ready_i`` is high. This is the moment the tree
+  could take the bundle, so the bundle never waits for more vectors while
+  the tree is idle.
+
+While the other buffer still waits for the tree, an open bundle keeps
+taking vectors of its job up to B. A closed bundle is offered on root_valid_o
+once all its rows have been written, and bundles are offered in the order
+they were started.
+
+Arithmetic
+----------
+
+All values are two's complement integer codes. y is Q4.11 (16 bits) and
+Q1^H is Q1.14 (16 bits), both complex with I and Q parts. For row r of
+Q1^H (detection column r) and antennas a = 0 to 7:
+
+* every real product is formed exactly as a 32-bit signed integer with 25
+  fraction bits: qi·yi, qq·yq, qi·yq and qq·yi, where q = Q1^H[r][a] and
+  y = y[a], with no conjugation (the stored values are already those of
+  Q1^H);
+* the real sum is S_re = Σ_a (qi·yi − qq·yq) and the imaginary sum is
+  S_im = Σ_a (qi·yq + qq·yi), both exact in 36 bits. No product or partial
+  sum is rounded, so the order of accumulation does not change the result;
+* each sum is rounded to 11 fraction bits, half upward:
+  v = floor((S + 2^13) / 2^14), a 22-bit value;
+* v is saturated to the 20-bit range of Q8.11, from −2^19 to 2^19 − 1.
+
+The RTL adds antennas 2k and 2k+1 in the second stage (k = 0 to 3) and the
+four partial sums with 2^13 in the third.
+
+Root record
+-----------
+
+Member m of a bundle (m from 0) is the m-th vector popped into it. Real
+level j of a member is the real part of ŷ[j/2] for even j and the imaginary
+part for odd j. Engine position e = mL + ℓ slices real level L − 1 − ℓ, so
+row r of member m fills two positions:
+
+* res[mL + L − 2 − 2r] = rounded S_im of row r;
+* res[mL + L − 1 − 2r] = rounded S_re of row r.
+
+Rows are issued from r = n − 1 down to 0, so positions fill upward from
+mL and the top engine's levels are ready first. Positions at and above
+members·L are zero. The other fields are live = 1, ped = 0, path = 0,
+pass_live = 0 and pass_ped = 0.
+
+==============  ==========================================================
+sideband        value
+==============  ==========================================================
+slot, tag       the job's slot and tag
+first_index     index of member 0 within the job, counting from 0
+members         number of members, 1 to B
+levels          L = 2n
+job_end         the last member is the job's last vector
+==============  ==========================================================
+
+Timing
+------
+
+The issue stage takes one row a cycle with no gap between vectors or
+bundles of one job, so a bundle of R rows takes R cycles and the next can
+start in the following cycle. An 8x8 vector or a full bundle is issued in at
+most 8 cycles. A job change costs one cycle, to read the new slot's top row.
+
+At 8x8 the vector is popped in cycle t, its last row is issued in cycle
+t + 7 and written in cycle t + 9, and root_valid_o rises in cycle t + 10.
+That is the 10 cycles of the latency budget.
+
+Assertions
+----------
+
+* A popped vector carries the job's tag, and a vector is popped only while
+  a job is held.
+* A dispatched job's tag equals the tag of the slot's last BcDesc beat.
+* root_rec_o and root_bnd_o stay stable while root_valid_o is high and
+  root_ready_i is low.
+* A bundle never has more than B members, and members·L never exceeds 16.
+* The inputs obey the same stability rule (checked on dispatch_i and vec_i).
