@@ -1,0 +1,242 @@
+LLR generator and output formatter
+==================================
+
+hx_llr turns the last engine's candidate lists into one vector of 8-bit
+max-log LLRs per bundle member. hx_out packs those vectors into m_axis
+packets, adds one status beat per job and reports finished jobs. This chapter
+gives the arithmetic bit for bit and the ordering rules at m_axis, so that a
+model written from it matches the RTL exactly.
+
+Design
+------
+
+hx_llr works on the records as they arrive, one a cycle, and never stores a
+list. It has four pipeline stages:
+
+#. symbol decode: the bit labels of every candidate in the record, placed in
+   output order, the per-member bias sum W and the products PED·f;
+#. metric: the scaled, bias-corrected metric z of every member's candidate;
+#. minima: for every output bit, the running minimum of z over the
+   candidates whose bit is 0 and over those whose bit is 1;
+#. LLR: the difference of the two minima, rounded and saturated, or the clip
+   value, written into one of two bundle buffers.
+
+The minima registers are indexed by output position, 80 of them, so the
+permutation is undone on single label bits in stage 1 and never on LLR bytes.
+Stage 3 starts a new list on a bundle's first record, so bundles can follow
+each other with no gap. An emitter reads the bundle buffers in order and
+offers one vector a cycle.
+
+hx_out holds the vectors in a FIFO of eight entries (``VecDepth``). The head
+vector is sent straight from the FIFO, 16 LLRs a beat, and popped when its
+last beat is loaded into the output register. Status beats come from the
+end-of-job queue of the front end. Every m_axis output is a register.
+
+Ports
+-----
+
+hx_llr:
+
+============  ===  =============  ================================================
+port          dir  type           meaning
+============  ===  =============  ================================================
+clk           in   logic
+rst_ni        in   logic          asynchronous reset, active low
+bcast_i       in   hx_bcast_t     context broadcast, BcDesc beats are used
+leaf_valid_i  in   logic          a record of the last engine
+leaf_first_i  in   logic          first record of a bundle
+leaf_last_i   in   logic          final record of a bundle
+leaf_rec_i    in   hx_rec_t
+leaf_bnd_i    in   hx_bnd_t       bundle sideband, constant across the bundle
+leaf_room_o   out  logic          a bundle may start in the next cycle
+llr_valid_o   out  logic          an LLR vector is offered
+llr_ready_i   in   logic          the vector is taken when both are high
+llr_o         out  hx_llr_vec_t
+out_room_i    in   logic          hx_out can take a bundle's vectors
+============  ===  =============  ================================================
+
+hx_out:
+
+=============  ===  =============  ===============================================
+port           dir  type           meaning
+=============  ===  =============  ===============================================
+clk            in   logic
+rst_ni         in   logic          asynchronous reset, active low
+eoj_valid_i    in   logic          head of the end-of-job queue
+eoj_ready_o    out  logic          the record is popped when both are high
+eoj_i          in   hx_eoj_t
+llr_valid_i    in   logic
+llr_ready_o    out  logic
+llr_i          in   hx_llr_vec_t
+out_room_o     out  logic          the vector FIFO has eight free entries
+m_axis_*       out                 see ``interface.rst``
+done_o         out  hx_done_t      status beat accepted this cycle
+vec_evt_o      out  logic          last beat of a vector packet accepted
+=============  ===  =============  ===============================================
+
+While rst_ni is low, and in the first cycle after it rises, leaf_room_o,
+llr_valid_o, llr_ready_o, eoj_ready_o and m_axis_tvalid are low.
+
+Slot fields
+-----------
+
+On every ``bcast_i`` beat with ``valid`` set and kind BcDesc, hx_llr takes
+the hx_slot_desc_t in the low bits of the payload and keeps, for the beat's
+slot, n = ``streams``, ``mod_det``, ``perm``, ``inv_sigma2``, ``llr_scale``
+and ``llr_clip``. Other beats are ignored. The derived fields below are ready
+two cycles after the BcDesc beat, so a bundle of the slot must not reach
+hx_llr earlier than that (the broadcast's other 16 beats give far more).
+
+With b_i = ``mod_det[i]`` + 1 the bits per axis of detection column i, for
+i < n:
+
+==========  ========================================================  =======
+field       value                                                     width
+==========  ========================================================  =======
+f           ``inv_sigma2`` · ``llr_scale``                             32
+B           Σ over i < n of 2·b_i, the LLRs per vector                 7
+off_i       Σ over i' < n with perm[i'] < perm[i] of 2·b_i'            7
+==========  ========================================================  =======
+
+σ² itself is not used. The bias σ²·‖s‖² of the regularised metric, divided
+by σ² for the LLR, is ‖s‖², so the correction is made directly in LLR units
+(see Metric).
+
+Candidates
+----------
+
+A bundle holds M = ``leaf_bnd_i.members`` vectors and arrives as records
+x = 0 .. N−1 on consecutive cycles, with ``leaf_first_i`` on record 0 and
+``leaf_last_i`` on record N−1. N = 1 is allowed. Let L = 2n. In record x,
+member m has a candidate when ``live`` is set for m = M−1, and when bit m of
+``pass_live`` is set for m < M−1. Its PED p is ``ped`` for m = M−1 and
+``pass_ped[m]`` otherwise.
+
+The PAM index of the candidate of member m on axis a (0 for I, 1 for Q) of
+detection column i is u = ``path[e]`` with e = mL + L − 1 − (2i + a). The
+axis has P = 2^b_i levels, and the odd-integer symbol is s = 2u − (P − 1).
+
+Metric
+------
+
+Every candidate gets one metric z, in units of 1/16 LLR code. With the slot's
+``llr_scale`` code sc:
+
+.. code-block:: text
+
+    w(mod, u) = s² · E[mod]            E = 8388608, 1677722, 399458, 98690, 24600
+    W         = Σ over i < n, a in {0, 1} of w(mod_det[i], u(i, a))
+    z         = min(2^20 − 1, max(0, floor((p · f − W · sc) / 2^24)))
+
+E[mod] is round(2^24 / Es) for Es = 2, 10, 42, 170, 682 (QPSK to 1024-QAM),
+so W/2^24 is ‖s_unit‖² and W·sc/2^28 is the bias in LLR codes. p·f/2^28 is
+PED/σ² scaled to LLR codes in the same way. Every product is exact: p·f fits
+56 bits and W·sc fits 37. The division is a floor (an arithmetic shift), and
+any result below zero becomes zero. w is defined by the formula for every u of
+0 to 31, including indices at or above P.
+
+Bit labels
+----------
+
+The label of index u on an axis of b bits is g = u xor (u >> 1). Its bit t,
+for t = 0 .. b−1, is bit b−1−t of g, so t = 0 is the most significant.
+
+The LLR vector of a member holds B values. Original stream o of the member
+is detection column i with perm[i] = o, and its values start at position
+off_i: positions off_i + t for t < b_i carry the I bits t, and positions
+off_i + b_i + t carry the Q bits t. The candidate's label at position k is
+written c_k below.
+
+LLRs
+----
+
+For every member and every position k < B, over that member's candidates in
+the bundle:
+
+* M0 is the least z among candidates with c_k = 0, and M1 the least z among
+  those with c_k = 1.
+
+The LLR at position k is then:
+
+=====================  =====================================================
+candidates             LLR
+=====================  =====================================================
+both values, M1 ≥ M0   min(127, (M1 − M0 + 8) >> 4)
+both values, M1 < M0   −min(127, (M0 − M1 + 8) >> 4)
+only c_k = 0           +``llr_clip``
+only c_k = 1           −``llr_clip``
+none                   0
+=====================  =====================================================
+
+The hard decision is the candidate of least z, the lower record index
+winning a tie. Because it holds the least z of its own bit value, no LLR
+has the sign opposite to its bit: a positive LLR means bit 0. An LLR can be
+zero when M0 and M1 differ by less than half a code. A member with no
+candidate at all does not arise from the tree, which always sends record 0
+with every member present, and an assertion checks this.
+
+Vectors
+-------
+
+hx_llr offers M vectors per bundle, member 0 first:
+
+==========  ==================================================================
+field       value
+==========  ==================================================================
+tag         ``leaf_bnd_i.tag``
+index       ``first_index`` + m, modulo 64
+job_end     ``leaf_bnd_i.job_end`` on member M−1, zero on the others
+bytes       B
+llr[k]      the LLR at position k for k < B, zero for k ≥ B
+==========  ==================================================================
+
+Flow and timing
+---------------
+
+A bundle holds one of the two bundle buffers from its first record until its
+last vector has been taken. ``leaf_room_o`` is high in a cycle when
+``out_room_i`` is high and fewer than two bundles hold a buffer, counting a
+bundle whose first record is at the input in that cycle. The last engine
+decides to start a bundle one cycle before its first record, so a first
+record may arrive only in a cycle after one with ``leaf_room_o`` high. An
+assertion checks this. No record is ever refused.
+
+The first vector of a bundle is offered in the fourth cycle after the cycle
+of its final record, and the others follow one a cycle while
+``llr_ready_i`` is high. At K = 10 a bundle of one 8x8 vector every ten
+cycles passes with no stall.
+
+Output formatter
+----------------
+
+hx_out takes a vector whenever its FIFO is not full and raises
+``out_room_o`` while the FIFO has at least eight free entries. A vector
+taken in cycle t can be on m_axis in cycle t + 2.
+
+A vector leaves as ⌈bytes/16⌉ beats. Byte k of beat j is ``llr[16j + k]``,
+``m_axis_tkeep`` is all ones except on the last beat, where it has one bit
+per remaining LLR from bit 0, and ``m_axis_tlast`` marks the last beat.
+``m_axis_tuser`` is {1'b0, 1'b0, index, tag}. Data bytes without keep are
+zero. The status beat is laid out as in ``interface.rst``, with
+``m_axis_tuser`` = {1'b0, 1'b1, 6'd0, tag}.
+
+hx_out counts the vector packets it has started for the head job. Between
+packets it chooses the next one as follows:
+
+#. when ``eoj_valid_i`` is high and the count equals ``eoj_i.delivered``, the
+   status beat of that job, which also pops the record and clears the count;
+#. otherwise, when the FIFO holds a vector and no vector with ``job_end``
+   has been started since the last status beat, that vector's packet;
+#. otherwise nothing.
+
+A job with no delivered vectors therefore gets its status beat as soon as
+its record is at the head, and a vector of the next job never passes the
+status beat of the current one. Assertions check that each started vector
+carries the head job's tag whenever a record is at the head, and that a
+vector with ``job_end`` is the job's last delivered one.
+
+``done_o.valid`` is high, with the popped record in ``done_o.eoj``, in the
+cycle a status beat is accepted on m_axis. ``vec_evt_o`` is high in the
+cycle the last beat of a vector packet is accepted. Once
+``m_axis_tvalid`` is high, the beat stays unchanged until
+``m_axis_tready`` is high.
