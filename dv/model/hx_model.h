@@ -381,6 +381,12 @@ std::vector<Record> tree(const SlotDesc&, const RColumns&, const Record& root, c
                          TreeStats* stats = nullptr);
 std::vector<LlrVec> llr(const SlotDesc&, const std::vector<Record>&, const Bundle&);
 
+// Hard decision of every member, PAM index per original stream, I then Q
+struct Decision {
+  std::array<uint8_t, 2 * kMaxStreams> index{};
+};
+std::vector<Decision> hard_decisions(const SlotDesc&, const std::vector<Record>&, const Bundle&);
+
 // Bundle size for a slot: 1 above four streams, otherwise floor(16 / (2 n))
 int bundle_members(int streams);
 
@@ -435,6 +441,8 @@ class Detector {
 
  private:
   enum class InState { kHeader, kChannel, kNoise, kVectors, kDrop };
+
+  explicit Detector(int);
 
   void finish_job();
   void start_drop(uint8_t status);

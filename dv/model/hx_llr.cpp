@@ -1,0 +1,127 @@
+#include <algorithm>
+
+#include "hx_model.h"
+
+namespace hx {
+
+namespace {
+
+constexpr std::array<int64_t, 5> kInvEnergy = {8388608, 1677722, 399458, 98690, 24600};
+constexpr int64_t kMetricMax = (int64_t(1) << 20) - 1;
+
+struct Layout {
+  int bytes = 0;
+  std::array<int, kMaxStreams> offset{};  // first LLR of detection column i
+};
+
+Layout layout_of(const SlotDesc& desc) {
+  Layout lay;
+  const int n = desc.streams;
+  for (int i = 0; i < n; ++i) {
+    lay.bytes += 2 * mod_bits(desc.mod_det[i]);
+    for (int k = 0; k < n; ++k)
+      if (desc.perm[k] < desc.perm[i]) lay.offset[i] += 2 * mod_bits(desc.mod_det[k]);
+  }
+  return lay;
+}
+
+struct Candidate {
+  int64_t z = 0;
+  std::array<uint8_t, kMaxBits> label{};
+  std::array<uint8_t, 2 * kMaxStreams> index{};  // original stream, I then Q
+};
+
+// Candidates of member m in record order
+std::vector<Candidate> candidates(const SlotDesc& desc, const std::vector<Record>& records, const Bundle& bundle,
+                                  int m) {
+  const int n = desc.streams;
+  const int levels = 2 * n;
+  const int members = bundle.members;
+  const Layout lay = layout_of(desc);
+  const int64_t f = int64_t(desc.inv_sigma2) * desc.llr_scale;
+
+  std::vector<Candidate> list;
+  for (const Record& rec : records) {
+    bool present = m == members - 1 ? rec.live : ((rec.pass_live >> m) & 1);
+    if (!present) continue;
+    int64_t p = m == members - 1 ? rec.ped : rec.pass_ped[m];
+
+    Candidate cand;
+    int64_t w_sum = 0;
+    for (int i = 0; i < n; ++i) {
+      int mod = std::min<int>(desc.mod_det[i], k1024Qam);
+      int bits = mod_bits(mod);
+      int pam = pam_size(mod);
+      for (int axis = 0; axis < 2; ++axis) {
+        int u = rec.path[m * levels + levels - 1 - (2 * i + axis)];
+        int64_t s = 2 * u - (pam - 1);
+        w_sum += s * s * kInvEnergy[mod];
+        int gray = u ^ (u >> 1);
+        for (int t = 0; t < bits; ++t)
+          cand.label[lay.offset[i] + axis * bits + t] = uint8_t((gray >> (bits - 1 - t)) & 1);
+        cand.index[2 * desc.perm[i] + axis] = uint8_t(u);
+      }
+    }
+    int64_t num = p * f - w_sum * desc.llr_scale;
+    int64_t z = num >= 0 ? num >> 24 : 0;
+    cand.z = std::min(kMetricMax, z);
+    list.push_back(cand);
+  }
+  return list;
+}
+
+int best_of(const std::vector<Candidate>& list) {
+  int best = 0;
+  for (int x = 1; x < int(list.size()); ++x)
+    if (list[x].z < list[best].z) best = x;
+  return best;
+}
+
+}  // namespace
+
+std::vector<LlrVec> llr(const SlotDesc& desc, const std::vector<Record>& records, const Bundle& bundle) {
+  const Layout lay = layout_of(desc);
+  std::vector<LlrVec> out;
+  for (int m = 0; m < bundle.members; ++m) {
+    auto list = candidates(desc, records, bundle, m);
+    LlrVec vec;
+    vec.tag = bundle.tag;
+    vec.index = uint8_t((bundle.first_index + m) % 64);
+    vec.job_end = bundle.job_end && m == bundle.members - 1;
+    vec.bytes = uint8_t(lay.bytes);
+    for (int k = 0; k < lay.bytes; ++k) {
+      int64_t min0 = -1, min1 = -1;
+      for (const Candidate& c : list) {
+        int64_t& slot = c.label[k] ? min1 : min0;
+        if (slot < 0 || c.z < slot) slot = c.z;
+      }
+      int value;
+      if (min0 >= 0 && min1 >= 0) {
+        value = min1 >= min0 ? int(std::min<int64_t>(127, (min1 - min0 + 8) >> 4))
+                             : -int(std::min<int64_t>(127, (min0 - min1 + 8) >> 4));
+      } else if (min0 >= 0) {
+        value = desc.llr_clip;
+      } else if (min1 >= 0) {
+        value = -desc.llr_clip;
+      } else {
+        value = 0;
+      }
+      vec.llr[k] = int8_t(value);
+    }
+    out.push_back(vec);
+  }
+  return out;
+}
+
+std::vector<Decision> hard_decisions(const SlotDesc& desc, const std::vector<Record>& records, const Bundle& bundle) {
+  std::vector<Decision> out;
+  for (int m = 0; m < bundle.members; ++m) {
+    auto list = candidates(desc, records, bundle, m);
+    Decision d;
+    if (!list.empty()) d.index = list[best_of(list)].index;
+    out.push_back(d);
+  }
+  return out;
+}
+
+}  // namespace hx

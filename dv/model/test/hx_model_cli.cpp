@@ -1,0 +1,115 @@
+#include <iostream>
+#include <string>
+
+#include "hx_model.h"
+
+// Reads jobs as whitespace-separated integers on stdin and prints the model's
+// QR, context and per-vector results, one line each, for the Python checks.
+//
+//   job n m sigma2 k_policy k_fixed k_low k_high kappa_th sic ltv htv
+//       llr_scale llr_clip count mod[0..n-1] h[c][a].(i q) y[v][a].(i q)
+//
+// "cond" in place of "job" takes the same fields with count 0 and prints only
+// the context line.
+
+using namespace hx;
+
+namespace {
+
+void print_qr(const QrRes& q, int n, int m) {
+  std::cout << "qr";
+  for (int k = 0; k < n; ++k) std::cout << ' ' << int(q.perm[k]);
+  for (int k = 0; k < n; ++k) std::cout << ' ' << q.r.diag[k];
+  for (int k = 0; k < n; ++k)
+    for (int l = k + 1; l < n; ++l) std::cout << ' ' << q.r.off[off_index(k, l)].i << ' ' << q.r.off[off_index(k, l)].q;
+  for (int k = 0; k < n; ++k)
+    for (int a = 0; a < m; ++a) std::cout << ' ' << q.qh[k][a].i << ' ' << q.qh[k][a].q;
+  std::cout << ' ' << q.inv_sigma2 << '\n';
+}
+
+void print_ctx(const Ctx& c) {
+  std::cout << "ctx " << c.kappa << ' ' << int(c.chan_k) << ' ' << int(c.singular) << '\n';
+}
+
+}  // namespace
+
+int main() {
+  std::ios::sync_with_stdio(false);
+  std::string word;
+  while (std::cin >> word) {
+    if (word != "job" && word != "cond") {
+      std::cerr << "unknown command " << word << '\n';
+      return 1;
+    }
+    int n, m, sigma2, policy, k_fixed, k_low, k_high, kappa_th, sic, ltv, htv, scale, clip, count;
+    std::cin >> n >> m >> sigma2 >> policy >> k_fixed >> k_low >> k_high >> kappa_th >> sic >> ltv >> htv >>
+        scale >> clip >> count;
+    if (!std::cin || n < 1 || n > kMaxStreams || m < n || m > kMaxAntennas || count < 0 || count > kMaxVectors) {
+      std::cerr << "bad job line\n";
+      return 1;
+    }
+    Channel chan;
+    Cfg& cfg = chan.job.cfg;
+    cfg.enable = true;
+    cfg.streams = uint8_t(n);
+    cfg.antennas = uint8_t(m);
+    cfg.k_policy = uint8_t(policy);
+    cfg.k_fixed = uint8_t(k_fixed);
+    cfg.k_low = uint8_t(k_low);
+    cfg.k_high = uint8_t(k_high);
+    cfg.kappa_th = uint16_t(kappa_th);
+    cfg.sic_en = sic != 0;
+    cfg.ltv = uint32_t(ltv);
+    cfg.htv = uint32_t(htv);
+    cfg.llr_scale = uint8_t(scale);
+    cfg.llr_clip = uint8_t(clip);
+    cfg.mod.fill(0);
+    for (int s = 0; s < n; ++s) {
+      int mod;
+      std::cin >> mod;
+      cfg.mod[s] = uint8_t(mod);
+    }
+    chan.job.declared = uint8_t(count);
+    chan.job.sigma2 = clamp_sigma2(uint32_t(sigma2), &chan.job.sigma2_clamped);
+    chan.job.holds_ref = true;
+    for (int c = 0; c < n; ++c)
+      for (int a = 0; a < m; ++a) std::cin >> chan.h[c][a].i >> chan.h[c][a].q;
+    std::vector<Vec> vectors(count);
+    for (auto& v : vectors)
+      for (int a = 0; a < m; ++a) std::cin >> v.y[a].i >> v.y[a].q;
+    if (!std::cin) {
+      std::cerr << "short input\n";
+      return 1;
+    }
+
+    QrRes q = qr(chan);
+    Ctx ctx = cond(q);
+    if (word == "cond") {
+      print_ctx(ctx);
+      continue;
+    }
+    print_qr(q, n, m);
+    print_ctx(ctx);
+
+    SlotDesc desc = slot_desc(ctx);
+    RColumns cols = r_columns(desc, ctx.r);
+    int members = bundle_members(n);
+    for (int first = 0; first < count; first += members) {
+      int last = std::min(count, first + members);
+      std::vector<Vec> group(vectors.begin() + first, vectors.begin() + last);
+      Bundle bundle;
+      Record root = rotate(ctx, desc, group, 0, uint8_t(first), last == count, bundle);
+      auto records = tree(desc, cols, root, bundle);
+      auto decisions = hard_decisions(desc, records, bundle);
+      auto llrs = llr(desc, records, bundle);
+      for (int i = 0; i < int(llrs.size()); ++i) {
+        std::cout << "vec " << first + i;
+        for (int s = 0; s < 2 * n; ++s) std::cout << ' ' << int(decisions[i].index[s]);
+        std::cout << ' ' << int(llrs[i].bytes);
+        for (int b = 0; b < llrs[i].bytes; ++b) std::cout << ' ' << int(llrs[i].llr[b]);
+        std::cout << '\n';
+      }
+    }
+  }
+  return 0;
+}
