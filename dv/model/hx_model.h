@@ -95,7 +95,6 @@ int off_index(int row, int col);  // hx_off_index, row < col
 struct Cplx {
   int32_t i = 0;
   int32_t q = 0;
-  bool operator==(const Cplx&) const = default;
 };
 
 struct Cfg {
@@ -116,7 +115,6 @@ struct Cfg {
   uint32_t htv = 49152;
   uint8_t llr_scale = 0x20;
   uint8_t llr_clip = 64;
-  bool operator==(const Cfg&) const = default;
 };
 
 struct Job {
@@ -129,7 +127,6 @@ struct Job {
   bool sigma2_clamped = false;
   uint32_t sigma2 = 0;
   Cfg cfg;
-  bool operator==(const Job&) const = default;
 };
 
 struct Eoj {
@@ -141,7 +138,6 @@ struct Eoj {
   uint8_t delivered = 0;
   bool holds_ref = false;
   bool sigma2_clamped = false;
-  bool operator==(const Eoj&) const = default;
 };
 
 using CMat = std::array<std::array<Cplx, kMaxAntennas>, kMaxStreams>;
@@ -149,19 +145,16 @@ using CMat = std::array<std::array<Cplx, kMaxAntennas>, kMaxStreams>;
 struct Channel {
   Job job;
   CMat h;  // h[column][antenna], Q4.11
-  bool operator==(const Channel&) const = default;
 };
 
 struct RMat {
   std::array<int32_t, kMaxStreams> diag{};  // Q6.11
   std::array<Cplx, kOffDiag> off{};         // index off_index(row, column)
-  bool operator==(const RMat&) const = default;
 };
 
 struct Gram {
   std::array<int32_t, kMaxStreams> diag{};  // Q15.16
   std::array<Cplx, kOffDiag> off{};
-  bool operator==(const Gram&) const = default;
 };
 
 using Perm = std::array<uint8_t, kMaxStreams>;  // perm[i] = original stream of detection column i
@@ -173,7 +166,6 @@ struct QrRes {
   Gram gram;  // H^H H in detection order
   CMat qh;    // qh[row][antenna], Q1.14
   uint32_t inv_sigma2 = 0;
-  bool operator==(const QrRes&) const = default;
 };
 
 struct Ctx {
@@ -185,7 +177,6 @@ struct Ctx {
   uint16_t kappa = 0;
   uint8_t chan_k = 0;
   bool singular = false;
-  bool operator==(const Ctx&) const = default;
 };
 
 struct SlotDesc {
@@ -208,7 +199,6 @@ struct SlotDesc {
   uint32_t inv_sigma2 = 0;
   uint8_t llr_scale = 0;
   uint8_t llr_clip = 0;
-  bool operator==(const SlotDesc&) const = default;
 };
 
 struct Bcast {
@@ -218,27 +208,23 @@ struct Bcast {
   uint8_t index = 0;
   bool last = false;
   std::array<uint32_t, words_for(kBcastWidth)> payload{};  // little-endian words
-  bool operator==(const Bcast&) const = default;
 };
 
 struct Done {
   bool valid = false;
   Eoj eoj;
-  bool operator==(const Done&) const = default;
 };
 
 struct Dispatch {
   uint8_t slot = 0;
   uint8_t tag = 0;
   uint8_t ctx = 0;
-  bool operator==(const Dispatch&) const = default;
 };
 
 struct Vec {
   std::array<Cplx, kMaxAntennas> y{};  // Q4.11
   uint8_t tag = 0;
   bool job_end = false;
-  bool operator==(const Vec&) const = default;
 };
 
 struct Record {
@@ -248,7 +234,6 @@ struct Record {
   uint8_t pass_live = 0;  // bit m: member m's candidate present
   std::array<uint32_t, kMaxStreams> pass_ped{};
   std::array<int32_t, kMaxLevels> res{};  // Q8.11 per engine position
-  bool operator==(const Record&) const = default;
 };
 
 struct Bundle {
@@ -258,7 +243,6 @@ struct Bundle {
   uint8_t members = 1;
   uint8_t levels = 0;
   bool job_end = false;
-  bool operator==(const Bundle&) const = default;
 };
 
 struct LlrVec {
@@ -267,7 +251,6 @@ struct LlrVec {
   bool job_end = false;
   uint8_t bytes = 0;
   std::array<int8_t, kMaxBits> llr{};  // llr[0] is stream 0, bit 0
-  bool operator==(const LlrVec&) const = default;
 };
 
 struct Stat {
@@ -275,7 +258,6 @@ struct Stat {
   uint16_t nodes = 0;
   uint8_t decisions = 0;
   uint16_t k_sum = 0;
-  bool operator==(const Stat&) const = default;
 };
 
 struct Err {
@@ -283,8 +265,10 @@ struct Err {
   uint8_t tag = 0;
   uint8_t set = 0;
   uint16_t group = 0;
-  bool operator==(const Err&) const = default;
 };
+
+inline bool operator==(const Cplx& a, const Cplx& b) { return a.i == b.i && a.q == b.q; }
+inline bool operator!=(const Cplx& a, const Cplx& b) { return !(a == b); }
 
 // BIT FIELDS
 // Words are little-endian 32-bit words, as Verilator holds a packed value
@@ -334,6 +318,30 @@ void unpack(const uint32_t* words, Bundle&);
 void unpack(const uint32_t* words, LlrVec&);
 void unpack(const uint32_t* words, Stat&);
 void unpack(const uint32_t* words, Err&);
+
+// Equality of the packed form
+#define HX_EQUALITY(T)                \
+  bool operator==(const T&, const T&); \
+  bool operator!=(const T&, const T&);
+HX_EQUALITY(Cfg)
+HX_EQUALITY(Job)
+HX_EQUALITY(Eoj)
+HX_EQUALITY(Channel)
+HX_EQUALITY(RMat)
+HX_EQUALITY(Gram)
+HX_EQUALITY(QrRes)
+HX_EQUALITY(Ctx)
+HX_EQUALITY(SlotDesc)
+HX_EQUALITY(Bcast)
+HX_EQUALITY(Done)
+HX_EQUALITY(Dispatch)
+HX_EQUALITY(Vec)
+HX_EQUALITY(Record)
+HX_EQUALITY(Bundle)
+HX_EQUALITY(LlrVec)
+HX_EQUALITY(Stat)
+HX_EQUALITY(Err)
+#undef HX_EQUALITY
 
 template <class T>
 T unpack_as(const Words& words) {
@@ -396,8 +404,12 @@ struct OutBeat {
   uint16_t tkeep = 0;
   uint16_t tuser = 0;
   bool tlast = false;
-  bool operator==(const OutBeat&) const = default;
 };
+
+inline bool operator==(const OutBeat& a, const OutBeat& b) {
+  return a.tdata == b.tdata && a.tkeep == b.tkeep && a.tuser == b.tuser && a.tlast == b.tlast;
+}
+inline bool operator!=(const OutBeat& a, const OutBeat& b) { return !(a == b); }
 
 std::vector<OutBeat> vector_beats(const LlrVec&);
 OutBeat status_beat(const Eoj&);

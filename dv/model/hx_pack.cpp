@@ -1,4 +1,4 @@
-#include <stdexcept>
+#include <type_traits>
 
 #include "hx_model.h"
 
@@ -54,6 +54,9 @@ int off_index(int row, int col) { return row * (2 * kMaxStreams - row - 1) / 2 +
 // description sizes, packs and unpacks it.
 
 namespace {
+
+template <class S, class T>
+using EnableFor = std::enable_if_t<std::is_same_v<std::remove_const_t<S>, T>, int>;
 
 struct Sizer {
   int bits = 0;
@@ -114,8 +117,8 @@ void visit_perm(V& v, P& perm) {
   for (int i = kMaxStreams - 1; i >= 0; --i) v.u(perm[i], 3);
 }
 
-template <class V, class S>
-void visit(V& v, S& c) requires std::is_same_v<std::remove_const_t<S>, Cfg> {
+template <class V, class S, EnableFor<S, Cfg> = 0>
+void visit(V& v, S& c) {
   v.u(c.enable, 1);
   v.u(c.streams, 4);
   v.u(c.antennas, 4);
@@ -135,8 +138,8 @@ void visit(V& v, S& c) requires std::is_same_v<std::remove_const_t<S>, Cfg> {
   v.u(c.llr_clip, 7);
 }
 
-template <class V, class S>
-void visit(V& v, S& j) requires std::is_same_v<std::remove_const_t<S>, Job> {
+template <class V, class S, EnableFor<S, Job> = 0>
+void visit(V& v, S& j) {
   v.u(j.tag, 8);
   v.u(j.set, 3);
   v.u(j.group, 16);
@@ -148,8 +151,8 @@ void visit(V& v, S& j) requires std::is_same_v<std::remove_const_t<S>, Job> {
   visit(v, j.cfg);
 }
 
-template <class V, class S>
-void visit(V& v, S& e) requires std::is_same_v<std::remove_const_t<S>, Eoj> {
+template <class V, class S, EnableFor<S, Eoj> = 0>
+void visit(V& v, S& e) {
   v.u(e.tag, 8);
   v.u(e.set, 3);
   v.u(e.group, 16);
@@ -160,26 +163,26 @@ void visit(V& v, S& e) requires std::is_same_v<std::remove_const_t<S>, Eoj> {
   v.u(e.sigma2_clamped, 1);
 }
 
-template <class V, class S>
-void visit(V& v, S& c) requires std::is_same_v<std::remove_const_t<S>, Channel> {
+template <class V, class S, EnableFor<S, Channel> = 0>
+void visit(V& v, S& c) {
   visit(v, c.job);
   visit_cmat(v, c.h);
 }
 
-template <class V, class S>
-void visit(V& v, S& r) requires std::is_same_v<std::remove_const_t<S>, RMat> {
+template <class V, class S, EnableFor<S, RMat> = 0>
+void visit(V& v, S& r) {
   for (int i = kMaxStreams - 1; i >= 0; --i) v.s(r.diag[i], kRWidth);
   for (int i = kOffDiag - 1; i >= 0; --i) visit_cplx(v, r.off[i], kRWidth);
 }
 
-template <class V, class S>
-void visit(V& v, S& g) requires std::is_same_v<std::remove_const_t<S>, Gram> {
+template <class V, class S, EnableFor<S, Gram> = 0>
+void visit(V& v, S& g) {
   for (int i = kMaxStreams - 1; i >= 0; --i) v.s(g.diag[i], kGramWidth);
   for (int i = kOffDiag - 1; i >= 0; --i) visit_cplx(v, g.off[i], kGramWidth);
 }
 
-template <class V, class S>
-void visit(V& v, S& q) requires std::is_same_v<std::remove_const_t<S>, QrRes> {
+template <class V, class S, EnableFor<S, QrRes> = 0>
+void visit(V& v, S& q) {
   visit(v, q.job);
   visit_perm(v, q.perm);
   visit(v, q.r);
@@ -188,8 +191,8 @@ void visit(V& v, S& q) requires std::is_same_v<std::remove_const_t<S>, QrRes> {
   v.u(q.inv_sigma2, kInvSigma2Width);
 }
 
-template <class V, class S>
-void visit(V& v, S& c) requires std::is_same_v<std::remove_const_t<S>, Ctx> {
+template <class V, class S, EnableFor<S, Ctx> = 0>
+void visit(V& v, S& c) {
   visit(v, c.job);
   visit_perm(v, c.perm);
   visit(v, c.r);
@@ -200,8 +203,8 @@ void visit(V& v, S& c) requires std::is_same_v<std::remove_const_t<S>, Ctx> {
   v.u(c.singular, 1);
 }
 
-template <class V, class S>
-void visit(V& v, S& d) requires std::is_same_v<std::remove_const_t<S>, SlotDesc> {
+template <class V, class S, EnableFor<S, SlotDesc> = 0>
+void visit(V& v, S& d) {
   v.u(d.tag, 8);
   v.u(d.set, 3);
   v.u(d.streams, 4);
@@ -223,8 +226,8 @@ void visit(V& v, S& d) requires std::is_same_v<std::remove_const_t<S>, SlotDesc>
   v.u(d.llr_clip, 7);
 }
 
-template <class V, class S>
-void visit(V& v, S& b) requires std::is_same_v<std::remove_const_t<S>, Bcast> {
+template <class V, class S, EnableFor<S, Bcast> = 0>
+void visit(V& v, S& b) {
   v.u(b.valid, 1);
   v.u(b.slot, 3);
   v.u(b.kind, 2);
@@ -235,28 +238,28 @@ void visit(V& v, S& b) requires std::is_same_v<std::remove_const_t<S>, Bcast> {
   for (int i = words_for(kBcastWidth) - 2; i >= 0; --i) v.u(b.payload[i], 32);
 }
 
-template <class V, class S>
-void visit(V& v, S& d) requires std::is_same_v<std::remove_const_t<S>, Done> {
+template <class V, class S, EnableFor<S, Done> = 0>
+void visit(V& v, S& d) {
   v.u(d.valid, 1);
   visit(v, d.eoj);
 }
 
-template <class V, class S>
-void visit(V& v, S& d) requires std::is_same_v<std::remove_const_t<S>, Dispatch> {
+template <class V, class S, EnableFor<S, Dispatch> = 0>
+void visit(V& v, S& d) {
   v.u(d.slot, 3);
   v.u(d.tag, 8);
   v.u(d.ctx, 6);
 }
 
-template <class V, class S>
-void visit(V& v, S& x) requires std::is_same_v<std::remove_const_t<S>, Vec> {
+template <class V, class S, EnableFor<S, Vec> = 0>
+void visit(V& v, S& x) {
   for (int a = kMaxAntennas - 1; a >= 0; --a) visit_cplx(v, x.y[a], kSampleWidth);
   v.u(x.tag, 8);
   v.u(x.job_end, 1);
 }
 
-template <class V, class S>
-void visit(V& v, S& r) requires std::is_same_v<std::remove_const_t<S>, Record> {
+template <class V, class S, EnableFor<S, Record> = 0>
+void visit(V& v, S& r) {
   v.u(r.live, 1);
   for (int i = kMaxLevels - 1; i >= 0; --i) v.u(r.path[i], kSymWidth);
   v.u(r.ped, kPedWidth);
@@ -265,8 +268,8 @@ void visit(V& v, S& r) requires std::is_same_v<std::remove_const_t<S>, Record> {
   for (int i = kMaxLevels - 1; i >= 0; --i) v.s(r.res[i], kResWidth);
 }
 
-template <class V, class S>
-void visit(V& v, S& b) requires std::is_same_v<std::remove_const_t<S>, Bundle> {
+template <class V, class S, EnableFor<S, Bundle> = 0>
+void visit(V& v, S& b) {
   v.u(b.slot, 3);
   v.u(b.tag, 8);
   v.u(b.first_index, 6);
@@ -275,8 +278,8 @@ void visit(V& v, S& b) requires std::is_same_v<std::remove_const_t<S>, Bundle> {
   v.u(b.job_end, 1);
 }
 
-template <class V, class S>
-void visit(V& v, S& l) requires std::is_same_v<std::remove_const_t<S>, LlrVec> {
+template <class V, class S, EnableFor<S, LlrVec> = 0>
+void visit(V& v, S& l) {
   v.u(l.tag, 8);
   v.u(l.index, 6);
   v.u(l.job_end, 1);
@@ -284,16 +287,16 @@ void visit(V& v, S& l) requires std::is_same_v<std::remove_const_t<S>, LlrVec> {
   for (int i = kMaxBits - 1; i >= 0; --i) v.s(l.llr[i], kLlrWidth);
 }
 
-template <class V, class S>
-void visit(V& v, S& s) requires std::is_same_v<std::remove_const_t<S>, Stat> {
+template <class V, class S, EnableFor<S, Stat> = 0>
+void visit(V& v, S& s) {
   v.u(s.valid, 1);
   v.u(s.nodes, 10);
   v.u(s.decisions, 5);
   v.u(s.k_sum, 9);
 }
 
-template <class V, class S>
-void visit(V& v, S& e) requires std::is_same_v<std::remove_const_t<S>, Err> {
+template <class V, class S, EnableFor<S, Err> = 0>
+void visit(V& v, S& e) {
   v.u(e.status, 4);
   v.u(e.tag, 8);
   v.u(e.set, 3);
@@ -332,6 +335,8 @@ int packed_bits() {
 
 #define HX_PACK(T)                                                         \
   Words pack(const T& value) { return pack_any(value); }                   \
+  bool operator==(const T& a, const T& b) { return pack(a) == pack(b); }   \
+  bool operator!=(const T& a, const T& b) { return !(a == b); }            \
   void unpack(const uint32_t* words, T& value) { unpack_any(words, value); } \
   template int packed_bits<T>();
 

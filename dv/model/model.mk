@@ -1,7 +1,7 @@
 MODEL_DIR := dv/model
 MODEL_BUILD := build/model
 MODEL_CXX ?= g++
-MODEL_CXXFLAGS := -std=c++20 -O2 -Wall -Wextra -Werror -I$(MODEL_DIR)
+MODEL_CXXFLAGS := -std=c++17 -O2 -Wall -Wextra -Werror -I$(MODEL_DIR)
 MODEL_SRCS := $(wildcard $(MODEL_DIR)/hx_*.cpp)
 MODEL_HDRS := $(MODEL_DIR)/hx_model.h
 MODEL_PYTHON ?= python3
@@ -29,7 +29,7 @@ $(MODEL_BUILD)/hx_model_cli: $(MODEL_DIR)/test/hx_model_cli.cpp $(MODEL_BUILD)/l
 
 $(MODEL_BUILD)/probe/pack_probe: $(MODEL_DIR)/test/hx_pack_probe.sv $(MODEL_DIR)/test/pack_probe_main.cpp \
     $(MODEL_DIR)/hx_pack.cpp $(MODEL_HDRS) rtl/hx_pkg.sv
-	verilator --cc --exe --build --assert -Wall $(MODEL_VLT_WAIVERS) -O2 -CFLAGS "-O2 -std=c++20 -I$(CURDIR)/$(MODEL_DIR)" \
+	verilator --cc --exe --build --assert -Wall $(MODEL_VLT_WAIVERS) -O2 -CFLAGS "-O2 -std=c++17 -I$(CURDIR)/$(MODEL_DIR)" \
 	  --Mdir $(MODEL_BUILD)/probe --top-module hx_pack_probe -o pack_probe \
 	  rtl/hx_pkg.sv $(MODEL_DIR)/test/hx_pack_probe.sv $(CURDIR)/$(MODEL_DIR)/test/pack_probe_main.cpp \
 	  $(CURDIR)/$(MODEL_DIR)/hx_pack.cpp
