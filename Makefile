@@ -1,0 +1,114 @@
+SHELL := /bin/bash
+.SHELLFLAGS := -eu -o pipefail -c
+.DEFAULT_GOAL := help
+MAKEFLAGS += --no-builtin-rules --no-print-directory
+
+# SETTINGS
+NPROC := $(shell nproc 2>/dev/null || echo 2)
+JOBS ?= $(NPROC)
+PYTHON ?= python3
+VERILATOR ?= verilator
+SLANG ?= slang
+
+BUILD := build
+TOP := hx_detector
+TOP_FLIST := rtl/$(TOP).f
+FLISTS := $(sort $(wildcard rtl/*.f))
+SHIPPED := $(patsubst rtl/%.f,%,$(FLISTS))
+
+VLT_WAIVERS := dv/lint/verilator.vlt
+SLANG_WAIVERS := dv/lint/slang.flags
+KNOWN_ISSUES := dv/tests/known_issues.txt
+
+# UNIT AND MODEL FRAGMENTS
+UNIT_TESTS :=
+-include $(sort $(wildcard dv/unit/*/unit.mk))
+-include dv/model/model.mk
+
+# TOOL-SPECIFIC TARGETS
+include tools/tools.mk
+
+.PHONY: help all lint lint-flist test tb-build perf mutants mutants-draw clean
+
+help:
+	@echo "make lint         Verilator and slang on every shipped file list"
+	@echo "make test         unit tests and top-level tests, with short target measurements"
+	@echo "make elab         synthesis reads the whole design and checks its structure"
+	@echo "make perf         full-length measurements of the throughput, latency and switch targets"
+	@echo "make test-poppy   the top-level testbench built with the simulator"
+	@echo "make synth        full-size synthesis and timing at the slow corner"
+	@echo "make mutants      deliberate one-line faults applied to copies of the RTL"
+
+all: lint test elab
+
+# LINT
+LINT_DIR := $(BUILD)/lint
+LINT_TARGETS := $(addprefix lint-,$(SHIPPED))
+SLANG_FLAGS = $(shell grep -v '^\#' $(SLANG_WAIVERS) | sed 's/\#.*//')
+
+lint: lint-flist $(LINT_TARGETS)
+	@echo "lint: $(words $(SHIPPED)) shipped builds clean ($(SHIPPED))"
+
+# every hx_ source must be in the top file list, and every listed file must exist
+lint-flist:
+	@status=0; \
+	for file in $$(ls rtl/hx_*.sv rtl/hx_lib/*.sv); do \
+	  grep -qx "$$file" $(TOP_FLIST) || { echo "lint: $$file is missing from $(TOP_FLIST)"; status=1; }; \
+	done; \
+	for file in $$(grep -v '^\s*\(#\|//\|$$\)' $(TOP_FLIST)); do \
+	  test -f "$$file" || { echo "lint: $(TOP_FLIST) lists $$file, which does not exist"; status=1; }; \
+	done; \
+	exit $$status
+
+$(LINT_TARGETS): lint-%: rtl/%.f $(VLT_WAIVERS) $(SLANG_WAIVERS)
+	@mkdir -p $(LINT_DIR)
+	@echo "lint: $* (Verilator)"
+	@$(VERILATOR) --lint-only -Wall --assert --top-module $* $(VLT_WAIVERS) -f rtl/$*.f \
+	  > $(LINT_DIR)/$*.verilator.log 2>&1 || { cat $(LINT_DIR)/$*.verilator.log; exit 1; }
+	@echo "lint: $* (slang)"
+	@$(SLANG) --top $* $(SLANG_FLAGS) -f rtl/$*.f \
+	  > $(LINT_DIR)/$*.slang.log 2>&1 || { cat $(LINT_DIR)/$*.slang.log; exit 1; }
+	@grep -q "0 errors, 0 warnings" $(LINT_DIR)/$*.slang.log || { cat $(LINT_DIR)/$*.slang.log; exit 1; }
+
+# TOP-LEVEL TESTBENCH
+TB_DIR := $(BUILD)/tb
+TB_OBJ := $(TB_DIR)/obj
+TB_BIN := $(TB_OBJ)/V$(TOP)
+TB_SRCS := $(sort $(wildcard dv/tb/*.cpp))
+MODEL_SRCS ?= $(filter-out %_main.cpp %_test.cpp,$(sort $(wildcard dv/model/*.cpp)))
+TB_INCLUDES := -I$(CURDIR)/dv/tb -I$(CURDIR)/dv/model -I$(CURDIR)/sw
+TB_CFLAGS := -O2 -std=c++20 $(TB_INCLUDES)
+
+# options shared by every simulator build of the top-level testbench
+TB_VFLAGS := --cc --exe --build --assert -Wall -O2 \
+  --x-assign unique --x-initial unique \
+  --top-module $(TOP) -CFLAGS "$(TB_CFLAGS)" \
+  $(VLT_WAIVERS) -f $(TOP_FLIST)
+
+tb-build:
+	@mkdir -p $(TB_DIR)
+	$(VERILATOR) $(TB_VFLAGS) --Mdir $(TB_OBJ) -j $(JOBS) \
+	  $(addprefix $(CURDIR)/,$(TB_SRCS) $(MODEL_SRCS)) > $(TB_DIR)/build.log 2>&1 \
+	  || { tail -n 60 $(TB_DIR)/build.log; exit 1; }
+
+RUNNER := $(PYTHON) dv/tb/run_tests.py --jobs $(JOBS) --known $(KNOWN_ISSUES)
+
+test:
+	$(RUNNER) --out $(TB_DIR)/test \
+	  --units "$(UNIT_TESTS)" --make "$(MAKE)" \
+	  --build "$(MAKE) tb-build" --bin $(TB_BIN) --suite dv/tb/suite.txt
+
+perf:
+	$(RUNNER) --out $(TB_DIR)/perf \
+	  --build "$(MAKE) tb-build" --bin $(TB_BIN) --suite dv/tb/perf.txt
+
+# MUTANTS
+mutants:
+	bash dv/mutants/run.sh
+
+mutants-draw:
+	bash dv/mutants/draw.sh
+
+# HOUSEKEEPING
+clean:
+	rm -rf $(LINT_DIR) $(TB_DIR) $(BUILD)/elab $(BUILD)/mutants
