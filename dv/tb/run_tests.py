@@ -1,0 +1,182 @@
+#!/usr/bin/env python3
+"""Run unit test targets and top-level testbench seeds, and report one verdict."""
+import argparse
+import concurrent.futures
+import os
+import shlex
+import subprocess
+import sys
+import time
+
+UNIT_TIMEOUT_S = 900
+BUILD_TIMEOUT_S = 1800
+TEST_TIMEOUT_S = 600
+
+
+def read_known(path):
+    known = {}
+    if not path:
+        return known
+    with open(path, encoding="utf-8") as handle:
+        for number, line in enumerate(handle, 1):
+            line = line.strip()
+            if not line or line.startswith("#"):
+                continue
+            parts = line.split(None, 1)
+            if len(parts) < 2:
+                raise SystemExit(f"{path}:{number}: a known issue needs a reason: {line}")
+            known[parts[0]] = parts[1]
+    return known
+
+
+def read_suite(path):
+    runs = []
+    with open(path, encoding="utf-8") as handle:
+        for number, line in enumerate(handle, 1):
+            line = line.split("#", 1)[0].strip()
+            if not line:
+                continue
+            words = line.split()
+            if len(words) < 2:
+                raise SystemExit(f"{path}:{number}: expected 'test seeds [+plusargs]'")
+            test, seeds, extra = words[0], words[1], words[2:]
+            for seed in expand_seeds(seeds):
+                runs.append((test, seed, extra))
+    return runs
+
+
+def expand_seeds(text):
+    seeds = []
+    for part in text.split(","):
+        if "-" in part:
+            low, high = part.split("-")
+            seeds.extend(range(int(low), int(high) + 1))
+        else:
+            seeds.append(int(part))
+    return seeds
+
+
+def run_command(command, log_path, timeout, cwd=None):
+    start = time.monotonic()
+    with open(log_path, "w", encoding="utf-8") as log:
+        try:
+            result = subprocess.run(
+                command,
+                shell=isinstance(command, str),
+                stdout=log,
+                stderr=subprocess.STDOUT,
+                stdin=subprocess.DEVNULL,
+                timeout=timeout,
+                cwd=cwd,
+                check=False,
+            )
+            code = result.returncode
+        except subprocess.TimeoutExpired:
+            log.write(f"\nrunner: wall-clock time-out after {timeout} s\n")
+            code = "timeout"
+        except OSError as error:
+            log.write(f"\nrunner: could not start: {error}\n")
+            code = "no-start"
+    return code, time.monotonic() - start
+
+
+def unit_job(make, target, out):
+    log = os.path.join(out, "units", f"{target}.log")
+    code, seconds = run_command(f"{make} {shlex.quote(target)}", log, UNIT_TIMEOUT_S)
+    return target, code, seconds, log
+
+
+def test_job(binary, test, seed, extra, out):
+    name = f"{test}/{seed}"
+    log = os.path.join(out, "top", f"{test}.{seed}.log")
+    command = [binary, f"+test={test}", f"+seed={seed}",
+               "+verilator+rand+reset+2", f"+verilator+seed+{seed}"] + extra
+    code, seconds = run_command(command, log, TEST_TIMEOUT_S)
+    return name, code, seconds, log
+
+
+def measures_of(log):
+    found = []
+    try:
+        with open(log, encoding="utf-8", errors="replace") as handle:
+            for line in handle:
+                if line.startswith("MEASURE "):
+                    found.append(line[len("MEASURE "):].rstrip())
+    except OSError:
+        pass
+    return found
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--known", default="")
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--units", default="")
+    parser.add_argument("--make", default="make")
+    parser.add_argument("--build", default="")
+    parser.add_argument("--bin", default="")
+    parser.add_argument("--suite", default="")
+    args = parser.parse_args()
+
+    known = read_known(args.known)
+    runs = read_suite(args.suite) if args.suite else []
+    os.makedirs(os.path.join(args.out, "units"), exist_ok=True)
+    os.makedirs(os.path.join(args.out, "top"), exist_ok=True)
+    results = []
+
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        # unit targets and the top-level build side by side
+        pending = [pool.submit(unit_job, args.make, target, args.out)
+                   for target in args.units.split()]
+        built = True
+        if args.build:
+            log = os.path.join(args.out, "build.log")
+            code, seconds = run_command(args.build, log, BUILD_TIMEOUT_S)
+            if code != 0:
+                built = False
+                results.append(("build", code, seconds, log))
+        if runs and not os.path.isfile(args.bin):
+            built = False
+
+        if built:
+            pending += [pool.submit(test_job, args.bin, test, seed, extra, args.out)
+                        for test, seed, extra in runs]
+        else:
+            for test, seed, _ in runs:
+                results.append((f"{test}/{seed}", "no-build", 0.0, os.path.join(args.out, "build.log")))
+
+        for future in concurrent.futures.as_completed(pending):
+            results.append(future.result())
+
+    passed, failed, known_failed, measures = [], [], [], []
+    for name, code, seconds, log in sorted(results, key=lambda item: item[0]):
+        base = name.split("/")[0]
+        reason = known.get(name) or known.get(base)
+        measures += [f"{name}: {m}" for m in measures_of(log)]
+        if code == 0:
+            passed.append(name)
+            note = "  (listed as a known issue, now passes)" if reason else ""
+            print(f"PASS   {name:40s} {seconds:7.1f} s{note}")
+        elif reason:
+            known_failed.append(name)
+            print(f"KNOWN  {name:40s} {seconds:7.1f} s  {reason}")
+        else:
+            failed.append(name)
+            print(f"FAIL   {name:40s} {seconds:7.1f} s  exit {code}, log {log}")
+
+    if measures:
+        print("\nmeasurements:")
+        for line in measures:
+            print(f"  {line}")
+        with open(os.path.join(args.out, "measures.txt"), "w", encoding="utf-8") as handle:
+            handle.write("\n".join(measures) + "\n")
+
+    if known_failed:
+        print(f"\n{len(known_failed)} known issues failed as listed in {args.known}")
+    print(f"{len(passed)} passed, {len(failed)} failed")
+    return 1 if failed or not results else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

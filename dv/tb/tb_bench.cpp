@@ -1,0 +1,586 @@
+#include "tb_bench.h"
+
+#include <algorithm>
+#include <cinttypes>
+#include <cstdio>
+#include <sstream>
+
+#include "Vhx_detector.h"
+#include "hx_detector_regs.h"
+#include "verilated.h"
+
+namespace tb {
+
+namespace {
+
+constexpr int kMaxReportedErrors = 20;
+
+std::string hex_beat(const hx::OutBeat& beat) {
+  char text[96];
+  std::snprintf(text, sizeof(text), "%08x_%08x_%08x_%08x keep %04x user %04x last %d",
+                beat.tdata[3], beat.tdata[2], beat.tdata[1], beat.tdata[0], beat.tkeep,
+                beat.tuser, beat.tlast);
+  return text;
+}
+
+uint32_t field(const std::array<uint32_t, 4>& data, int lsb, int width) {
+  return static_cast<uint32_t>(hx::get_bits(data.data(), lsb, width));
+}
+
+bool is_staging(uint32_t addr) { return addr >= HX_STG_SHAPE && addr <= HX_STG_LLR; }
+
+hx::Cfg cfg_from_words(const std::array<uint32_t, 8>& words) {
+  hx::Cfg cfg;
+  cfg.enable = words[0] & 1u;
+  cfg.streams = (words[0] >> 4) & 0xFu;
+  cfg.antennas = (words[0] >> 8) & 0xFu;
+  cfg.k_policy = (words[0] >> 12) & 0x3u;
+  cfg.sic_en = (words[0] >> 16) & 1u;
+  for (int stream = 0; stream < 8; ++stream) cfg.mod[stream] = (words[1] >> (3 * stream)) & 0x7u;
+  cfg.k_fixed = words[2] & 0x1Fu;
+  cfg.k_low = (words[2] >> 8) & 0x1Fu;
+  cfg.k_high = (words[2] >> 16) & 0x1Fu;
+  cfg.k_gamma_low = words[3] & 0x1Fu;
+  cfg.k_gamma_mid = (words[3] >> 8) & 0x1Fu;
+  cfg.k_gamma_high = (words[3] >> 16) & 0x1Fu;
+  cfg.kappa_th = words[4] & 0xFFFFu;
+  cfg.ltv = words[5] & 0xFFFFFFu;
+  cfg.htv = words[6] & 0xFFFFFFu;
+  cfg.llr_scale = words[7] & 0xFFu;
+  cfg.llr_clip = (words[7] >> 8) & 0x7Fu;
+  return cfg;
+}
+
+}  // namespace
+
+Bench::Bench(uint64_t seed, const std::string& test, int argc, char** argv)
+    : context_(new VerilatedContext), rng_(seed), test_(test) {
+  context_->commandArgs(argc, argv);
+  context_->fatalOnError(true);
+  dut_.reset(new Vhx_detector(context_.get()));
+  staging_ = hx::Cfg{};
+
+  // the reset values the interface gives the staging registers
+  dut_->clk = 0;
+  dut_->rst_ni = 1;
+  dut_->eval();
+  reset(4, false);
+}
+
+Bench::~Bench() { dut_->final(); }
+
+void Bench::fail(const std::string& message) {
+  ++errors_;
+  if (errors_ <= kMaxReportedErrors) {
+    std::printf("ERROR cycle %" PRIu64 ": %s\n", cycle_, message.c_str());
+  }
+}
+
+void Bench::note(const std::string& message) {
+  std::printf("cycle %" PRIu64 ": %s\n", cycle_, message.c_str());
+}
+
+// STIMULUS
+
+JobSpec Bench::job(const hx::Cfg& cfg, const JobOptions& options) {
+  return make_job(rng_, cfg, options);
+}
+
+void Bench::send(JobSpec job) {
+  auto spec = std::make_shared<JobSpec>(std::move(job));
+  const uint64_t sequence = next_job_++;
+  sent_.push_back(spec);
+  int vector = 0;
+  for (size_t position = 0; position < spec->beats.size(); ++position) {
+    SourceBeat beat;
+    beat.beat = spec->beats[position];
+    beat.job = sequence;
+    const int streams = std::clamp<int>(spec->cfg.streams, 1, 8);
+    if (position == 0) {
+      beat.kind = 0;
+    } else if (position <= static_cast<size_t>(streams)) {
+      beat.kind = 1;
+    } else if (position == static_cast<size_t>(streams) + 1) {
+      beat.kind = 2;
+    } else {
+      beat.kind = 3;
+      beat.vector = vector++;
+    }
+    source_.push_back(beat);
+  }
+}
+
+ApbOutcome Bench::apb_write(uint32_t addr, uint32_t data, uint8_t strb, bool compare) {
+  apb_phase_ = ApbPhase::kSetup;
+  apb_addr_ = addr;
+  apb_data_ = data;
+  apb_strb_ = strb;
+  apb_write_ = true;
+  apb_compare_ = compare;
+  apb_done_ = false;
+  const uint64_t start = cycle_;
+  while (!apb_done_) {
+    tick();
+    if (cycle_ - start > 64) {
+      fail("APB write to " + std::to_string(addr) + " never completed");
+      apb_phase_ = ApbPhase::kIdle;
+      break;
+    }
+  }
+  return apb_seen_;
+}
+
+ApbOutcome Bench::apb_read(uint32_t addr, bool compare) {
+  apb_phase_ = ApbPhase::kSetup;
+  apb_addr_ = addr;
+  apb_data_ = 0;
+  apb_strb_ = 0;
+  apb_write_ = false;
+  apb_compare_ = compare;
+  apb_done_ = false;
+  const uint64_t start = cycle_;
+  while (!apb_done_) {
+    tick();
+    if (cycle_ - start > 64) {
+      fail("APB read of " + std::to_string(addr) + " never completed");
+      apb_phase_ = ApbPhase::kIdle;
+      break;
+    }
+  }
+  return apb_seen_;
+}
+
+bool Bench::program_set(uint8_t set, const hx::Cfg& cfg) {
+  const auto words = cfg_words(cfg);
+  for (int word = 0; word < 8; ++word) apb_write(HX_STG_SHAPE + 4u * word, words[word]);
+  const ApbOutcome commit = apb_write(HX_COMMIT, set);
+  return !commit.pslverr;
+}
+
+void Bench::run(uint64_t cycles) {
+  for (uint64_t count = 0; count < cycles && errors_ == 0; ++count) tick();
+}
+
+bool Bench::busy() const {
+  return !source_.empty() || model_.out_pending() || !jobs_.empty();
+}
+
+void Bench::drain(uint64_t limit) {
+  const uint64_t start = cycle_;
+  while (busy() && errors_ == 0) {
+    tick();
+    if (cycle_ - start > limit) {
+      fail("drain: traffic still pending after " + std::to_string(limit) + " cycles");
+      return;
+    }
+  }
+
+  // nothing may follow the last expected beat
+  for (int count = 0; count < 64 && errors_ == 0; ++count) tick();
+}
+
+// RESET
+
+void Bench::reset(int low_cycles, bool access_after) {
+  dut_->rst_ni = 0;
+  dut_->eval();
+  in_reset_ = true;
+
+  // drop everything in flight, as the block does
+  source_.clear();
+  jobs_.clear();
+  model_.reset();
+  next_tag_ = 0;
+  for (auto& set : shadow_) set = hx::Cfg{};
+  staging_ = hx::Cfg{};
+  out_hold_ = false;
+  apb_phase_ = ApbPhase::kIdle;
+
+  for (int count = 0; count < low_cycles; ++count) tick();
+
+  // release between edges; the internal reset ends on the second edge after this
+  dut_->rst_ni = 1;
+  dut_->eval();
+  in_reset_ = false;
+  reset_edges_ = 0;
+  cover_.hit("reset");
+  if (access_after) {
+    cover_.hit("apb_first_cycle_after_reset");
+    const ApbOutcome id = apb_read(HX_ID);
+    if (id.prdata != HX_ID_VALUE) fail("ID read in the first cycle after reset is wrong");
+  }
+  last_progress_ = cycle_;
+}
+
+// ONE CLOCK CYCLE
+
+void Bench::drive_inputs() {
+  // source
+  if (!source_.empty() && source_.front().beat.gap_before > 0 && !source_valid_) {
+    --source_.front().beat.gap_before;
+    source_valid_ = false;
+  } else if (!source_.empty() && !in_reset_ && (source_valid_ || !rng_.chance(in_gap))) {
+    source_valid_ = true;
+  } else if (source_.empty() || in_reset_) {
+    source_valid_ = false;
+  }
+  dut_->s_axis_tvalid = source_valid_;
+  if (source_valid_) {
+    const SourceBeat& head = source_.front();
+    for (int word = 0; word < 8; ++word) dut_->s_axis_tdata[word] = head.beat.data[word];
+    dut_->s_axis_tlast = head.beat.last;
+  } else {
+    // idle data is random so that nothing can depend on it
+    for (int word = 0; word < 8; ++word) dut_->s_axis_tdata[word] = static_cast<uint32_t>(rng_.next());
+    dut_->s_axis_tlast = rng_.chance(0.5);
+  }
+
+  // sink
+  if (out_stall_burst > 0) {
+    --out_stall_burst;
+    sink_ready_ = false;
+  } else {
+    sink_ready_ = !rng_.chance(out_stall);
+  }
+  dut_->m_axis_tready = sink_ready_;
+
+  // apb
+  dut_->psel = apb_phase_ != ApbPhase::kIdle;
+  dut_->penable = apb_phase_ == ApbPhase::kAccess;
+  dut_->pwrite = apb_write_;
+  dut_->paddr = apb_addr_ & 0xFFFu;
+  dut_->pwdata = apb_data_;
+  dut_->pstrb = apb_strb_;
+  dut_->pprot = static_cast<uint8_t>(rng_.range(0, 7));
+}
+
+void Bench::sample_and_check_reset_outputs() {
+  if (dut_->s_axis_tready || dut_->m_axis_tvalid || dut_->pready || dut_->irq) {
+    fail("an output is active while the block is in reset");
+  }
+}
+
+void Bench::tick() {
+  drive_inputs();
+  dut_->clk = 0;
+  dut_->eval();
+  context_->timeInc(1);
+
+  const bool in_internal_reset = in_reset_ || reset_edges_ < 2;
+  if (in_internal_reset) sample_and_check_reset_outputs();
+
+  // handshakes as seen just before the edge
+  const bool in_fire = source_valid_ && dut_->s_axis_tready;
+  const bool out_fire = dut_->m_axis_tvalid && sink_ready_;
+  const bool apb_fire = apb_phase_ == ApbPhase::kAccess && dut_->pready;
+
+  hx::OutBeat out_beat;
+  if (dut_->m_axis_tvalid) {
+    for (int word = 0; word < 4; ++word) out_beat.tdata[word] = dut_->m_axis_tdata[word];
+    out_beat.tkeep = dut_->m_axis_tkeep;
+    out_beat.tuser = dut_->m_axis_tuser;
+    out_beat.tlast = dut_->m_axis_tlast;
+
+    // AXI4-Stream: a beat offered stays unchanged until it is taken
+    if (out_hold_ && !(out_beat == out_held_)) {
+      fail("m_axis beat changed while tvalid was high and tready low: " + hex_beat(out_held_) +
+           " became " + hex_beat(out_beat));
+    }
+  } else if (out_hold_) {
+    fail("m_axis_tvalid fell before the beat was taken");
+  }
+  out_hold_ = dut_->m_axis_tvalid && !sink_ready_;
+  out_held_ = out_beat;
+
+  ApbOutcome apb_seen{dut_->prdata, static_cast<bool>(dut_->pslverr)};
+  if (!in_internal_reset && !model_.out_pending() && jobs_.empty() && dut_->m_axis_tvalid) {
+    fail("m_axis_tvalid with no beat expected: " + hex_beat(out_beat));
+  }
+  if (!in_internal_reset && static_cast<bool>(dut_->irq) != model_.irq()) {
+    fail(std::string("irq is ") + (dut_->irq ? "high" : "low") + ", the model has it " +
+         (model_.irq() ? "high" : "low"));
+  }
+
+  dut_->clk = 1;
+  dut_->eval();
+  context_->timeInc(1);
+  ++cycle_;
+  if (!in_reset_ && reset_edges_ < 2) ++reset_edges_;
+  if (context_->gotFinish()) fail("the design finished the simulation");
+
+  // model events in the order the interface gives for one cycle
+  if (in_fire) {
+    const SourceBeat beat = source_.front();
+    source_.pop_front();
+    source_valid_ = false;
+    on_input(beat);
+  }
+  if (apb_fire) on_apb_complete(apb_seen);
+  if (apb_phase_ == ApbPhase::kSetup && !in_reset_) apb_phase_ = ApbPhase::kAccess;
+  if (out_fire) on_output(out_beat);
+
+  // watchdog
+  if (in_fire || out_fire || !busy()) last_progress_ = cycle_;
+  if (cycle_ - last_progress_ > watchdog_limit) {
+    fail("watchdog: no beat moved for " + std::to_string(watchdog_limit) + " cycles");
+    last_progress_ = cycle_;
+  }
+}
+
+// INPUT SIDE
+
+void Bench::on_input(const SourceBeat& beat) {
+  if (!model_.in_ready()) fail("s_axis took a beat that the model does not accept");
+  model_.in_beat(beat.beat.data.data(), beat.beat.last);
+  last_progress_ = cycle_;
+
+  if (beat.kind == 0) {
+    ExpectedJob job;
+    job.sequence = beat.job;
+    job.tag = next_tag_++;
+    job.spec = sent_[beat.job];
+    const uint8_t set = beat.beat.data[0] & 0x7u;
+    job.cfg = shadow_[set];
+    job.status = expected_status(job.cfg, job.spec->options);
+    if (hx::rejected(job.status)) {
+      job.delivered = 0;
+    } else if (job.status == hx::kStTruncated) {
+      job.delivered = job.spec->sent_vectors;
+    } else {
+      job.delivered = job.spec->options.vectors;
+    }
+    // the set the packet was built for must be the one it meets
+    if (!hx::rejected(job.status) && !(job.cfg == job.spec->cfg)) {
+      fail("test error: job built for another version of set " + std::to_string(set));
+    }
+    job_index_[beat.job] = job_timing_.size();
+    job_timing_.push_back({cycle_, 0, set});
+    jobs_.push_back(job);
+    cover_.hit("status_" + std::to_string(job.status));
+    cover_.hit("streams_" + std::to_string(job.cfg.streams));
+  }
+
+  if (jobs_.empty() || jobs_.back().sequence != beat.job) {
+    fail("input beat of a job whose header was never taken");
+    return;
+  }
+  ExpectedJob& job = jobs_.back();
+  if (beat.kind == 3) {
+    job.in_cycles.push_back(cycle_);
+  }
+  if (beat.beat.last) job.closed = true;
+}
+
+// APB SIDE
+
+void Bench::on_apb_complete(ApbOutcome seen) {
+  apb_phase_ = ApbPhase::kIdle;
+  apb_done_ = true;
+  apb_seen_ = seen;
+  const hx::ApbResult expected = apb_write_
+                                      ? model_.apb_write(apb_addr_, apb_data_, apb_strb_)
+                                      : model_.apb_read(apb_addr_);
+  char text[160];
+  if (seen.pslverr != expected.pslverr) {
+    std::snprintf(text, sizeof(text), "APB %s 0x%03x: pslverr %d, the model gives %d",
+                  apb_write_ ? "write" : "read", apb_addr_, seen.pslverr, expected.pslverr);
+    fail(text);
+  }
+  if (!apb_write_ && apb_compare_ && seen.prdata != expected.prdata) {
+    std::snprintf(text, sizeof(text), "APB read 0x%03x: 0x%08x, the model gives 0x%08x", apb_addr_,
+                  seen.prdata, expected.prdata);
+    fail(text);
+  }
+  if (seen.pslverr) cover_.hit("apb_pslverr");
+
+  // the testbench's own view of the staging registers and sets
+  if (apb_write_ && !seen.pslverr && apb_strb_ == 0xF && is_staging(apb_addr_)) {
+    auto words = cfg_words(staging_);
+    words[(apb_addr_ - HX_STG_SHAPE) / 4] = apb_data_;
+    staging_ = cfg_from_words(words);
+  }
+  if (apb_write_ && apb_addr_ == HX_COMMIT) {
+    if (seen.pslverr) {
+      cover_.hit("commit_refused");
+    } else {
+      shadow_[apb_data_ & 0x7u] = staging_;
+      cover_.hit("commit_taken");
+    }
+  }
+}
+
+// OUTPUT SIDE
+
+void Bench::on_output(const hx::OutBeat& beat) {
+  ++out_beats_;
+  last_progress_ = cycle_;
+
+  // the model decides the whole beat
+  if (!model_.out_pending()) {
+    fail("m_axis beat the model does not expect: " + hex_beat(beat));
+  } else {
+    const hx::OutBeat& expected = model_.out_head();
+    if (!(expected == beat)) {
+      fail("m_axis beat " + hex_beat(beat) + ", the model gives " + hex_beat(expected));
+    }
+    model_.pop_out();
+  }
+
+  // the testbench's own reading of the packet rules
+  if (jobs_.empty()) {
+    fail("m_axis beat with no job in flight");
+    return;
+  }
+  ExpectedJob& job = jobs_.front();
+  const bool status = beat.tuser & (1u << 14);
+  if (status) {
+    check_status_beat(job, beat);
+    job_timing_[job_index_[job.sequence]].status_cycle = cycle_;
+    jobs_.pop_front();
+  } else {
+    check_vector_beat(job, beat);
+  }
+}
+
+void Bench::check_vector_beat(ExpectedJob& job, const hx::OutBeat& beat) {
+  const int per_vector = beats_per_vector(job.cfg);
+  const int llrs = llr_count(job.cfg);
+  char text[200];
+
+  if (job.next_vector >= job.delivered) {
+    std::snprintf(text, sizeof(text), "job tag %u: vector beat after its %d vectors", job.tag,
+                  job.delivered);
+    fail(text);
+    return;
+  }
+  const uint32_t tag = beat.tuser & 0xFFu;
+  const uint32_t index = (beat.tuser >> 8) & 0x3Fu;
+  if (tag != job.tag || index != static_cast<uint32_t>(job.next_vector) || (beat.tuser & 0x8000u)) {
+    std::snprintf(text, sizeof(text), "vector beat tuser 0x%04x, expected tag %u index %d",
+                  beat.tuser, job.tag, job.next_vector);
+    fail(text);
+  }
+  const bool last = job.next_beat == per_vector - 1;
+  const int remaining = llrs - 16 * job.next_beat;
+  const uint16_t keep = last ? static_cast<uint16_t>((1u << remaining) - 1u) : 0xFFFFu;
+  if (beat.tlast != last || beat.tkeep != (remaining >= 16 ? 0xFFFFu : keep)) {
+    std::snprintf(text, sizeof(text),
+                  "job tag %u vector %d beat %d: tlast %d tkeep %04x, the packet rules give %d %04x",
+                  job.tag, job.next_vector, job.next_beat, beat.tlast, beat.tkeep, last,
+                  remaining >= 16 ? 0xFFFFu : keep);
+    fail(text);
+  }
+
+  // noise-free vectors must carry exactly the bits sent
+  const JobOptions& options = job.spec->options;
+  if (options.noise_free && job.next_vector < static_cast<int>(job.spec->pam.size())) {
+    const auto& indexes = job.spec->pam[job.next_vector];
+    int position = 0;
+    for (int stream = 0; stream < job.cfg.streams; ++stream) {
+      for (int axis = 0; axis < 2; ++axis) {
+        for (int bit : pam_bits(indexes[2 * stream + axis], job.cfg.mod[stream])) {
+          const int beat_of = position / 16;
+          if (beat_of == job.next_beat) {
+            const int8_t llr = static_cast<int8_t>(field(beat.tdata, 8 * (position % 16), 8));
+            if ((bit == 0 && llr <= 0) || (bit == 1 && llr >= 0)) {
+              std::snprintf(text, sizeof(text),
+                            "noise-free job tag %u vector %d LLR %d is %d, bit sent %d",
+                            job.tag, job.next_vector, position, llr, bit);
+              fail(text);
+            }
+          }
+          ++position;
+        }
+      }
+    }
+    cover_.hit("noise_free_beat");
+  }
+
+  if (job.next_beat == 0) {
+    VectorTiming timing;
+    timing.job = job.sequence;
+    timing.index = job.next_vector;
+    timing.in_cycle = job.next_vector < static_cast<int>(job.in_cycles.size())
+                          ? job.in_cycles[job.next_vector]
+                          : 0;
+    timing.out_first = cycle_;
+    vector_timing_.push_back(timing);
+  }
+  if (last) {
+    vector_timing_.back().out_last = cycle_;
+    job.next_beat = 0;
+    ++job.next_vector;
+    cover_.hit("vector_out");
+  } else {
+    ++job.next_beat;
+  }
+}
+
+void Bench::check_status_beat(ExpectedJob& job, const hx::OutBeat& beat) {
+  char text[240];
+  if (job.next_vector != job.delivered || job.next_beat != 0) {
+    std::snprintf(text, sizeof(text), "job tag %u: status beat after %d of %d vectors", job.tag,
+                  job.next_vector, job.delivered);
+    fail(text);
+  }
+  const JobSpec& spec = *job.spec;
+  const uint32_t header = spec.beats[0].data[0];
+  const uint32_t expected_user = job.tag | (1u << 14);
+  const uint32_t tag = field(beat.tdata, 0, 8);
+  const uint32_t code = field(beat.tdata, 8, 4);
+  const uint32_t delivered = field(beat.tdata, 16, 7);
+  const uint32_t declared = field(beat.tdata, 24, 7);
+  const uint32_t group = field(beat.tdata, 32, 16);
+  const uint32_t set = field(beat.tdata, 48, 3);
+  bool reserved_clear = field(beat.tdata, 13, 3) == 0 && field(beat.tdata, 23, 1) == 0 &&
+                        field(beat.tdata, 31, 1) == 0 && field(beat.tdata, 51, 13) == 0 &&
+                        beat.tdata[2] == 0 && beat.tdata[3] == 0;
+  if (beat.tuser != expected_user || !beat.tlast || beat.tkeep != 0xFFFF || tag != job.tag ||
+      code != job.status || delivered != static_cast<uint32_t>(job.delivered) ||
+      declared != ((header >> 8) & 0x7Fu) || group != (header >> 16) || set != (header & 7u) ||
+      !reserved_clear) {
+    std::snprintf(text, sizeof(text),
+                  "status beat %s; expected tag %u code %u delivered %d declared %u group %u set %u",
+                  hex_beat(beat).c_str(), job.tag, job.status, job.delivered, (header >> 8) & 0x7Fu,
+                  header >> 16, header & 7u);
+    fail(text);
+  }
+
+  // the clamp flag, where the noise beat was read
+  const bool noise_read = !hx::rejected(job.status);
+  if (noise_read && spec.beats.size() > static_cast<size_t>(job.cfg.streams) + 1) {
+    const uint32_t sigma2 = spec.beats[job.cfg.streams + 1].data[0] & 0xFFFFFFu;
+    const bool clamped = field(beat.tdata, 12, 1);
+    if (clamped != (sigma2 < hx::kSigma2Min)) {
+      std::snprintf(text, sizeof(text), "job tag %u: clamp flag %d for a noise code of %u",
+                    job.tag, clamped, sigma2);
+      fail(text);
+    }
+    if (clamped) cover_.hit("sigma2_clamped");
+  }
+  cover_.hit("status_out");
+}
+
+// END OF TEST
+
+void Bench::final_checks() {
+  if (model_.out_pending()) {
+    fail("the model still expects " + std::to_string(model_.out_count()) + " beats");
+  }
+  if (!jobs_.empty()) fail(std::to_string(jobs_.size()) + " jobs never sent a status beat");
+
+  // with traffic drained, the timing-dependent registers must agree as well
+  if (errors_ == 0) {
+    for (uint32_t addr : {HX_STATUS, HX_SET_LOCK, HX_CNT_JOBS, HX_CNT_VECTORS, HX_CNT_ERRORS,
+                          HX_CNT_NODES_LO, HX_CNT_NODES_HI, HX_CNT_KSUM_LO, HX_CNT_KSUM_HI,
+                          HX_CNT_KDEC, HX_ERRLOG_STATUS, HX_IRQ_STATUS}) {
+      apb_read(addr);
+    }
+  }
+
+  std::printf("cover:");
+  for (const auto& [name, count] : cover_.hits) std::printf(" %s=%" PRIu64, name.c_str(), count);
+  std::printf("\n");
+}
+
+}  // namespace tb

@@ -1,0 +1,160 @@
+#pragma once
+
+#include <cstdint>
+#include <deque>
+#include <map>
+#include <memory>
+#include <string>
+#include <vector>
+
+#include "hx_model.h"
+#include "tb_jobs.h"
+#include "tb_rng.h"
+
+class Vhx_detector;
+class VerilatedContext;
+
+namespace tb {
+
+// Port timing of one vector, in clock cycles
+struct VectorTiming {
+  uint64_t job = 0;          // job sequence number since the start of the test
+  int index = 0;
+  uint64_t in_cycle = 0;     // vector beat accepted
+  uint64_t out_first = 0;    // first LLR beat accepted
+  uint64_t out_last = 0;
+};
+
+struct JobTiming {
+  uint64_t header_cycle = 0;
+  uint64_t status_cycle = 0;
+  uint8_t set = 0;
+};
+
+struct ApbOutcome {
+  uint32_t prdata = 0;
+  bool pslverr = false;
+};
+
+// Cover points counted over a run and printed at its end
+struct Cover {
+  std::map<std::string, uint64_t> hits;
+  void hit(const std::string& name, uint64_t count = 1) { hits[name] += count; }
+};
+
+class Bench {
+ public:
+  Bench(uint64_t seed, const std::string& test, int argc, char** argv);
+  ~Bench();
+
+  Rng& rng() { return rng_; }
+  uint64_t cycle() const { return cycle_; }
+  int errors() const { return errors_; }
+  Cover& cover() { return cover_; }
+  void fail(const std::string& message);
+  void note(const std::string& message);
+
+  // BACKGROUND TRAFFIC SETTINGS
+  double in_gap = 0.0;     // chance per cycle that the source withholds tvalid
+  double out_stall = 0.0;  // chance per cycle that the sink holds tready low
+  uint64_t out_stall_burst = 0;  // cycles of tready low still to come
+  uint64_t watchdog_limit = 20000;
+
+  // STIMULUS
+  void send(JobSpec job);
+  ApbOutcome apb_write(uint32_t addr, uint32_t data, uint8_t strb = 0xF, bool compare = true);
+  ApbOutcome apb_read(uint32_t addr, bool compare = true);
+  bool program_set(uint8_t set, const hx::Cfg& cfg);  // true when the commit was taken
+  JobSpec job(const hx::Cfg& cfg, const JobOptions& options);
+  void run(uint64_t cycles);
+  void drain(uint64_t limit = 400000);  // until every packet has left and every beat was checked
+  void reset(int low_cycles, bool access_after);
+  void final_checks();
+
+  // STATE SEEN BY TESTS
+  const hx::Cfg& shadow(uint8_t set) const { return shadow_[set]; }
+  bool source_idle() const { return source_.empty(); }
+  size_t expected_jobs() const { return jobs_.size(); }
+  const std::vector<VectorTiming>& vector_timing() const { return vector_timing_; }
+  const std::vector<JobTiming>& job_timing() const { return job_timing_; }
+  uint64_t out_beats() const { return out_beats_; }
+  hx::Detector& model() { return model_; }
+
+ private:
+  struct SourceBeat {
+    InBeat beat;
+    uint64_t job = 0;
+    int kind = 0;  // 0 header, 1 channel, 2 noise, 3 vector
+    int vector = -1;
+  };
+
+  struct ExpectedJob {
+    uint64_t sequence = 0;
+    uint8_t tag = 0;
+    std::shared_ptr<JobSpec> spec;
+    hx::Cfg cfg;  // set contents at header acceptance
+    uint8_t status = 0;
+    int delivered = 0;
+    int next_vector = 0;
+    int next_beat = 0;
+    bool closed = false;  // its TLAST was accepted
+    std::vector<uint64_t> in_cycles;
+  };
+
+  void tick();
+  void drive_inputs();
+  void sample_and_check_reset_outputs();
+  void on_input(const SourceBeat& beat);
+  void on_output(const hx::OutBeat& beat);
+  void check_vector_beat(ExpectedJob& job, const hx::OutBeat& beat);
+  void check_status_beat(ExpectedJob& job, const hx::OutBeat& beat);
+  void on_apb_complete(ApbOutcome seen);
+  bool busy() const;
+
+  std::unique_ptr<VerilatedContext> context_;
+  std::unique_ptr<Vhx_detector> dut_;
+  hx::Detector model_;
+  Rng rng_;
+  std::string test_;
+  uint64_t cycle_ = 0;
+  int errors_ = 0;
+  Cover cover_;
+
+  // source
+  std::deque<SourceBeat> source_;
+  std::vector<std::shared_ptr<JobSpec>> sent_;
+  bool source_valid_ = false;
+  uint64_t next_job_ = 0;
+
+  // sink
+  bool sink_ready_ = true;
+  bool out_hold_ = false;
+  hx::OutBeat out_held_;
+  uint64_t out_beats_ = 0;
+
+  // apb
+  enum class ApbPhase { kIdle, kSetup, kAccess };
+  ApbPhase apb_phase_ = ApbPhase::kIdle;
+  uint32_t apb_addr_ = 0;
+  uint32_t apb_data_ = 0;
+  uint8_t apb_strb_ = 0xF;
+  bool apb_write_ = false;
+  bool apb_compare_ = true;
+  bool apb_done_ = false;
+  ApbOutcome apb_seen_;
+
+  // scoreboard
+  std::deque<ExpectedJob> jobs_;
+  std::map<uint64_t, size_t> job_index_;  // sequence number to position in job_timing_
+  uint8_t next_tag_ = 0;
+  std::array<hx::Cfg, 8> shadow_;
+  hx::Cfg staging_;
+  uint64_t last_progress_ = 0;
+  uint64_t idle_since_ = 0;
+  std::vector<VectorTiming> vector_timing_;
+  std::vector<JobTiming> job_timing_;
+  bool in_reset_ = false;
+  int reset_edges_ = 0;
+};
+
+}  // namespace tb

@@ -1,0 +1,563 @@
+#include "tb_tests.h"
+
+#include <algorithm>
+#include <cstdio>
+#include <map>
+
+#include "hx_detector_regs.h"
+
+namespace tb {
+
+namespace {
+
+// HELPERS
+
+hx::Cfg make_cfg(int streams, int antennas, int mod, int k) {
+  hx::Cfg cfg;
+  cfg.enable = true;
+  cfg.streams = static_cast<uint8_t>(streams);
+  cfg.antennas = static_cast<uint8_t>(antennas);
+  for (auto& entry : cfg.mod) entry = static_cast<uint8_t>(mod);
+  cfg.k_fixed = static_cast<uint8_t>(k);
+  return cfg;
+}
+
+// Commits a set, waiting for its jobs to leave when the set is still referenced
+void setup(Bench& bench, uint8_t set, const hx::Cfg& cfg) {
+  for (int attempt = 0; attempt < 400; ++attempt) {
+    if (bench.program_set(set, cfg)) return;
+    bench.run(200);
+    if (bench.errors()) return;
+  }
+  bench.fail("set " + std::to_string(set) + " stayed referenced");
+}
+
+void send_jobs(Bench& bench, uint8_t set, int count, JobOptions options) {
+  options.set = set;
+  for (int job = 0; job < count; ++job) {
+    options.group = static_cast<uint16_t>(bench.rng().next());
+    bench.send(bench.job(bench.shadow(set), options));
+  }
+}
+
+JobOptions vectors(int count, double snr_db = 20.0) {
+  JobOptions options;
+  options.vectors = count;
+  options.snr_db = snr_db;
+  return options;
+}
+
+void traffic_noise(Bench& bench) {
+  bench.in_gap = 0.2;
+  bench.out_stall = 0.3;
+}
+
+bool measure(const char* name, double value, const char* unit, const char* relation, double limit) {
+  const bool ok = std::string(relation) == ">=" ? value >= limit : value <= limit;
+  std::printf("MEASURE %s %.3f %s (target %s %.3f) %s\n", name, value, unit, relation, limit,
+              ok ? "PASS" : "FAIL");
+  return ok;
+}
+
+// REGISTERS
+
+void test_regs(Bench& bench, bool) {
+  const std::map<uint32_t, uint32_t> reset_values = {
+      {HX_ID, HX_ID_VALUE},     {HX_CTRL, 1},          {HX_STATUS, 0},
+      {HX_IRQ_STATUS, 0},       {HX_IRQ_ENABLE, 0},    {HX_SET_LOCK, 0},
+      {HX_REFUSED, 0},          {HX_COMMIT, 0},        {HX_STG_SHAPE, 0x880},
+      {HX_STG_MOD, 0x00249249}, {HX_STG_K, 0x000C020A}, {HX_STG_KGAMMA, 0x0002050A},
+      {HX_STG_KAPPA, 0x0A00},   {HX_STG_LTV, 0x3000},  {HX_STG_HTV, 0xC000},
+      {HX_STG_LLR, 0x4020},     {HX_CNT_JOBS, 0},      {HX_ERRLOG_STATUS, 0},
+      {HX_ERRLOG_POP, 0}};
+  for (const auto& [addr, value] : reset_values) {
+    const ApbOutcome seen = bench.apb_read(addr);
+    if (seen.prdata != value) {
+      bench.fail("reset value of 0x" + std::to_string(addr) + " is " + std::to_string(seen.prdata));
+    }
+  }
+  for (uint8_t set = 0; set < 8; ++set) {
+    const ApbOutcome shape = bench.apb_read(HX_SET_SHAPE(set));
+    const ApbOutcome llr = bench.apb_read(HX_SET_LLR(set));
+    if (shape.prdata != 0x880 || llr.prdata != 0x4020) bench.fail("set reset value");
+  }
+
+  // staging fields hold what was written, unused bits read zero
+  for (uint32_t addr = HX_STG_SHAPE; addr <= HX_STG_LLR; addr += 4) {
+    bench.apb_write(addr, static_cast<uint32_t>(bench.rng().next()));
+    bench.apb_read(addr);
+  }
+
+  // error responses
+  bench.apb_write(HX_STG_LLR, 0x1234, 0x3);
+  bench.apb_write(HX_ID, 0);
+  bench.apb_write(0x0F0, 1);
+  bench.apb_read(0x0F0);
+  bench.apb_write(HX_SET_K(3), 5);
+  bench.apb_read(0x204);
+
+  // interrupt sources
+  bench.apb_write(HX_IRQ_ENABLE, 0xF);
+  const hx::Cfg cfg = make_cfg(2, 2, hx::k16Qam, 4);
+  setup(bench, 1, cfg);
+  send_jobs(bench, 1, 2, vectors(3));
+  bench.drain();
+  bench.apb_read(HX_IRQ_STATUS);
+  bench.apb_write(HX_IRQ_STATUS, 0x8);
+  bench.apb_read(HX_CNT_JOBS);
+  bench.apb_read(HX_CNT_VECTORS);
+
+  // a commit to a set that a job still references
+  bench.out_stall_burst = 400;
+  send_jobs(bench, 1, 1, vectors(8));
+  bench.run(40);
+  bench.apb_read(HX_SET_LOCK);
+  bench.program_set(1, make_cfg(1, 2, hx::kQpsk, 2));
+  bench.apb_read(HX_REFUSED);
+  bench.drain();
+  bench.apb_write(HX_REFUSED, 0x2);
+  bench.apb_write(HX_IRQ_STATUS, 0xF);
+
+  // the error log fills, overflows and pops
+  JobOptions bad = vectors(2);
+  bad.fault = Fault::kReservedBit;
+  send_jobs(bench, 1, 10, bad);
+  bench.drain();
+  bench.apb_read(HX_ERRLOG_STATUS);
+  for (int entry = 0; entry < 9; ++entry) bench.apb_read(HX_ERRLOG_POP);
+  bench.apb_read(HX_IRQ_STATUS);
+
+  // counters clear, and the 64-bit counters latch their upper half
+  bench.apb_read(HX_CNT_NODES_LO);
+  bench.apb_read(HX_CNT_NODES_HI);
+  bench.apb_write(HX_CTRL, 0x3);
+  bench.apb_read(HX_CNT_JOBS);
+  bench.apb_read(HX_CTRL);
+
+  // IN_EN low holds the input from the next header
+  bench.apb_write(HX_CTRL, 0x0);
+  send_jobs(bench, 1, 1, vectors(2));
+  bench.run(300);
+  if (bench.expected_jobs() != 0) bench.fail("a header was taken with CTRL.IN_EN low");
+  bench.apb_write(HX_CTRL, 0x1);
+  bench.drain();
+}
+
+// TRAFFIC
+
+void test_smoke(Bench& bench, bool) {
+  setup(bench, 0, make_cfg(2, 2, hx::k16Qam, 4));
+  send_jobs(bench, 0, 3, vectors(4));
+  bench.drain();
+}
+
+void test_shapes(Bench& bench, bool full) {
+  traffic_noise(bench);
+  int set = 0;
+  for (int streams = 1; streams <= 8; ++streams) {
+    std::vector<int> antenna_counts = {streams, 8};
+    if (full) {
+      antenna_counts.clear();
+      for (int antennas = streams; antennas <= 8; ++antennas) antenna_counts.push_back(antennas);
+    } else {
+      antenna_counts.push_back(bench.rng().range(streams, 8));
+    }
+    for (int antennas : antenna_counts) {
+      hx::Cfg cfg = random_cfg(bench.rng(), streams, antennas);
+      setup(bench, static_cast<uint8_t>(set), cfg);
+      send_jobs(bench, static_cast<uint8_t>(set), 2, vectors(bench.rng().range(1, 5)));
+      set = (set + 1) % 8;
+      bench.cover().hit("shape_" + std::to_string(streams) + "x" + std::to_string(antennas));
+    }
+  }
+  bench.drain();
+}
+
+void test_kfixed(Bench& bench, bool) {
+  traffic_noise(bench);
+  for (int k = 1; k <= 16; ++k) {
+    const uint8_t set = static_cast<uint8_t>(k % 8);
+    const int streams = k % 2 ? 4 : 8;
+    hx::Cfg cfg = random_cfg(bench.rng(), streams, 8);
+    cfg.k_fixed = static_cast<uint8_t>(k);
+    setup(bench, set, cfg);
+    send_jobs(bench, set, 1, vectors(bench.rng().range(2, 6)));
+    bench.cover().hit("k_fixed_" + std::to_string(k));
+  }
+  bench.drain();
+}
+
+void test_kpolicy(Bench& bench, bool) {
+  traffic_noise(bench);
+  uint8_t set = 0;
+  for (int policy = 0; policy < 4; ++policy) {
+    for (int sic = 0; sic < 2; ++sic) {
+      for (int streams : {8, 4, 2}) {
+        hx::Cfg cfg = random_cfg(bench.rng(), streams, streams);
+        cfg.k_policy = static_cast<uint8_t>(policy);
+        cfg.sic_en = sic;
+        cfg.k_low = static_cast<uint8_t>(bench.rng().range(1, 8));
+        cfg.k_high = static_cast<uint8_t>(bench.rng().range(cfg.k_low, 16));
+        setup(bench, set, cfg);
+        JobOptions options = vectors(4, bench.rng().range(5, 30));
+        options.channel = bench.rng().chance(0.3) ? ChannelKind::kZeroColumn : ChannelKind::kRayleigh;
+        send_jobs(bench, set, 2, options);
+        set = static_cast<uint8_t>((set + 1) % 8);
+        bench.cover().hit("k_policy_" + std::to_string(policy) + "_sic_" + std::to_string(sic));
+      }
+    }
+  }
+  bench.drain();
+}
+
+void test_joblen(Bench& bench, bool full) {
+  traffic_noise(bench);
+  setup(bench, 2, random_cfg(bench.rng(), 2, 4));
+  std::vector<int> lengths = {1, 64, 2, 63, 17};
+  for (int extra = 0; extra < (full ? 20 : 4); ++extra) lengths.push_back(bench.rng().range(1, 64));
+  for (int length : lengths) send_jobs(bench, 2, 1, vectors(length));
+  bench.drain();
+}
+
+void test_noise_free(Bench& bench, bool) {
+  traffic_noise(bench);
+  uint8_t set = 0;
+  for (int streams = 1; streams <= 8; ++streams) {
+    for (int mod = 0; mod <= 5; ++mod) {
+      hx::Cfg cfg = make_cfg(streams, std::min(8, streams + bench.rng().range(0, 2)), mod % 5, 8);
+      if (mod == 5) cfg = random_cfg(bench.rng(), streams, streams);
+      cfg.k_fixed = 8;
+      setup(bench, set, cfg);
+      JobOptions options = vectors(3, 40.0);
+      options.noise_free = true;
+      options.channel = ChannelKind::kDiagonal;
+      send_jobs(bench, set, 1, options);
+      set = static_cast<uint8_t>((set + 1) % 8);
+    }
+  }
+  bench.drain();
+}
+
+// ERRORS
+
+void test_errors(Bench& bench, bool) {
+  bench.in_gap = 0.1;
+  bench.out_stall = 0.5;
+  setup(bench, 0, random_cfg(bench.rng(), 4, 4));
+  setup(bench, 1, random_cfg(bench.rng(), 8, 8));
+
+  // a disabled set and sets whose own fields are out of range
+  hx::Cfg disabled = random_cfg(bench.rng(), 2, 2);
+  disabled.enable = false;
+  setup(bench, 2, disabled);
+  hx::Cfg no_streams = random_cfg(bench.rng(), 2, 2);
+  no_streams.streams = 0;
+  setup(bench, 3, no_streams);
+  hx::Cfg few_antennas = random_cfg(bench.rng(), 4, 4);
+  few_antennas.antennas = 3;
+  setup(bench, 4, few_antennas);
+  hx::Cfg bad_mod = random_cfg(bench.rng(), 3, 3);
+  bad_mod.mod[1] = 5;
+  setup(bench, 5, bad_mod);
+  hx::Cfg bad_k = random_cfg(bench.rng(), 2, 2);
+  bad_k.k_fixed = 17;
+  setup(bench, 6, bad_k);
+
+  const Fault faults[] = {Fault::kNone,         Fault::kReservedBit,  Fault::kCountZero,
+                          Fault::kCountHigh,    Fault::kShortHeader,  Fault::kShortChannel,
+                          Fault::kShortNoise,   Fault::kTruncated,    Fault::kOverlong};
+  for (int round = 0; round < 2; ++round) {
+    for (Fault fault : faults) {
+      JobOptions options = vectors(bench.rng().range(2, 12));
+      options.fault = fault;
+      options.extra = bench.rng().range(1, 4);
+      send_jobs(bench, static_cast<uint8_t>(round), 1, options);
+      send_jobs(bench, static_cast<uint8_t>(1 - round), 1, vectors(2));
+    }
+    for (uint8_t set = 2; set <= 6; ++set) send_jobs(bench, set, 1, vectors(2));
+  }
+  bench.drain();
+}
+
+void test_truncated_switch(Bench& bench, bool) {
+  bench.out_stall = 0.7;
+  setup(bench, 0, make_cfg(8, 8, hx::k64Qam, 10));
+  setup(bench, 1, make_cfg(1, 2, hx::kQpsk, 4));
+  for (int round = 0; round < 6; ++round) {
+    const uint8_t first = static_cast<uint8_t>(round % 2);
+    JobOptions truncated = vectors(16);
+    truncated.fault = Fault::kTruncated;
+    truncated.extra = 11;
+    send_jobs(bench, first, 1, truncated);
+    send_jobs(bench, static_cast<uint8_t>(1 - first), 1, vectors(16));
+    bench.out_stall_burst = 200;
+  }
+  bench.drain();
+}
+
+void test_malformed_mid(Bench& bench, bool) {
+  bench.out_stall = 0.2;
+  setup(bench, 0, random_cfg(bench.rng(), 4, 8));
+  const Fault faults[] = {Fault::kReservedBit, Fault::kCountZero, Fault::kShortHeader,
+                          Fault::kShortChannel, Fault::kCountHigh};
+  for (Fault fault : faults) {
+    send_jobs(bench, 0, 2, vectors(6));
+    JobOptions options = vectors(5);
+    options.fault = fault;
+    send_jobs(bench, 0, 1, options);
+  }
+  send_jobs(bench, 0, 2, vectors(6));
+  bench.drain();
+}
+
+void test_reconfig(Bench& bench, bool full) {
+  bench.out_stall = 0.6;
+  setup(bench, 0, make_cfg(8, 8, hx::k1024Qam, 10));
+  setup(bench, 1, make_cfg(1, 2, hx::kQpsk, 2));
+  const int rounds = full ? 40 : 12;
+  for (int round = 0; round < rounds; ++round) {
+    const int length = round % 3 == 0 ? 1 : bench.rng().range(1, 8);
+    send_jobs(bench, static_cast<uint8_t>(round % 2), 1, vectors(length, 25.0));
+    if (round % 5 == 4) bench.out_stall_burst = 300;
+  }
+
+  // a new version of a set once its jobs have left
+  bench.drain();
+  setup(bench, 0, make_cfg(1, 2, hx::kQpsk, 3));
+  setup(bench, 1, make_cfg(8, 8, hx::k1024Qam, 12));
+  for (int round = 0; round < 6; ++round) {
+    send_jobs(bench, static_cast<uint8_t>(round % 2), 1, vectors(2, 25.0));
+  }
+  bench.drain();
+}
+
+void test_commit_race(Bench& bench, bool) {
+  bench.out_stall = 0.4;
+  setup(bench, 3, make_cfg(4, 4, hx::k16Qam, 6));
+  for (int round = 0; round < 30; ++round) {
+    send_jobs(bench, 3, 1, vectors(bench.rng().range(1, 4)));
+    bench.run(bench.rng().range(0, 30));
+    hx::Cfg cfg = random_cfg(bench.rng(), 4, 4);
+    bench.program_set(3, cfg);  // taken or refused, as the model decides
+    if (bench.errors()) return;
+    bench.drain();
+    setup(bench, 3, make_cfg(4, 4, hx::k16Qam, 6));
+  }
+  bench.drain();
+}
+
+void test_sigma_zero(Bench& bench, bool) {
+  setup(bench, 0, make_cfg(4, 4, hx::k16Qam, 8));
+  setup(bench, 1, make_cfg(8, 8, hx::k256Qam, 10));
+  for (int64_t code : {0, 1, 15, 16, 17}) {
+    for (uint8_t set : {0, 1}) {
+      JobOptions options = vectors(3, 30.0);
+      options.sigma2_code = code;
+      send_jobs(bench, set, 1, options);
+    }
+  }
+  bench.drain();
+}
+
+void test_clip_input(Bench& bench, bool) {
+  traffic_noise(bench);
+  setup(bench, 0, make_cfg(8, 8, hx::k1024Qam, 16));
+  setup(bench, 1, make_cfg(2, 4, hx::kQpsk, 4));
+  for (uint8_t set : {0, 1}) {
+    JobOptions options = vectors(4);
+    options.channel = ChannelKind::kFullScale;
+    send_jobs(bench, set, 1, options);
+    options.channel = ChannelKind::kRayleigh;
+    options.clip_vectors = true;
+    send_jobs(bench, set, 1, options);
+  }
+  bench.drain();
+}
+
+void test_zero_column(Bench& bench, bool) {
+  traffic_noise(bench);
+  hx::Cfg cfg = make_cfg(8, 8, hx::k16Qam, 10);
+  cfg.k_policy = hx::kKChannel;
+  setup(bench, 0, cfg);
+  setup(bench, 1, make_cfg(4, 4, hx::k64Qam, 8));
+  for (uint8_t set : {0, 1, 0, 1}) {
+    JobOptions options = vectors(4, 25.0);
+    options.channel = ChannelKind::kZeroColumn;
+    send_jobs(bench, set, 1, options);
+  }
+  bench.drain();
+}
+
+void test_reset_mid(Bench& bench, bool) {
+  for (int round = 0; round < 3; ++round) {
+    traffic_noise(bench);
+    setup(bench, 0, random_cfg(bench.rng(), 4, 4));
+    setup(bench, 1, random_cfg(bench.rng(), 8, 8));
+    for (int job = 0; job < 6; ++job) {
+      send_jobs(bench, static_cast<uint8_t>(job % 2), 1, vectors(bench.rng().range(1, 10)));
+    }
+    bench.run(bench.rng().range(20, 600));
+    bench.reset(bench.rng().range(1, 5), true);
+  }
+  setup(bench, 0, random_cfg(bench.rng(), 2, 2));
+  send_jobs(bench, 0, 3, vectors(4));
+  bench.drain();
+}
+
+void test_random(Bench& bench, bool full) {
+  traffic_noise(bench);
+  for (uint8_t set = 0; set < 8; ++set) {
+    const int streams = bench.rng().range(1, 8);
+    hx::Cfg cfg = random_cfg(bench.rng(), streams, bench.rng().range(streams, 8));
+    cfg.k_policy = static_cast<uint8_t>(bench.rng().range(0, 3));
+    cfg.sic_en = bench.rng().chance(0.3);
+    setup(bench, set, cfg);
+  }
+  const int jobs = full ? 200 : 40;
+  for (int job = 0; job < jobs; ++job) {
+    JobOptions options = vectors(bench.rng().range(1, 20), bench.rng().range(0, 35));
+    if (bench.rng().chance(0.1)) {
+      options.fault = static_cast<Fault>(bench.rng().range(1, 8));
+      options.extra = bench.rng().range(1, 3);
+      options.vectors = std::max(options.vectors, 2);
+    }
+    send_jobs(bench, static_cast<uint8_t>(bench.rng().range(0, 7)), 1, options);
+    if (bench.rng().chance(0.05)) bench.out_stall_burst = bench.rng().range(50, 500);
+  }
+  bench.drain();
+}
+
+// TARGETS
+
+// Target 1: vectors a cycle at the output over a long run of 16-vector jobs
+bool target_throughput(Bench& bench, int streams, int vectors_total, double cycles_per_vector,
+                       const char* name) {
+  setup(bench, 0, make_cfg(streams, streams, hx::k16Qam, 10));
+  for (int job = 0; job < vectors_total / 16; ++job) send_jobs(bench, 0, 1, vectors(16));
+  bench.drain(40ull * vectors_total + 20000);
+  const auto& timing = bench.vector_timing();
+  if (timing.size() < 2) return measure(name, 0.0, "of target rate", ">=", 0.95);
+  const double span = static_cast<double>(timing.back().out_first - timing.front().out_first);
+  const double rate = (timing.size() - 1) * cycles_per_vector / span;
+  return measure(name, rate, "of target rate", ">=", 0.95);
+}
+
+void test_perf_t1_8x8(Bench& bench, bool full) {
+  if (!target_throughput(bench, 8, full ? 10000 : 1024, 10.0, "target1_8x8")) {
+    bench.fail("target 1 at 8x8 missed");
+  }
+}
+
+void test_perf_t1_4x4(Bench& bench, bool full) {
+  if (!target_throughput(bench, 4, full ? 10000 : 1024, 5.0, "target1_4x4")) {
+    bench.fail("target 1 at 4x4 missed");
+  }
+}
+
+// Target 2: first LLR within 240 cycles of the vector's input beat, context resident
+void test_perf_t2_latency(Bench& bench, bool full) {
+  setup(bench, 0, make_cfg(8, 8, hx::k16Qam, 10));
+  const int jobs = full ? 20 : 4;
+  uint64_t first_after_idle = 0;
+  uint64_t resident = 0;
+  for (int job = 0; job < jobs; ++job) {
+    // the whole packet after an idle period, so the first vector waits for preprocessing
+    size_t before = bench.vector_timing().size();
+    send_jobs(bench, 0, 1, vectors(8));
+    bench.drain();
+    const VectorTiming& first = bench.vector_timing()[before];
+    first_after_idle = std::max(first_after_idle, first.out_first - first.in_cycle);
+
+    // vectors held back until the context is resident, each alone in the pipeline
+    JobSpec spec = bench.job(bench.shadow(0), vectors(8));
+    const size_t first_vector = spec.beats.size() - 8;
+    spec.beats[first_vector].gap_before = 2000;
+    for (size_t beat = first_vector + 1; beat < spec.beats.size(); ++beat) {
+      spec.beats[beat].gap_before = 400;
+    }
+    before = bench.vector_timing().size();
+    bench.send(spec);
+    bench.drain();
+    const auto& timing = bench.vector_timing();
+    for (size_t index = before; index < timing.size(); ++index) {
+      resident = std::max(resident, timing[index].out_first - timing[index].in_cycle);
+    }
+  }
+  std::printf("MEASURE target2_first_after_idle %llu cycles (reported, no target)\n",
+              static_cast<unsigned long long>(first_after_idle));
+  if (!measure("target2_resident", static_cast<double>(resident), "cycles", "<=", 240.0)) {
+    bench.fail("target 2 missed");
+  }
+}
+
+// Target 4: bubble cycles per set switch against runs that stay on one set
+uint64_t run_span(Bench& bench, const std::vector<uint8_t>& sets) {
+  const size_t before = bench.job_timing().size();
+  for (uint8_t set : sets) send_jobs(bench, set, 1, vectors(16));
+  bench.drain();
+  const auto& jobs = bench.job_timing();
+  return jobs.back().status_cycle - jobs[before].header_cycle;
+}
+
+void test_perf_t4_switch(Bench& bench, bool full) {
+  struct Pair {
+    hx::Cfg a;
+    hx::Cfg b;
+    const char* name;
+  };
+  const Pair pairs[] = {
+      {make_cfg(8, 8, hx::k16Qam, 10), make_cfg(8, 8, hx::k64Qam, 10), "8x8"},
+      {make_cfg(4, 4, hx::k16Qam, 10), make_cfg(4, 4, hx::kQpsk, 10), "4x4"},
+      {make_cfg(2, 2, hx::k16Qam, 10), make_cfg(2, 2, hx::k64Qam, 10), "2x2"},
+      {make_cfg(1, 2, hx::kQpsk, 10), make_cfg(1, 2, hx::k16Qam, 10), "1x2"},
+      {make_cfg(8, 8, hx::k1024Qam, 10), make_cfg(1, 2, hx::kQpsk, 10), "8x8_1024_to_1x2_qpsk"},
+  };
+  const int jobs = full ? 24 : 8;
+  double worst = 0.0;
+  for (const Pair& pair : pairs) {
+    setup(bench, 0, pair.a);
+    setup(bench, 1, pair.b);
+    const uint64_t same_a = run_span(bench, std::vector<uint8_t>(jobs, 0));
+    const uint64_t same_b = run_span(bench, std::vector<uint8_t>(jobs, 1));
+    std::vector<uint8_t> alternating;
+    for (int job = 0; job < jobs; ++job) alternating.push_back(static_cast<uint8_t>(job % 2));
+    const uint64_t mixed = run_span(bench, alternating);
+    const double cost = (static_cast<double>(mixed) - 0.5 * (same_a + same_b)) / (jobs - 1);
+    std::printf("MEASURE target4_%s %.2f bubble cycles per switch (reported)\n", pair.name, cost);
+    worst = std::max(worst, cost);
+  }
+  if (!measure("target4_worst", worst, "bubble cycles per switch", "<=", 16.0)) {
+    bench.fail("target 4 missed");
+  }
+}
+
+}  // namespace
+
+const std::map<std::string, TestFunction>& tests() {
+  static const std::map<std::string, TestFunction> table = {
+      {"smoke", test_smoke},
+      {"regs", test_regs},
+      {"shapes", test_shapes},
+      {"kfixed", test_kfixed},
+      {"kpolicy", test_kpolicy},
+      {"joblen", test_joblen},
+      {"noise_free", test_noise_free},
+      {"errors", test_errors},
+      {"truncated_switch", test_truncated_switch},
+      {"malformed_mid", test_malformed_mid},
+      {"reconfig", test_reconfig},
+      {"commit_race", test_commit_race},
+      {"sigma_zero", test_sigma_zero},
+      {"clip_input", test_clip_input},
+      {"zero_column", test_zero_column},
+      {"reset_mid", test_reset_mid},
+      {"random", test_random},
+      {"perf_t1_8x8", test_perf_t1_8x8},
+      {"perf_t1_4x4", test_perf_t1_4x4},
+      {"perf_t2_latency", test_perf_t2_latency},
+      {"perf_t4_switch", test_perf_t4_switch},
+  };
+  return table;
+}
+
+}  // namespace tb
