@@ -36,6 +36,7 @@ $(MODEL_BUILD)/probe/pack_probe: $(MODEL_DIR)/test/hx_pack_probe.sv $(MODEL_DIR)
 
 model-lib: $(MODEL_BUILD)/libhx_model.a
 
-model-check: $(MODEL_BUILD)/pack_selftest $(MODEL_BUILD)/probe/pack_probe
+model-check: $(MODEL_BUILD)/pack_selftest $(MODEL_BUILD)/probe/pack_probe $(MODEL_BUILD)/detector_test
 	$(MODEL_BUILD)/pack_selftest
 	$(MODEL_BUILD)/probe/pack_probe
+	$(MODEL_BUILD)/detector_test

@@ -1,0 +1,368 @@
+#include <algorithm>
+#include <cmath>
+#include <cstdio>
+#include <random>
+
+#include "hx_model.h"
+
+using namespace hx;
+
+namespace {
+
+int failures = 0;
+
+#define CHECK(cond)                                                    \
+  do {                                                                 \
+    if (!(cond)) {                                                     \
+      std::printf("FAIL %s:%d: %s\n", __FILE__, __LINE__, #cond);     \
+      ++failures;                                                      \
+    }                                                                  \
+  } while (0)
+
+constexpr uint32_t kCtrl = 0x004, kStatus = 0x008, kIrqStatus = 0x00C, kIrqEnable = 0x010, kSetLock = 0x014,
+                   kRefused = 0x018, kCommit = 0x01C, kStgShape = 0x020, kStgMod = 0x024, kStgK = 0x028,
+                   kCntJobs = 0x040, kCntVectors = 0x044, kCntErrors = 0x048, kCntNodesLo = 0x04C,
+                   kCntNodesHi = 0x050, kCntKdec = 0x05C, kErrlogStatus = 0x060, kErrlogPop = 0x064;
+
+uint32_t rd(Detector& d, uint32_t addr) { return d.apb_read(addr).prdata; }
+
+void commit_set(Detector& d, int set, int streams, int antennas, uint32_t mod_word) {
+  CHECK(!d.apb_write(kStgShape, 1u | uint32_t(streams) << 4 | uint32_t(antennas) << 8).pslverr);
+  CHECK(!d.apb_write(kStgMod, mod_word).pslverr);
+  CHECK(!d.apb_write(kCommit, uint32_t(set)).pslverr);
+}
+
+struct Beat {
+  uint32_t w[8] = {};
+};
+
+Beat header(int set, int count, int group, uint32_t extra = 0) {
+  Beat b;
+  b.w[0] = uint32_t(set) | uint32_t(count) << 8 | uint32_t(group) << 16 | extra;
+  return b;
+}
+
+Beat samples(const std::vector<std::pair<int, int>>& iq) {
+  Beat b;
+  for (size_t a = 0; a < iq.size(); ++a) b.w[a] = uint32_t(uint16_t(iq[a].first)) | uint32_t(uint16_t(iq[a].second)) << 16;
+  return b;
+}
+
+Beat noise(uint32_t code) {
+  Beat b;
+  b.w[0] = code;
+  return b;
+}
+
+// Sends a job on an identity channel of n streams and returns its beats
+void send_identity_job(Detector& d, int set, int n, int count, int vectors, bool last_on_final, uint32_t sigma2) {
+  d.in_beat(header(set, count, 0x1234).w, false);
+  for (int c = 0; c < n; ++c) {
+    std::vector<std::pair<int, int>> col(n, {0, 0});
+    col[c] = {2048, 0};
+    d.in_beat(samples(col).w, false);
+  }
+  d.in_beat(noise(sigma2).w, false);
+  for (int v = 0; v < vectors; ++v) {
+    std::vector<std::pair<int, int>> y(n, {1448, -1448});
+    d.in_beat(samples(y).w, last_on_final && v == vectors - 1);
+  }
+}
+
+std::vector<OutBeat> drain(Detector& d) {
+  std::vector<OutBeat> beats;
+  while (d.out_pending()) beats.push_back(d.pop_out());
+  return beats;
+}
+
+int status_code(const OutBeat& b) { return (b.tdata[0] >> 8) & 0xF; }
+int delivered(const OutBeat& b) { return (b.tdata[0] >> 16) & 0x7F; }
+bool is_status(const OutBeat& b) { return (b.tuser >> 14) & 1; }
+
+void test_reset_values() {
+  Detector d;
+  CHECK(rd(d, 0x000) == 0x48584D31);
+  CHECK(rd(d, kCtrl) == 1);
+  CHECK(rd(d, kStgShape) == 0x880);
+  CHECK(rd(d, kStgMod) == 0x00249249);
+  CHECK(rd(d, kStgK) == 0x000C020A);
+  CHECK(rd(d, 0x02C) == 0x0002050A);
+  CHECK(rd(d, 0x030) == 0x00000A00);
+  CHECK(rd(d, 0x034) == 0x00003000);
+  CHECK(rd(d, 0x038) == 0x0000C000);
+  CHECK(rd(d, 0x03C) == 0x00004020);
+  for (int s = 0; s < kNumSets; ++s) {
+    CHECK(rd(d, 0x100 + 0x20 * s) == 0x880);
+    CHECK(rd(d, 0x11C + 0x20 * s) == 0x4020);
+  }
+  CHECK(!d.irq());
+}
+
+void test_register_access() {
+  Detector d;
+  CHECK(d.apb_read(0x068).pslverr);
+  CHECK(d.apb_read(0x068).prdata == 0);
+  CHECK(d.apb_read(0x0FC).pslverr);
+  CHECK(d.apb_write(0x000, 1).pslverr);
+  CHECK(d.apb_write(kStatus, 1).pslverr);
+  CHECK(d.apb_write(0x100, 1).pslverr);
+  CHECK(d.apb_write(kStgShape, 0x881, 0x7).pslverr);
+  CHECK(rd(d, kStgShape) == 0x880);
+  CHECK(!d.apb_write(kStgShape, 0xFFFFFFFF).pslverr);
+  CHECK(rd(d, kStgShape) == 0x13FF1);
+  CHECK(!d.apb_write(kCtrl, 3).pslverr);
+  CHECK(rd(d, kCtrl) == 1);
+  CHECK(!d.apb_read(kCommit).pslverr);
+  CHECK(rd(d, kCommit) == 0);
+  CHECK(!d.apb_write(kIrqEnable, 0xFF).pslverr);
+  CHECK(rd(d, kIrqEnable) == 0xF);
+}
+
+void test_commit_and_refusal() {
+  Detector d;
+  commit_set(d, 3, 2, 2, 0);
+  CHECK(rd(d, 0x100 + 0x20 * 3) == (1u | 2u << 4 | 2u << 8));
+
+  d.in_beat(header(3, 2, 7).w, false);
+  CHECK(rd(d, kSetLock) == 0x08);
+  CHECK(d.apb_write(kCommit, 3).pslverr);
+  CHECK(rd(d, kRefused) == 0x08);
+  CHECK((rd(d, kIrqStatus) & 0x2) != 0);
+  CHECK(!d.apb_write(kCommit, 4).pslverr);
+
+  for (int c = 0; c < 2; ++c) d.in_beat(samples({{2048, 0}, {0, 0}}).w, false);
+  d.in_beat(noise(1000).w, false);
+  d.in_beat(samples({{1448, 1448}, {1448, 1448}}).w, false);
+  d.in_beat(samples({{1448, 1448}, {1448, 1448}}).w, true);
+  auto beats = drain(d);
+  CHECK(beats.size() == 3);
+  CHECK(rd(d, kSetLock) == 0);
+  CHECK(!d.apb_write(kCommit, 3).pslverr);
+  CHECK(!d.apb_write(kRefused, 0x08).pslverr);
+  CHECK(rd(d, kRefused) == 0);
+}
+
+void test_header_errors() {
+  Detector d;
+  commit_set(d, 1, 2, 2, 0);
+  d.apb_write(kStgShape, 1u | 9u << 4 | 9u << 8);
+  d.apb_write(kCommit, 2);
+
+  struct Case {
+    Beat beat;
+    int code;
+  } cases[] = {
+      {header(0, 4, 1), kStDisabled},           {header(1, 0, 1), kStCount},
+      {header(1, 65, 1), kStCount},             {header(1, 4, 1, 0x8), kStReserved},
+      {header(1, 4, 1, 0x8000), kStReserved},   {header(2, 4, 1), kStShape},
+      {header(0, 0, 1, 0x8), kStDisabled},      {header(1, 0, 1, 0x8), kStCount},
+  };
+  int tag = 0;
+  for (auto& c : cases) {
+    d.in_beat(c.beat.w, false);
+    d.in_beat(noise(0).w, true);
+    auto beats = drain(d);
+    CHECK(beats.size() == 1);
+    CHECK(is_status(beats[0]));
+    CHECK(status_code(beats[0]) == c.code);
+    CHECK((beats[0].tdata[0] & 0xFF) == uint32_t(tag));
+    CHECK(delivered(beats[0]) == 0);
+    ++tag;
+  }
+  Beat reserved_high = header(1, 4, 1);
+  reserved_high.w[5] = 1;
+  d.in_beat(reserved_high.w, true);
+  auto beats = drain(d);
+  CHECK(beats.size() == 1 && status_code(beats[0]) == kStReserved);
+
+  // TLAST on the header and on a channel beat
+  d.in_beat(header(1, 4, 1).w, true);
+  beats = drain(d);
+  CHECK(beats.size() == 1 && status_code(beats[0]) == kStShort);
+  d.in_beat(header(1, 4, 1).w, false);
+  CHECK(rd(d, kSetLock) == 0x02);
+  d.in_beat(samples({{0, 0}}).w, true);
+  beats = drain(d);
+  CHECK(beats.size() == 1 && status_code(beats[0]) == kStShort);
+  CHECK(rd(d, kSetLock) == 0);
+
+  CHECK(rd(d, kCntJobs) == 11);
+  CHECK(rd(d, kCntErrors) == 11);
+  CHECK(rd(d, kErrlogStatus) == 8);
+  CHECK((rd(d, kIrqStatus) & 0xD) == 0xD);
+  uint32_t first = rd(d, kErrlogPop);
+  CHECK((first & 1) == 1);
+  CHECK(((first >> 1) & 0xF) == kStDisabled);
+  CHECK(((first >> 5) & 0xFF) == 0);
+  CHECK((first >> 16) == 1);
+  CHECK(rd(d, kErrlogStatus) == 7);
+  for (int i = 0; i < 7; ++i) rd(d, kErrlogPop);
+  CHECK(rd(d, kErrlogPop) == 0);
+  CHECK(!d.irq());
+  d.apb_write(kIrqEnable, 0x4);
+  CHECK(d.irq());
+  d.apb_write(kIrqStatus, 0x4);
+  CHECK(!d.irq());
+}
+
+void test_lengths() {
+  Detector d;
+  commit_set(d, 0, 2, 2, 0);
+
+  send_identity_job(d, 0, 2, 5, 3, true, 1000);
+  auto beats = drain(d);
+  CHECK(beats.size() == 4);
+  CHECK(status_code(beats.back()) == kStTruncated);
+  CHECK(delivered(beats.back()) == 3);
+  CHECK(((beats.back().tdata[0] >> 24) & 0x7F) == 5);
+
+  send_identity_job(d, 0, 2, 2, 2, false, 1000);
+  d.in_beat(samples({{0, 0}}).w, false);
+  CHECK(d.out_count() == 0);
+  d.in_beat(samples({{0, 0}}).w, true);
+  beats = drain(d);
+  CHECK(beats.size() == 3);
+  CHECK(status_code(beats.back()) == kStOverlong);
+  CHECK(delivered(beats.back()) == 2);
+
+  send_identity_job(d, 0, 2, 2, 2, true, 3);
+  beats = drain(d);
+  CHECK(status_code(beats.back()) == kStOk);
+  CHECK(((beats.back().tdata[0] >> 12) & 1) == 1);
+  CHECK(((beats.back().tdata[1] >> 16) & 7) == 0);
+  CHECK((beats.back().tdata[1] & 0xFFFF) == 0x1234);
+
+  CHECK(rd(d, kCntVectors) == 7);
+  CHECK(rd(d, kCntJobs) == 3);
+  CHECK(rd(d, kCntErrors) == 2);
+  CHECK(rd(d, kCntKdec) == 7 * 4);
+  uint32_t nodes = rd(d, kCntNodesLo);
+  CHECK(nodes > 0 && rd(d, kCntNodesHi) == 0);
+  d.apb_write(kCtrl, 3);
+  CHECK(rd(d, kCntVectors) == 0 && rd(d, kCntNodesLo) == 0 && rd(d, kCntKdec) == 0);
+}
+
+void test_in_enable() {
+  Detector d;
+  commit_set(d, 0, 1, 1, 0);
+  d.in_beat(header(0, 1, 0).w, false);
+  d.apb_write(kCtrl, 0);
+  CHECK(d.in_ready());
+  d.in_beat(samples({{2048, 0}}).w, false);
+  d.in_beat(noise(1000).w, false);
+  d.in_beat(samples({{1448, 1448}}).w, true);
+  CHECK(!d.in_ready());
+  CHECK((rd(d, kStatus) & 0xFF01) == 0x0101);
+  drain(d);
+  CHECK(rd(d, kStatus) == 0);
+}
+
+void test_output_packing() {
+  LlrVec v;
+  v.tag = 0x5A;
+  v.index = 37;
+  v.bytes = 20;
+  for (int k = 0; k < 20; ++k) v.llr[k] = int8_t(k - 10);
+  auto beats = vector_beats(v);
+  CHECK(beats.size() == 2);
+  CHECK(beats[0].tkeep == 0xFFFF && !beats[0].tlast);
+  CHECK(beats[1].tkeep == 0x000F && beats[1].tlast);
+  CHECK(beats[0].tdata[0] == 0xF9F8F7F6u);
+  CHECK(beats[1].tdata[0] == 0x09080706u);
+  CHECK(beats[1].tdata[1] == 0);
+  CHECK(beats[0].tuser == (0x5A | 37 << 8));
+
+  Eoj e;
+  e.tag = 3;
+  e.status = kStTruncated;
+  e.sigma2_clamped = true;
+  e.delivered = 5;
+  e.declared = 64;
+  e.group = 0xBEEF;
+  e.set = 6;
+  OutBeat s = status_beat(e);
+  CHECK(s.tdata[0] == (3u | 1u << 8 | 1u << 12 | 5u << 16 | 64u << 24));
+  CHECK(s.tdata[1] == (0xBEEFu | 6u << 16));
+  CHECK(s.tdata[2] == 0 && s.tdata[3] == 0);
+  CHECK(s.tuser == (3 | 1 << 14) && s.tlast && s.tkeep == 0xFFFF);
+}
+
+// Noise-free vectors at every modulation and stream count give the sent symbols
+void test_noise_free() {
+  std::mt19937 rng(11);
+  std::normal_distribution<double> gauss(0.0, std::sqrt(0.5));
+  const double energy[5] = {2, 10, 42, 170, 682};
+  int checked = 0, wrong = 0;
+  for (int n = 1; n <= 8; ++n)
+    for (int mod = 0; mod <= 4; ++mod)
+      for (int trial = 0; trial < 3; ++trial) {
+        int m = n + int(rng() % (9 - n));
+        Channel chan;
+        chan.job.cfg.enable = true;
+        chan.job.cfg.streams = uint8_t(n);
+        chan.job.cfg.antennas = uint8_t(m);
+        chan.job.cfg.mod.fill(uint8_t(mod));
+        chan.job.cfg.k_fixed = 4;
+        chan.job.sigma2 = 16;
+        double h[8][8][2];
+        for (int c = 0; c < n; ++c)
+          for (int a = 0; a < m; ++a) {
+            h[c][a][0] = gauss(rng);
+            h[c][a][1] = gauss(rng);
+            chan.h[c][a] = Cplx{int32_t(std::lround(h[c][a][0] * 2048)), int32_t(std::lround(h[c][a][1] * 2048))};
+          }
+        Ctx ctx = cond(qr(chan));
+        SlotDesc desc = slot_desc(ctx);
+        RColumns cols = r_columns(desc, ctx.r);
+        int pam = 2 << mod;
+        std::vector<Vec> vecs(bundle_members(n));
+        std::vector<std::array<int, 16>> sent(vecs.size());
+        for (size_t v = 0; v < vecs.size(); ++v) {
+          double s[8][2];
+          for (int k = 0; k < n; ++k)
+            for (int p = 0; p < 2; ++p) {
+              sent[v][2 * k + p] = int(rng() % pam);
+              s[k][p] = (2 * sent[v][2 * k + p] - (pam - 1)) / std::sqrt(energy[mod]);
+            }
+          for (int a = 0; a < m; ++a) {
+            double re = 0, im = 0;
+            for (int k = 0; k < n; ++k) {
+              re += chan.h[k][a].i / 2048.0 * s[k][0] - chan.h[k][a].q / 2048.0 * s[k][1];
+              im += chan.h[k][a].i / 2048.0 * s[k][1] + chan.h[k][a].q / 2048.0 * s[k][0];
+            }
+            vecs[v].y[a] = Cplx{int32_t(std::clamp(std::lround(re * 2048), -32768L, 32767L)),
+                                int32_t(std::clamp(std::lround(im * 2048), -32768L, 32767L))};
+          }
+        }
+        Bundle bundle;
+        Record root = rotate(ctx, desc, vecs, 0, 0, true, bundle);
+        auto records = tree(desc, cols, root, bundle);
+        auto decisions = hard_decisions(desc, records, bundle);
+        for (size_t v = 0; v < vecs.size(); ++v) {
+          ++checked;
+          bool same = true;
+          for (int k = 0; k < 2 * n; ++k) same &= decisions[v].index[k] == sent[v][k];
+          if (!same) {
+            ++wrong;
+            std::printf("  wrong: n %d m %d mod %d kappa %d diag0 %d\n", n, m, mod, ctx.kappa, ctx.r.diag[0]);
+          }
+        }
+      }
+  std::printf("noise-free vectors: %d of %d detected wrongly\n", wrong, checked);
+  CHECK(wrong == 0);
+}
+
+}  // namespace
+
+int main() {
+  test_reset_values();
+  test_register_access();
+  test_commit_and_refusal();
+  test_header_errors();
+  test_lengths();
+  test_in_enable();
+  test_output_packing();
+  test_noise_free();
+  std::printf("%s: detector model checks\n", failures ? "FAIL" : "PASS");
+  return failures ? 1 : 0;
+}
