@@ -1,0 +1,164 @@
+Verification
+============
+
+The detector is verified at the top level by one C++ testbench in ``dv/tb/``
+that drives the ports of ``hx_detector`` and checks every output beat against
+the transaction-level model ``hx::Detector`` in ``dv/model/``. Units with a
+bench of their own are tested in ``dv/unit/``. Both the model and the
+testbench are written from ``interface.rst``, ``units.rst`` and
+``rtl/hx_pkg.sv``, never from the RTL bodies.
+
+Testbench
+---------
+
+The testbench is built once with Verilator (``--assert``, ``-Wall``,
+``--x-initial unique``) and runs each test on fixed seeds, started with
+``+verilator+rand+reset+2`` so that every flop without a reset begins at a
+random value. The same sources build under the simulator's Verilator-compatible
+mode (``make test-poppy``).
+
+Every cycle the testbench:
+
+- drives s_axis from a queue of packets, withholding tvalid at random and
+  keeping a beat stable until it is taken;
+- holds m_axis_tready low at random and in bursts, and checks that an offered
+  output beat stays unchanged until it is taken;
+- runs APB4 accesses with a setup and an access phase, and random pprot;
+- feeds the model, in this order, the input beat taken, the APB access
+  completed and the output beat taken in that cycle, which is the order the
+  interface gives for requests that meet in one cycle;
+- compares irq with the model after the previous cycle's events;
+- checks that s_axis_tready, m_axis_tvalid, pready and irq are low while
+  rst_ni is low and until the second rising edge after it rises.
+
+Besides the bit-exact comparison with the model, the testbench keeps its own
+reading of the packet rules. It tracks the staging registers and the sets
+through the APB writes it sees accepted, takes the set contents when a header
+is accepted, and from them and the fault it injected derives the status code,
+the delivered count, the beats per vector, tkeep, tlast, tuser and every
+status beat field. Noise-free vectors are checked against the bits sent: the
+sign of every LLR must match the Gray label of the transmitted symbol. A
+watchdog fails the test when no beat moves for 20,000 cycles while traffic is
+pending, and the end of every test reads STATUS, SET_LOCK, the counters, the
+error log and IRQ_STATUS once traffic has drained.
+
+Channels are Rayleigh (unit-variance entries), diagonally dominant (for the
+noise-free checks), full scale, or Rayleigh with one zero column. Lanes above
+the antenna count, the unused bits of the noise beat and the data of idle
+cycles are random.
+
+Tests
+-----
+
+===================  ==============================================================
+test                 what it checks
+===================  ==============================================================
+smoke                three 2x2 16-QAM jobs end to end
+regs                 reset values, staging read-back, pslverr on a partial strobe,
+                     a read-only or an unmapped address, interrupt sources and
+                     W1C, a refused commit while a job holds the set, error log
+                     fill, overflow and pop, CNT_CLR, CTRL.IN_EN
+shapes               every stream count 1 to 8 with antennas at and above it
+                     (every pair under ``+full``), random modulation per stream
+                     and random fixed K
+kfixed               fixed K from 1 to 16 at 4x4 and 8x8
+kpolicy              the four K policies with SIC off and on, at 8x8, 4x4 and 2x2,
+                     some channels with a zero column
+joblen               jobs of 1, 2, 17, 63, 64 and random lengths
+noise_free           noise-free vectors at every modulation and stream count give
+                     LLR signs equal to the bits sent
+errors               every status code, each fault between good jobs on another
+                     set, under 50% output backpressure
+truncated_switch     a truncated 8x8 job followed by a 1x2 job on another set, and
+                     the reverse, under heavy output backpressure
+malformed_mid        malformed headers between good jobs on continuous input
+reconfig             8x8 1024-QAM and 1x2 QPSK alternating between adjacent
+                     jobs, single-vector jobs included, under output
+                     backpressure, then new versions of both sets
+commit_race          commits to a set while its jobs are in flight, taken or
+                     refused as the model decides
+sigma_zero           noise codes 0, 1, 15, 16 and 17 and the clamp flag
+clip_input           full-scale channels and vectors clipped at the input format
+zero_column          channels with a zero column, with the channel-K policy
+reset_mid            reset at a random point of traffic, an APB read in the first
+                     cycle after reset, then new traffic
+random               eight random sets, random faults, gaps and backpressure
+perf_t1_8x8          target 1 at 8x8, fixed K = 10, 16-vector jobs
+perf_t1_4x4          target 1 at 4x4
+perf_t2_latency      target 2 with the context resident, and the first vector of
+                     a job after an idle period
+perf_t4_switch       target 4 for 8x8, 4x4, 2x2, 1x2 and 8x8 1024-QAM to 1x2 QPSK
+===================  ==============================================================
+
+Target measurements
+-------------------
+
+The figures come from port activity only.
+
+- Target 1 counts the cycles between the first LLR beats of the first and the
+  last vector of a run of 16-vector jobs with no backpressure, and reports the
+  rate as a fraction of one vector per 10 cycles (8x8) or 5 cycles (4x4). It
+  must reach 0.95. The run is 1,024 vectors in ``make test`` and 10,000 in
+  ``make perf``.
+- Target 2 sends a job's header, channel and noise, waits 2,000 cycles, then
+  sends the vectors 400 cycles apart, and takes the largest distance from a
+  vector beat to its first LLR beat. It must be at most 240 cycles. The same
+  distance for the first vector of a job sent whole after an idle period is
+  reported beside it.
+- Target 4 runs 16-vector jobs on set A alone, on set B alone and alternating
+  between them, and reports the extra cycles of the alternating run per
+  switch against the mean of the other two. It must be at most 16.
+
+A missed target fails its test. Until it is met, the test is listed in
+``dv/tests/known_issues.txt``.
+
+Cover points
+------------
+
+Each test prints its cover counts at the end. The points are:
+
+- ``status_0`` to ``status_7``: every status code at the output;
+- ``streams_1`` to ``streams_8`` and ``shape_NxM``: stream and antenna counts;
+- ``k_fixed_1`` to ``k_fixed_16``, and ``k_policy_P_sic_S`` for the four
+  policies with SIC off and on;
+- ``commit_taken`` and ``commit_refused``;
+- ``apb_pslverr`` and ``apb_first_cycle_after_reset``;
+- ``sigma2_clamped``, ``noise_free_beat``, ``vector_out``, ``status_out`` and
+  ``reset``.
+
+Design review cases
+-------------------
+
+=================================================  ==================================
+case (``design_review.rst``)                       tests
+=================================================  ==================================
+truncated packet pulls the next job's vectors      truncated_switch, errors
+SIC at single-parent levels                        kpolicy, random
+SIC survivors leave unsorted                       kpolicy (model comparison)
+no constellation scaling before the tree           noise_free
+per-level K + 3 contract and latency               perf_t2_latency
+sorted QR within 160 cycles                        perf_t1_8x8, unit test of QR
+four detection slots too few                       perf_t4_switch
+clock gating stops the loading bank                kpolicy, shapes (3x3, 5x5 to 7x7)
+K_out above the number of children                 kfixed, noise_free (QPSK, 16-QAM)
+σ² = 0                                             sigma_zero
+κ of the regularised matrix                        zero_column, kpolicy
+passenger reads                                    shapes, kpolicy (bundles)
+latency with the job's own preprocessing           perf_t2_latency (reported figure)
+raw vector buffer feeding 1x2 bundles              perf_t4_switch (1x2), reconfig
+context layout                                     joblen, random (ring wrap)
+MMSE bias in max-log LLRs                          noise_free, every model comparison
+half-written set captured by a header              commit_race, regs
+pass-through bundle behind an 8x8 bundle           shapes, random
+zero column looks well conditioned                 zero_column
+preprocessing at 4x4 with a new channel each job   perf_t1_4x4
+raw buffer hiding 8x8 preprocessing behind 1x2     reconfig
+=================================================  ==================================
+
+Running
+-------
+
+``make test`` runs every unit target in ``UNIT_TESTS`` and every line of
+``dv/tb/suite.txt``, and ends with the line ``N passed, M failed``. Failures
+listed in ``dv/tests/known_issues.txt`` are reported as known and do not fail
+the run. ``make perf`` runs ``dv/tb/perf.txt``. Logs are in ``build/tb/``.

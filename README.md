@@ -1,0 +1,62 @@
+# Hexham-MIMO
+
+Hexham-MIMO is a soft-output K-best MIMO detector in SystemVerilog for up to
+eight spatial streams on eight receive antennas. It takes jobs (a channel, a
+noise variance and 1 to 64 received vectors) on a 256-bit AXI4-Stream and
+returns 8-bit max-log LLRs on a 128-bit AXI4-Stream, with registers on APB4
+and one level interrupt. It targets about 400 MHz on ASAP7.
+
+```
+ s_axis ─► hx_front ─┬─► hx_qr ─► hx_cond ─► hx_ctx (64 contexts) ─┐ context broadcast
+ (256b)              │                                             ▼
+                     └─► raw vector buffer ─► hx_rot ─► hx_tree (16 × hx_lvl) ─► hx_llr ─► hx_out ─► m_axis
+                                                                                                    (128b)
+ APB4 ─► hx_regs ◄─► hx_cfg (8 configuration sets)                                          irq ◄──┘
+```
+
+## Features
+
+- QPSK to 1024-QAM, chosen per stream, 1 to 8 streams on up to 8 antennas
+- sorted MMSE QR with column ordering, and a QR-based condition-number estimate
+- distributed K-best level engines with K up to 16, chosen from κ, the PED gap
+  γ and an optional SIC shortcut
+- max-log LLRs with MMSE bias correction, counter-hypothesis clipping and
+  8-bit saturation
+- eight configuration sets written through staging registers and one commit,
+  with every vector detected under the set version its job was accepted with
+- per-job status beats, counters, an error log and interrupts
+
+The ports, packets and registers are in `doc/interface.rst`, the unit
+boundaries in `doc/units.rst` and the test plan in `doc/verification.rst`.
+
+## Running
+
+```
+make lint test elab     # what CI runs (.ci/run installs what it needs first)
+make perf               # full-length target measurements
+make test-poppy         # the top-level testbench under the simulator
+make synth              # full-size synthesis at the slow corner
+make mutants            # deliberate RTL faults against their tests
+```
+
+Which tool runs each step, and the versions, are in `tools/README.rst`.
+`make test` ends with a line `N passed, M failed`; logs are under `build/`.
+
+## Measured results
+
+| figure | target | measured | make target |
+|---|---|---|---|
+| 8x8 rate, fixed K = 10, new channel every 16 vectors, 10,000 vectors | ≥ 0.95 of one vector per 10 cycles | not yet measured | `make perf` (perf_t1_8x8) |
+| 4x4 rate, same conditions | ≥ 0.95 of one vector per 5 cycles | not yet measured | `make perf` (perf_t1_4x4) |
+| 8x8 first LLR after the vector's last input beat, context resident | ≤ 240 cycles | not yet measured | `make perf` (perf_t2_latency) |
+| first vector of a job after an idle period | reported | not yet measured | `make perf` (perf_t2_latency) |
+| bubble cycles per switch between two sets | ≤ 16 | not yet measured | `make perf` (perf_t4_switch) |
+| model BER against double-precision K-best | within 0.5 dB at 10^-2 | not yet measured | `make ber` |
+| κ within a factor of two of the SVD value | 95% of 10,000 channels | not yet measured | `make kappa` |
+
+## Known issues
+
+Tests that fail are listed with a reason in `dv/tests/known_issues.txt`.
+
+- The top level does not build until every unit's RTL has landed, so the
+  top-level tests fail at their build step.
