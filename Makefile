@@ -77,7 +77,7 @@ TB_BIN := $(TB_OBJ)/V$(TOP)
 TB_SRCS := $(sort $(wildcard dv/tb/*.cpp))
 MODEL_SRCS ?= $(filter-out %_main.cpp %_test.cpp,$(sort $(wildcard dv/model/*.cpp)))
 TB_INCLUDES := -I$(CURDIR)/dv/tb -I$(CURDIR)/dv/model -I$(CURDIR)/sw
-TB_CFLAGS := -O2 -std=c++20 $(TB_INCLUDES)
+TB_CFLAGS := -O2 -std=c++17 $(TB_INCLUDES)
 
 # options shared by every simulator build of the top-level testbench
 TB_VFLAGS := --cc --exe --build --assert -Wall -O2 \
