@@ -1,0 +1,76 @@
+#!/usr/bin/env bash
+# Usage: run.sh [ID...]
+set -euo pipefail
+
+cd "$(dirname "${BASH_SOURCE[0]}")/../.."
+root=$(pwd)
+table=dv/mutants/table.csv
+work="${root}/build/mutants"
+timeout_s="${MUTANT_TIMEOUT:-1800}"
+jobs="${JOBS:-$(nproc)}"
+
+[[ -f "${table}" ]] || { echo "mutants: ${table} is missing"; exit 1; }
+mkdir -p "${work}"
+results="${work}/results.txt"
+: >"${results}"
+
+run_one() {
+  local id=$1 test=$2
+  local tree="${work}/${id}/tree" log="${work}/${id}/run.log"
+  rm -rf "${work:?}/${id}"
+  mkdir -p "${tree}"
+
+  # a copy of the sources, never the product itself
+  tar --exclude=./build --exclude=./.git -cf - . | tar -C "${tree}" -xf -
+  if ! python3 dv/mutants/mutate.py apply "${table}" "${id}" "${tree}" >"${log}" 2>&1; then
+    echo "${id} ${test} line-gone"
+    return
+  fi
+
+  # a fault that does not compile is not a kill
+  if ! (cd "${tree}" && verilator --lint-only -Wno-fatal -Wno-lint -Wno-style \
+    --top-module hx_detector -f rtl/hx_detector.f) >>"${log}" 2>&1; then
+    echo "${id} ${test} build-error"
+    return
+  fi
+
+  local status=0
+  if [[ "${test}" == top:* ]]; then
+    local name=${test#top:}
+    if ! (cd "${tree}" && timeout "${timeout_s}" make tb-build JOBS=1) >>"${log}" 2>&1; then
+      echo "${id} ${test} build-error"
+      return
+    fi
+    (cd "${tree}" && timeout "${timeout_s}" build/tb/obj/Vhx_detector "+test=${name%/*}" \
+      "+seed=${name#*/}" +verilator+rand+reset+2 "+verilator+seed+${name#*/}") \
+      >>"${log}" 2>&1 || status=$?
+  else
+    (cd "${tree}" && timeout "${timeout_s}" make "${test}" JOBS=1) >>"${log}" 2>&1 || status=$?
+  fi
+
+  # a wall-clock time-out is not a kill; the testbench's own watchdog is
+  if [[ ${status} -eq 124 ]]; then
+    echo "${id} ${test} timeout"
+  elif [[ ${status} -ne 0 ]]; then
+    echo "${id} ${test} killed"
+  else
+    echo "${id} ${test} survived"
+  fi
+}
+export -f run_one
+export work table timeout_s
+
+if [[ $# -gt 0 ]]; then
+  rows=$(python3 dv/mutants/mutate.py rows "${table}" | grep -E "^($(IFS='|'; echo "$*")) ")
+else
+  rows=$(python3 dv/mutants/mutate.py rows "${table}")
+fi
+echo "${rows}" | xargs -P "${jobs}" -L 1 bash -c 'run_one "$0" "$1"' | tee "${results}"
+
+killed=$(grep -c ' killed$' "${results}" || true)
+total=$(wc -l <"${results}")
+echo "mutants: ${killed} of ${total} killed"
+for state in survived build-error timeout line-gone; do
+  grep " ${state}$" "${results}" | sed "s/^/  /" || true
+done
+[[ ${killed} -eq ${total} ]]
