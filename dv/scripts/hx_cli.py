@@ -1,0 +1,90 @@
+import os
+import subprocess
+
+import numpy as np
+
+SAMPLE_SCALE = 2048.0
+SIGMA2_SCALE = 2.0**18
+CLI = os.environ.get("HX_MODEL_CLI", "build/model/hx_model_cli")
+
+
+def quantize(x):
+    """Complex values to Q4.11 integer pairs, saturated."""
+    re = np.clip(np.round(np.real(x) * SAMPLE_SCALE), -32768, 32767).astype(int)
+    im = np.clip(np.round(np.imag(x) * SAMPLE_SCALE), -32768, 32767).astype(int)
+    return re, im
+
+
+def sigma2_code(sigma2):
+    return int(min(max(round(sigma2 * SIGMA2_SCALE), 0), (1 << 24) - 1))
+
+
+def job_text(h, y, sigma2, mods, k=10, policy=0, k_low=2, k_high=12, kappa_th=0x0A00, sic=0,
+             ltv=12288, htv=49152, scale=0x20, clip=64, command="job"):
+    """One job for the model's command-line driver. h is m x n, y is v x m."""
+    m, n = h.shape
+    count = 0 if y is None else y.shape[0]
+    fields = [command, n, m, sigma2_code(sigma2), policy, k, k_low, k_high, kappa_th, sic,
+              ltv, htv, scale, clip, count] + list(mods)
+    hr, hi = quantize(h.T)
+    for c in range(n):
+        for a in range(m):
+            fields += [hr[c, a], hi[c, a]]
+    if count:
+        yr, yi = quantize(y)
+        for v in range(count):
+            for a in range(m):
+                fields += [yr[v, a], yi[v, a]]
+    return " ".join(str(int(f)) if not isinstance(f, str) else f for f in fields)
+
+
+def run(jobs):
+    """Runs the driver over job lines and returns its parsed output lines."""
+    if not os.path.exists(CLI):
+        raise FileNotFoundError(f"model driver {CLI} is missing")
+    done = subprocess.run([CLI], input="\n".join(jobs) + "\n", capture_output=True, text=True,
+                          check=False)
+    if done.returncode != 0:
+        raise RuntimeError(f"model driver failed: {done.stderr.strip()}")
+    return [line.split() for line in done.stdout.splitlines()]
+
+
+def parse(lines, n, m):
+    """Groups driver output into jobs: dicts with qr, ctx and vectors."""
+    jobs = []
+    for words in lines:
+        kind, values = words[0], [int(w) for w in words[1:]]
+        if kind == "qr":
+            jobs.append({"vectors": []})
+            offs = n * (n - 1) // 2
+            pos = 0
+            perm = values[pos:pos + n]
+            pos += n
+            diag = values[pos:pos + n]
+            pos += n
+            off = values[pos:pos + 2 * offs]
+            pos += 2 * offs
+            qh = values[pos:pos + 2 * n * m]
+            pos += 2 * n * m
+            r = np.zeros((n, n), dtype=complex)
+            for k in range(n):
+                r[k, k] = diag[k]
+            idx = 0
+            for k in range(n):
+                for l in range(k + 1, n):
+                    r[k, l] = off[2 * idx] + 1j * off[2 * idx + 1]
+                    idx += 1
+            q = np.array(qh[0::2]) + 1j * np.array(qh[1::2])
+            jobs[-1].update(perm=np.array(perm), r=r / 2048.0,
+                            qh=q.reshape(n, m) / 16384.0, inv_sigma2=values[pos] / 1024.0)
+        elif kind == "ctx":
+            if not jobs or "kappa" in jobs[-1]:
+                jobs.append({"vectors": []})
+            jobs[-1].update(kappa=values[0] / 256.0, kappa_code=values[0], chan_k=values[1],
+                            singular=values[2])
+        elif kind == "vec":
+            index = np.array(values[1:1 + 2 * n]).reshape(n, 2)
+            count = values[1 + 2 * n]
+            llr = np.array(values[2 + 2 * n:2 + 2 * n + count])
+            jobs[-1]["vectors"].append((index, llr))
+    return jobs

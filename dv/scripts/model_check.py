@@ -1,0 +1,144 @@
+#!/usr/bin/env python3
+import argparse
+import sys
+
+import numpy as np
+
+import hx_cli
+import hx_float as fl
+
+failures = []
+
+# ML metric resolution of the model, in units of sigma^2 (see doc/model.rst)
+ML_TOLERANCE = 0.25
+
+
+def check(ok, what):
+    print(("PASS " if ok else "FAIL ") + what)
+    if not ok:
+        failures.append(what)
+
+
+def quantized(h, y):
+    hr, hi = hx_cli.quantize(h)
+    yr, yi = hx_cli.quantize(y)
+    return (hr + 1j * hi) / 2048.0, (yr + 1j * yi) / 2048.0
+
+
+def ml_equality(rng, mod, channels, vectors, snr_db):
+    """Full-K model decisions against exhaustive ML on 2x2. A decision that
+    differs counts as equal only when its ML metric is within ML_TOLERANCE
+    of the minimum, the resolution of the model's fixed-point metric."""
+    n = m = 2
+    mods = [mod] * n
+    sigma2 = n * 10 ** (-snr_db / 10)
+    jobs, inputs = [], []
+    for _ in range(channels):
+        h = fl.rayleigh(rng, m, n)
+        idx = fl.random_symbols(rng, mods, vectors)
+        y = fl.symbols_unit(mods, idx) @ h.T + fl.awgn(rng, (vectors, m), sigma2)
+        hq, yq = quantized(h, y)
+        jobs.append(hx_cli.job_text(hq, yq, sigma2, mods, k=16))
+        inputs.append((hq, yq, fl.exhaustive_ml(hq, yq, mods)))
+    results = hx_cli.parse(hx_cli.run(jobs), n, m)
+    exact = beyond = total = 0
+    worst = 0.0
+    for job, (hq, yq, ml) in zip(results, inputs):
+        for v, ((index, _), want) in enumerate(zip(job["vectors"], ml)):
+            total += 1
+            if np.array_equal(index, want):
+                continue
+            exact += 1
+            got = fl.symbols_unit(mods, index[None])[0]
+            best = fl.symbols_unit(mods, want[None])[0]
+            gap = (np.sum(np.abs(yq[v] - hq @ got) ** 2) - np.sum(np.abs(yq[v] - hq @ best) ** 2))
+            worst = max(worst, gap / sigma2)
+            beyond += int(gap > ML_TOLERANCE * sigma2)
+    name = {0: "QPSK", 1: "16-QAM"}[mod]
+    check(total == channels * vectors and beyond == 0,
+          f"2x2 {name} full-K decisions equal exhaustive ML at {snr_db} dB: {exact} of {total} "
+          f"differ, {beyond} by more than {ML_TOLERANCE} sigma^2 (worst {worst:.3f} sigma^2)")
+
+
+def qr_accuracy(rng, channels):
+    """Model R and Q1^H against double-precision sorted MMSE QR of the same
+    quantized inputs, on channels whose pivot choices are not near ties."""
+    worst_r = worst_q = 0.0
+    order_wrong = compared = 0
+    for n in range(1, 9):
+        for _ in range(channels):
+            m = int(rng.integers(n, 9))
+            sigma2 = 10 ** rng.uniform(-2.5, 0)
+            h = fl.rayleigh(rng, m, n)
+            hq, _ = quantized(h, np.zeros((1, m)))
+            sq = hx_cli.sigma2_code(sigma2) / 2**18
+            perm, r, q1 = fl.sorted_mmse_qr(hq, sq)
+            job = hx_cli.parse(hx_cli.run([hx_cli.job_text(hq, None, sigma2, [1] * n)]), n, m)[0]
+            if not near_tie(hq, sq):
+                compared += 1
+                if not np.array_equal(job["perm"], perm):
+                    order_wrong += 1
+                    continue
+                worst_r = max(worst_r, np.max(np.abs(job["r"] - np.triu(r))))
+                worst_q = max(worst_q, np.max(np.abs(job["qh"] - q1.conj().T)))
+    check(order_wrong == 0, f"QR order equals floating point on {compared} channels "
+          f"({order_wrong} differ)")
+    # qr.rst rounds R to 2^-11 and Q1^H to 2^-14 after 2^-16 internal steps
+    check(worst_r <= 2.0**-9, f"QR R within 2^-9 of floating point (worst {worst_r:.2e})")
+    check(worst_q <= 2.0**-11, f"QR Q1^H within 2^-11 of floating point (worst {worst_q:.2e})")
+
+
+def near_tie(h, sigma2, margin=0.02):
+    """True when two candidate pivots of the sorted MMSE order differ by less
+    than margin relative to each other at some step."""
+    m, n = h.shape
+    a = h.conj().T @ h + sigma2 * np.eye(n)
+    rem = list(range(n))
+    while len(rem) > 1:
+        d = np.array([a[j, j].real for j in rem])
+        order = np.argsort(d)
+        if d[order[1]] - d[order[0]] < margin * abs(d[order[0]]):
+            return True
+        p = rem[order[0]]
+        row = a[p, :] / np.sqrt(a[p, p].real)
+        a = a - np.outer(row.conj(), row)
+        rem.remove(p)
+    return False
+
+
+def kappa_ratio(rng, channels):
+    """Fraction of random 8x8 channels whose model kappa is within a factor
+    of two of the SVD value."""
+    jobs, exact = [], []
+    for _ in range(channels):
+        h = fl.rayleigh(rng, 8, 8)
+        hq, _ = quantized(h, np.zeros((1, 8)))
+        jobs.append(hx_cli.job_text(hq, None, 0.1, [1] * 8, command="cond"))
+        exact.append(fl.condition_number(hq))
+    results = hx_cli.parse(hx_cli.run(jobs), 8, 8)
+    est = np.array([r["kappa"] for r in results])
+    exact = np.array(exact)
+    within = np.mean((est <= 2 * exact) & (est >= exact / 2))
+    return within, est, exact
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--seed", type=int, default=2026)
+    args = parser.parse_args()
+    rng = np.random.default_rng(args.seed)
+
+    ml_equality(rng, 0, channels=50, vectors=64, snr_db=6)
+    ml_equality(rng, 1, channels=50, vectors=64, snr_db=14)
+    qr_accuracy(rng, channels=20)
+    within, _, _ = kappa_ratio(rng, 1000)
+    check(within >= 0.95, f"kappa within a factor of two of SVD on {100 * within:.1f}% "
+          "of 1,000 8x8 channels")
+
+    print(f"{'FAIL' if failures else 'PASS'}: model against floating point "
+          f"({len(failures)} failing)")
+    return 1 if failures else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
