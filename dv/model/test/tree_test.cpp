@@ -1,0 +1,216 @@
+#include <algorithm>
+#include <cmath>
+#include <cstdio>
+#include <random>
+
+#include "hx_model.h"
+
+using namespace hx;
+
+namespace {
+
+int failures = 0;
+
+#define CHECK(cond)                                                \
+  do {                                                             \
+    if (!(cond)) {                                                 \
+      std::printf("FAIL %s:%d: %s\n", __FILE__, __LINE__, #cond); \
+      ++failures;                                                  \
+    }                                                              \
+  } while (0)
+
+struct Setup {
+  Ctx ctx;
+  SlotDesc desc;
+  RColumns cols;
+};
+
+Setup make_setup(std::mt19937& rng, int n, int m, int mod, double sigma2, const Cfg& base) {
+  std::normal_distribution<double> gauss(0.0, std::sqrt(0.5));
+  Channel chan;
+  chan.job.cfg = base;
+  chan.job.cfg.enable = true;
+  chan.job.cfg.streams = uint8_t(n);
+  chan.job.cfg.antennas = uint8_t(m);
+  chan.job.cfg.mod.fill(uint8_t(mod));
+  chan.job.sigma2 = clamp_sigma2(uint32_t(sigma2 * (1 << 18)), nullptr);
+  for (int c = 0; c < n; ++c)
+    for (int a = 0; a < m; ++a)
+      chan.h[c][a] = Cplx{int32_t(std::lround(gauss(rng) * 2048)), int32_t(std::lround(gauss(rng) * 2048))};
+  Setup s;
+  s.ctx = cond(qr(chan));
+  s.desc = slot_desc(s.ctx);
+  s.cols = r_columns(s.desc, s.ctx.r);
+  return s;
+}
+
+std::vector<Vec> random_vectors(std::mt19937& rng, int count, int m, double amplitude) {
+  std::normal_distribution<double> gauss(0.0, amplitude);
+  std::vector<Vec> vecs(count);
+  for (auto& v : vecs)
+    for (int a = 0; a < m; ++a)
+      v.y[a] = Cplx{int32_t(std::clamp(std::lround(gauss(rng) * 2048), -32768L, 32767L)),
+                    int32_t(std::clamp(std::lround(gauss(rng) * 2048), -32768L, 32767L))};
+  return vecs;
+}
+
+struct Run {
+  std::vector<Record> records;
+  std::vector<LlrVec> llrs;
+  std::vector<Decision> decisions;
+  TreeStats stats;
+};
+
+Run detect(const Setup& s, const std::vector<Vec>& vecs) {
+  Run run;
+  Bundle bundle;
+  Record root = rotate(s.ctx, s.desc, vecs, 0, 0, true, bundle);
+  run.records = tree(s.desc, s.cols, root, bundle, &run.stats);
+  run.llrs = llr(s.desc, run.records, bundle);
+  run.decisions = hard_decisions(s.desc, run.records, bundle);
+  return run;
+}
+
+// LLR signs agree with the hard decision and clipped values appear only for
+// bits whose other value is missing from the list
+void check_signs(const Setup& s, const Run& run) {
+  const int n = s.desc.streams;
+  for (size_t v = 0; v < run.llrs.size(); ++v) {
+    int pos = 0;
+    for (int o = 0; o < n; ++o) {
+      int det = 0;
+      while (s.desc.perm[det] != o) ++det;
+      int bits = mod_bits(s.desc.mod_det[det]);
+      for (int axis = 0; axis < 2; ++axis) {
+        int u = run.decisions[v].index[2 * o + axis];
+        int gray = u ^ (u >> 1);
+        for (int t = 0; t < bits; ++t, ++pos) {
+          int bit = (gray >> (bits - 1 - t)) & 1;
+          int value = run.llrs[v].llr[pos];
+          CHECK(!(bit == 0 && value < 0));
+          CHECK(!(bit == 1 && value > 0));
+        }
+      }
+    }
+    CHECK(pos == run.llrs[v].bytes);
+  }
+}
+
+// The last member's records leave in ascending PED order
+void check_order(const Run& run) {
+  uint32_t previous = 0;
+  for (const Record& r : run.records) {
+    if (!r.live) continue;
+    CHECK(r.ped >= previous);
+    previous = r.ped;
+  }
+}
+
+void test_bundles_match_single_vectors(std::mt19937& rng) {
+  Cfg cfg;
+  cfg.k_policy = kKGamma;
+  for (int n = 1; n <= 4; ++n)
+    for (int mod = 0; mod <= 3; ++mod) {
+      Setup s = make_setup(rng, n, n + 1 > 8 ? 8 : n + 1, mod, 0.05, cfg);
+      int members = bundle_members(n);
+      auto vecs = random_vectors(rng, members, n + 1, 1.0);
+      Run whole = detect(s, vecs);
+      CHECK(int(whole.llrs.size()) == members);
+      uint64_t nodes = 0, decisions = 0;
+      for (int v = 0; v < members; ++v) {
+        Run one = detect(s, {vecs[v]});
+        CHECK(one.llrs[0].bytes == whole.llrs[v].bytes);
+        CHECK(std::equal(one.llrs[0].llr.begin(), one.llrs[0].llr.end(), whole.llrs[v].llr.begin()));
+        nodes += one.stats.nodes;
+        decisions += one.stats.decisions;
+      }
+      CHECK(nodes == whole.stats.nodes);
+      CHECK(decisions == whole.stats.decisions);
+      CHECK(whole.stats.decisions == uint64_t(members * 2 * n));
+      check_signs(s, whole);
+      check_order(whole);
+    }
+}
+
+void test_k_cap(std::mt19937& rng) {
+  Cfg cfg;
+  cfg.k_fixed = 16;
+  Setup s = make_setup(rng, 1, 2, kQpsk, 0.1, cfg);
+  auto vecs = random_vectors(rng, 8, 2, 1.0);
+  Run run = detect(s, vecs);
+  CHECK(run.records.size() == 4);
+  for (const Record& r : run.records) CHECK(r.live);
+  check_signs(s, run);
+
+  cfg.k_fixed = 10;
+  s = make_setup(rng, 8, 8, k16Qam, 0.1, cfg);
+  run = detect(s, random_vectors(rng, 1, 8, 2.0));
+  CHECK(run.records.size() == 10);
+  CHECK(run.stats.k_sum == 4 + 10 * 15);
+  check_order(run);
+  check_signs(s, run);
+}
+
+void test_sic(std::mt19937& rng) {
+  Cfg cfg;
+  cfg.sic_en = true;
+  cfg.k_fixed = 10;
+  int longer = 0;
+  for (int trial = 0; trial < 20; ++trial) {
+    Setup s = make_setup(rng, 8, 8, k64Qam, 0.01, cfg);
+    Run run = detect(s, random_vectors(rng, 1, 8, 2.0));
+    check_order(run);
+    check_signs(s, run);
+    longer += run.records.size() > 1;
+  }
+  CHECK(longer == 20);
+}
+
+void test_saturation(std::mt19937& rng) {
+  Cfg cfg;
+  cfg.k_fixed = 16;
+  Setup s = make_setup(rng, 8, 8, k1024Qam, 0.0, cfg);
+  Run run = detect(s, random_vectors(rng, 1, 8, 30.0));
+  int saturated = 0;
+  for (const Record& r : run.records) {
+    CHECK(r.ped <= kPedMax);
+    saturated += r.ped == kPedMax;
+  }
+  CHECK(saturated > 0);
+  check_order(run);
+  check_signs(s, run);
+}
+
+void test_zero_column(std::mt19937& rng) {
+  Cfg cfg;
+  std::normal_distribution<double> gauss(0.0, std::sqrt(0.5));
+  Channel chan;
+  chan.job.cfg = cfg;
+  chan.job.cfg.enable = true;
+  chan.job.cfg.streams = 4;
+  chan.job.cfg.antennas = 4;
+  chan.job.sigma2 = 2621;
+  for (int c = 0; c < 4; ++c)
+    for (int a = 0; a < 4; ++a)
+      if (c != 2) chan.h[c][a] = Cplx{int32_t(std::lround(gauss(rng) * 2048)), int32_t(std::lround(gauss(rng) * 2048))};
+  QrRes q = qr(chan);
+  Ctx ctx = cond(q);
+  CHECK(ctx.singular);
+  CHECK(ctx.kappa == 0xFFFF);
+  CHECK(ctx.chan_k == cfg.k_high);
+  for (int k = 0; k < 4; ++k) CHECK(q.r.diag[k] > 0);
+  CHECK(q.perm[0] == 2);
+}
+
+}  // namespace
+
+int main() {
+  std::mt19937 rng(3);
+  test_bundles_match_single_vectors(rng);
+  test_k_cap(rng);
+  test_sic(rng);
+  test_saturation(rng);
+  test_zero_column(rng);
+  std::printf("%s: tree and LLR model checks\n", failures ? "FAIL" : "PASS");
+  return failures ? 1 : 0;
+}
