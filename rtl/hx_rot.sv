@@ -1,0 +1,389 @@
+// Vector dispatch, bundling and rotation by Q1^H into the tree's root records.
+module hx_rot
+  import hx_pkg::*;
+(
+    input  logic         clk,
+    input  logic         rst_ni,
+    input  logic         dispatch_valid_i,
+    output logic         dispatch_ready_o,
+    input  hx_dispatch_t dispatch_i,
+    input  logic         vec_valid_i,
+    output logic         vec_ready_o,
+    input  hx_vec_t      vec_i,
+    input  hx_bcast_t    bcast_i,
+    output logic         root_valid_o,
+    input  logic         root_ready_i,
+    output hx_rec_t      root_rec_o,
+    output hx_bnd_t      root_bnd_o
+);
+
+  localparam int unsigned RowWidth = MaxAntennas * $bits(hx_cplx16_t);
+  localparam int unsigned RowIndexWidth = $clog2(MaxStreams);
+  localparam int unsigned QhWords = NumSlots * MaxStreams;
+  localparam int unsigned QhAddrWidth = $clog2(QhWords);
+  localparam int unsigned DescBits = $bits(hx_slot_desc_t);
+  localparam int unsigned PositionWidth = $clog2(MaxLevels);
+  localparam int unsigned RowCountWidth = $clog2(MaxStreams + 1);
+
+  typedef logic [3:0] streams_t;
+  typedef logic [3:0] members_t;
+  typedef logic [RowCountWidth-1:0] row_count_t;
+  typedef logic [PositionWidth-1:0] position_t;
+  typedef hx_cplx16_t [MaxAntennas-1:0] row_t;
+
+  typedef enum logic [1:0] {
+    BufFree,
+    BufFilling,
+    BufClosed
+  } buf_state_e;
+
+  typedef struct packed {
+    logic      buffer;
+    position_t position;  // engine position of the imaginary part
+  } row_tag_t;
+
+  function automatic members_t bundle_limit(input streams_t streams);
+    case (streams)
+      4'd1: return 4'd8;
+      4'd2: return 4'd4;
+      4'd3, 4'd4: return 4'd2;
+      default: return 4'd1;
+    endcase
+  endfunction
+
+  logic active_q;
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_q <= 1'b0;
+    end else begin
+      active_q <= 1'b1;
+    end
+  end
+
+  // SLOT CAPTURE
+  // Rotation keeps only the stream count, antenna count and tag of a load, and needs no last flag.
+  // verilator lint_off UNUSEDSIGNAL
+  hx_slot_desc_t bcast_desc;
+  logic bcast_last_unused;
+  // verilator lint_on UNUSEDSIGNAL
+  logic desc_beat;
+  logic qh_beat;
+  streams_t [NumSlots-1:0] slot_streams_q;
+  hx_tag_t [NumSlots-1:0] slot_tag_q;
+  logic [3:0] load_antennas_q;
+  row_t qh_wdata;
+
+  assign bcast_desc = hx_slot_desc_t'(bcast_i.payload[DescBits-1:0]);
+  assign bcast_last_unused = bcast_i.last;
+  assign desc_beat  = bcast_i.valid && bcast_i.kind == BcDesc;
+  assign qh_beat    = bcast_i.valid && bcast_i.kind == BcQh;
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_streams_q  <= '0;
+      slot_tag_q      <= '0;
+      load_antennas_q <= '0;
+    end else if (desc_beat) begin
+      slot_streams_q[bcast_i.slot] <= bcast_desc.streams;
+      slot_tag_q[bcast_i.slot]     <= bcast_desc.tag;
+      load_antennas_q              <= bcast_desc.antennas;
+    end
+  end
+
+  // Unused antennas are zeroed here, because the raw vector buffer passes their samples on.
+  always_comb begin
+    qh_wdata = row_t'(bcast_i.payload[RowWidth-1:0]);
+    for (int a = 0; a < MaxAntennas; a++) begin
+      if (4'(a) >= load_antennas_q) begin
+        qh_wdata[a] = '0;
+      end
+    end
+  end
+
+  logic [QhAddrWidth-1:0] qh_raddr;
+  logic [RowWidth-1:0] qh_rdata;
+
+  hx_rf_1r1w #(
+      .Words(QhWords),
+      .Width(RowWidth)
+  ) u_qh (
+      .clk  (clk),
+      .we   (qh_beat),
+      .waddr({bcast_i.slot, bcast_i.index}),
+      .wdata(qh_wdata),
+      .re   (1'b1),
+      .raddr(qh_raddr),
+      .rdata(qh_rdata)
+  );
+
+  // JOB REGISTER
+  logic job_valid_q;
+  hx_slot_t job_slot_q;
+  hx_tag_t job_tag_q;
+  streams_t job_streams_q;
+  hx_vidx_t job_index_q;
+  hx_slot_t job_slot_d;
+  streams_t job_streams_d;
+  logic pop;
+  logic pop_end;
+  logic take;
+
+  assign pop = vec_valid_i && vec_ready_o;
+  assign pop_end = pop && vec_i.job_end;
+  assign dispatch_ready_o = active_q && (!job_valid_q || pop_end);
+  assign take = dispatch_valid_i && dispatch_ready_o;
+  assign job_slot_d = take ? dispatch_i.slot : job_slot_q;
+  assign job_streams_d = take ? slot_streams_q[dispatch_i.slot] : job_streams_q;
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      job_valid_q   <= 1'b0;
+      job_slot_q    <= '0;
+      job_tag_q     <= '0;
+      job_streams_q <= '0;
+      job_index_q   <= '0;
+    end else begin
+      if (take) begin
+        job_valid_q <= 1'b1;
+        job_tag_q   <= dispatch_i.tag;
+        job_index_q <= '0;
+      end else if (pop) begin
+        job_valid_q <= !vec_i.job_end;
+        job_index_q <= job_index_q + 1'b1;
+      end
+      job_slot_q    <= job_slot_d;
+      job_streams_q <= job_streams_d;
+    end
+  end
+
+  // BUNDLE BUFFERS, STATE
+  buf_state_e [1:0] buf_state_q;
+  hx_bnd_t [1:0] buf_bnd_q;
+  row_count_t [1:0] buf_rows_q;  // rows not yet written
+  logic fill_q;
+  logic out_q;
+  members_t limit;
+  logic can_open;
+  logic can_extend;
+  logic opening;
+  logic close_full;
+  logic close_idle;
+  logic accept;
+  logic other_waiting;
+  logic continuing;
+  members_t members_after;
+
+  assign limit = bundle_limit(job_streams_q);
+  assign can_open = buf_state_q[fill_q] == BufFree;
+  assign can_extend = buf_state_q[fill_q] == BufFilling && buf_bnd_q[fill_q].members < limit;
+  assign vec_ready_o = active_q && job_valid_q && !continuing && (can_open || can_extend);
+  assign opening = pop && can_open;
+  assign members_after = opening ? members_t'(1) : buf_bnd_q[fill_q].members + 1'b1;
+  assign close_full = pop && (members_after == limit || vec_i.job_end);
+  assign accept = root_valid_o && root_ready_i;
+  assign other_waiting = buf_state_q[!fill_q] == BufClosed && !(accept && out_q == !fill_q);
+
+  // A part-filled bundle closes only when the tree could take it now and no vector is waiting.
+  assign close_idle = buf_state_q[fill_q] == BufFilling && !continuing && !vec_valid_i
+      && root_ready_i && !other_waiting;
+
+  // ISSUE
+  row_count_t rows_left_q;  // rows of the current member still to issue
+  row_count_t rows_left_d;
+  hx_slot_t issue_slot_q;
+  hx_slot_t issue_slot_d;
+  logic issue_buffer_q;
+  position_t issue_position_q;
+  row_t y_q;
+  logic issue_valid;
+  row_tag_t issue_tag;
+  row_t issue_y;
+
+  assign continuing = rows_left_q != '0;
+  assign issue_valid = pop || continuing;
+  assign issue_tag.buffer = pop ? fill_q : issue_buffer_q;
+  assign issue_tag.position = opening ? '0 : issue_position_q;
+  assign issue_y = pop ? vec_i.y : y_q;
+  assign issue_slot_d = pop ? job_slot_q : issue_slot_q;
+
+  always_comb begin
+    rows_left_d = '0;
+    if (pop) begin
+      rows_left_d = row_count_t'(job_streams_q - 1'b1);
+    end else if (continuing) begin
+      rows_left_d = rows_left_q - 1'b1;
+    end
+  end
+
+  // The top row of the head job is read whenever no row is pending, so a pop can use it at once.
+  always_comb begin
+    if (rows_left_d != '0) begin
+      qh_raddr = {issue_slot_d, RowIndexWidth'(rows_left_d - 1'b1)};
+    end else begin
+      qh_raddr = {job_slot_d, RowIndexWidth'(job_streams_d - 1'b1)};
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rows_left_q      <= '0;
+      issue_slot_q     <= '0;
+      issue_buffer_q   <= 1'b0;
+      issue_position_q <= '0;
+    end else begin
+      rows_left_q  <= rows_left_d;
+      issue_slot_q <= issue_slot_d;
+      if (issue_valid) begin
+        issue_buffer_q   <= issue_tag.buffer;
+        issue_position_q <= issue_tag.position + position_t'(2);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pop) begin
+      y_q <= vec_i.y;
+    end
+  end
+
+  // ROTATION PIPELINE
+  logic land_valid;
+  row_tag_t land_tag;
+  hx_res_t land_re;
+  hx_res_t land_im;
+
+  hx_rot_row #(
+      .tag_t(row_tag_t)
+  ) u_row (
+      .clk        (clk),
+      .rst_ni     (rst_ni),
+      .in_valid_i (issue_valid),
+      .in_tag_i   (issue_tag),
+      .q_i        (row_t'(qh_rdata)),
+      .y_i        (issue_y),
+      .out_valid_o(land_valid),
+      .out_tag_o  (land_tag),
+      .out_re_o   (land_re),
+      .out_im_o   (land_im)
+  );
+
+  // BUNDLE BUFFERS, UPDATE
+  hx_res_t [1:0][MaxLevels-1:0] buf_res_q;
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      buf_state_q <= {BufFree, BufFree};
+      buf_bnd_q   <= '0;
+      buf_rows_q  <= '0;
+      fill_q      <= 1'b0;
+      out_q       <= 1'b0;
+    end else begin
+      for (int b = 0; b < 2; b++) begin
+        if (pop && fill_q == 1'(b)) begin
+          if (opening) begin
+            buf_state_q[b]           <= BufFilling;
+            buf_bnd_q[b].slot        <= job_slot_q;
+            buf_bnd_q[b].tag         <= job_tag_q;
+            buf_bnd_q[b].first_index <= job_index_q;
+            buf_bnd_q[b].levels      <= {job_streams_q, 1'b0};
+          end
+          buf_bnd_q[b].members <= members_after;
+          buf_bnd_q[b].job_end <= vec_i.job_end;
+        end
+        if ((close_full || close_idle) && fill_q == 1'(b)) begin
+          buf_state_q[b] <= BufClosed;
+        end
+        if (accept && out_q == 1'(b)) begin
+          buf_state_q[b] <= BufFree;
+        end
+        buf_rows_q[b] <= buf_rows_q[b]
+            + ((pop && fill_q == 1'(b)) ? row_count_t'(job_streams_q) : '0)
+            - row_count_t'(land_valid && land_tag.buffer == 1'(b));
+      end
+      if (close_full || close_idle) begin
+        fill_q <= !fill_q;
+      end
+      if (accept) begin
+        out_q <= !out_q;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int b = 0; b < 2; b++) begin
+      if (opening && fill_q == 1'(b)) begin
+        buf_res_q[b] <= '0;
+      end
+    end
+    if (land_valid) begin
+      buf_res_q[land_tag.buffer][land_tag.position]      <= land_im;
+      buf_res_q[land_tag.buffer][land_tag.position+1'b1] <= land_re;
+    end
+  end
+
+  // ROOT RECORD
+  assign root_valid_o = buf_state_q[out_q] == BufClosed && buf_rows_q[out_q] == '0;
+  assign root_bnd_o   = buf_bnd_q[out_q];
+
+  always_comb begin
+    root_rec_o      = '0;
+    root_rec_o.live = 1'b1;
+    root_rec_o.res  = buf_res_q[out_q];
+  end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  // The assertions sample rst_ni to disable themselves, which is not a second reset style.
+  // verilator lint_off SYNCASYNCNET
+  a_vec_tag :
+  assert property (@(posedge clk) disable iff (!rst_ni) pop |-> vec_i.tag == job_tag_q)
+  else $error("hx_rot: vector tag %0h under job tag %0h", vec_i.tag, job_tag_q);
+
+  a_pop_held_job :
+  assert property (@(posedge clk) disable iff (!rst_ni) pop |-> job_valid_q)
+  else $error("hx_rot: vector popped with no job held");
+
+  a_dispatch_loaded :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      take |-> slot_tag_q[dispatch_i.slot] == dispatch_i.tag)
+  else $error("hx_rot: job dispatched to a slot loaded for another tag");
+
+  a_root_stable :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      root_valid_o && !root_ready_i |=> root_valid_o && $stable(
+      root_rec_o
+  ) && $stable(
+      root_bnd_o
+  ))
+  else $error("hx_rot: root record changed before it was taken");
+
+  a_bundle_fits :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      root_valid_o |-> root_bnd_o.members <= bundle_limit(
+      streams_t'(root_bnd_o.levels >> 1)
+  ) && 32'(root_bnd_o.members) * 32'(root_bnd_o.levels) <= MaxLevels)
+  else $error("hx_rot: bundle of %0d members at %0d levels", root_bnd_o.members, root_bnd_o.levels);
+
+  a_land_expected :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      land_valid |-> buf_rows_q[land_tag.buffer] != '0)
+  else $error("hx_rot: row written to a buffer that expects none");
+
+  a_vec_stable :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      vec_valid_i && !vec_ready_o |=> vec_valid_i && $stable(
+      vec_i
+  ))
+  else $error("hx_rot: vector withdrawn or changed before it was popped");
+
+  a_dispatch_stable :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      dispatch_valid_i && !dispatch_ready_o |=> dispatch_valid_i && $stable(
+      dispatch_i
+  ))
+  else $error("hx_rot: dispatch withdrawn or changed before it was taken");
+  // verilator lint_on SYNCASYNCNET
+`endif
+
+endmodule
