@@ -15,14 +15,16 @@ The unit has four parts:
   8·slot + row holds row ``row`` of Q1^H) and, in flops, the stream count and
   tag of each slot;
 * the job register, which holds the head dispatched job (slot, tag, stream
-  count, next vector index);
+  count, next vector index) and takes the next one in the cycle the last
+  vector is popped;
 * an issue stage with eight complex multiply-accumulate units, which forms
   one row of ŷ = Q1^H y per cycle;
 * two bundle buffers used in turn, each holding one root record and its
   sideband while it is filled and until the tree takes it.
 
-The rotation pipeline has three stages. In the issue cycle the 32 real
-products of one Q1^H row and the vector are formed and registered. The
+The rotation pipeline has three stages (hx_rot_row holds the first two).
+In the issue cycle the 32 real products of one Q1^H row and the vector are
+formed and registered. The
 second stage adds them into four partial sums for the real part and four for
 the imaginary part. The third adds the partial sums and the rounding
 constant, shifts, saturates and writes the two real levels into the bundle
@@ -58,8 +60,8 @@ root_bnd_o        out  hx_bnd_t        bundle sideband
 
 All three handshakes are plain valid/ready. The offering side holds its item
 stable from the cycle valid rises until the transfer, and valid never
-depends on ready. While rst_ni is low, dispatch_ready_o, vec_ready_o and
-root_valid_o are low.
+depends on ready. While rst_ni is low and in the first cycle after it rises,
+dispatch_ready_o, vec_ready_o and root_valid_o are low.
 
 Slot capture
 ------------
@@ -164,7 +166,9 @@ Timing
 The issue stage takes one row a cycle with no gap between vectors or
 bundles of one job, so a bundle of R rows takes R cycles and the next can
 start in the following cycle. An 8x8 vector or a full bundle is issued in at
-most 8 cycles. A job change costs one cycle, to read the new slot's top row.
+most 8 cycles. A job change costs no cycle when the next job has been
+dispatched by the time the current job's last row is issued, because the
+new slot's top row is read in that cycle.
 
 At 8x8 the vector is popped in cycle t, its last row is issued in cycle
 t + 7 and written in cycle t + 9, and root_valid_o rises in cycle t + 10.

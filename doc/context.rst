@@ -1,0 +1,179 @@
+Context store
+=============
+
+hx_ctx keeps the tone contexts that QR and the condition-number estimator
+produce until their jobs have left the detector. It holds them in a ring of
+64 contexts on four one-port SRAM macros, keeps every job (rejected ones
+too) in an in-order descriptor queue, loads each accepted job's context into
+one of eight detection slots through the context broadcast, and then offers
+the job to rotation on the dispatch port.
+
+Design
+------
+
+The unit has five parts:
+
+* the writer, which stores an accepted context as 14 words, one word a
+  cycle, straight from ``ctx_i``;
+* the descriptor queue, 64 entries of one bit (rejected or not) with a
+  tail, a load pointer and a head;
+* the ring pointers: the write index, the load index and the free index,
+  all advancing in ring order;
+* the loader, a fixed 20-step sequence that reads one context and sends its
+  17 broadcast beats;
+* the dispatch FIFO of eight entries, one per loaded job not yet taken by
+  rotation.
+
+Jobs, contexts and slots are all allocated and freed in order, so no entry
+holds a ring index or a slot number. The k-th accepted job uses ring index
+k mod 64 and slot k mod 8, and every done pulse frees the oldest entry.
+
+Ports
+-----
+
+================  ===  ==============  ============================================
+port              dir  type            meaning
+================  ===  ==============  ============================================
+clk               in   logic
+rst_ni            in   logic           asynchronous reset, active low
+ctx_valid_i       in   logic           a context is offered, one per job in order
+ctx_ready_o       out  logic           the context is taken when both are high
+ctx_i             in   hx_ctx_t        job descriptor and context
+bcast_o           out  hx_bcast_t      context broadcast, one beat a cycle, no stall
+dispatch_valid_o  out  logic           a loaded job is offered
+dispatch_ready_i  in   logic           the job is taken when both are high
+dispatch_o        out  hx_dispatch_t   slot, tag and ring index of the job
+done_i            in   hx_done_t       one pulse per status beat sent, in job order
+================  ===  ==============  ============================================
+
+ctx_i must stay stable from the cycle ctx_valid_i rises until it is taken.
+While rst_ni is low and in the first cycle after it rises, ctx_ready_o and
+dispatch_valid_o are low and bcast_o carries no beat.
+
+Context layout
+--------------
+
+A context takes words 0 to 13 of its 16 words. Ring index c is placed in
+macro c mod 4, at addresses 16·⌊c/4⌋ to 16·⌊c/4⌋ + 15, so consecutive
+contexts sit in different macros.
+
+========  ==================================================================
+word      content
+========  ==================================================================
+0         the slot descriptor (hx_slot_desc_t) in bits [205:0], zero above
+1 to 8    row i − 1 of Q1^H, antenna a in bits [32a+31:32a], Q above I
+9 to 13   the eight columns of R in their broadcast format, column b in
+          bits [18b², 18(b+1)²) counted from bit 0 of word 9, zero above
+          bit 1151
+14, 15    unused
+========  ==================================================================
+
+The descriptor is formed when the context is written: mod_det[i] =
+cfg.mod[perm[i]], chan_k and inv_sigma2 from the context, sigma2 from the
+job, and the remaining fields from the job's configuration snapshot. κ and
+the singular flag are not stored, because no consumer of the broadcast uses
+them.
+
+The column format is the one of the BcRcol beat: r(b,b) in bits [17:0], and
+r(a,b) for a < b in bits [36a+53:36a+18], with the I part in bits
+[36a+35:36a+18] and the Q part in bits [36a+53:36a+36]. Column b is
+18(2b+1) bits wide.
+
+Elaboration fails if the layout needs more than 16 words, if the
+descriptor or a Q1^H row does not fit one word, or if an R column spans more
+than two words.
+
+Writing and the ring
+--------------------
+
+An accepted context (status below StDisabled) is written one word a cycle
+at the write index, word 0 first, and is taken in the cycle its last word
+is written. A rejected context is taken at once and writes nothing. Both
+push one queue entry.
+
+ctx_ready_o is low while the queue holds 64 entries or the ring holds 64
+contexts. A context is held from its first word until the done pulse of its
+job, so a referenced context is never overwritten.
+
+The loader has the macros first. In a cycle when it reads the macro the
+writer needs, the writer waits, and this costs the writer at most 14 cycles
+per context.
+
+Loading and broadcast
+---------------------
+
+The loader takes the entry at the load pointer. A rejected entry is skipped
+in one cycle, and this goes on while a load runs. An accepted entry starts a
+load when the loader is free and the next slot is free. A slot is free from
+the done pulse of the job that held it.
+
+The load runs in steps 0 to 19. The macro read in step s returns its word in
+step s + 1, and the word enters a two-word window at the end of that step.
+Beat k is formed from the window in step k + 2 and is on bcast_o in step
+k + 3.
+
+==========  ==========================  ========================================
+beat        kind and index              formed from
+==========  ==========================  ========================================
+0           BcDesc, 0                   word 0, read in step 0
+1 to 8      BcQh, k − 1                 word k, read in step k
+9 to 16     BcRcol, k − 9               R words 0 to 4 (words 9 to 13), read in
+                                        steps 9, 12, 14, 15 and 16
+==========  ==========================  ========================================
+
+Each R word is read two steps before the first column that ends in it, and
+the window then holds both words a column spans. The 17 beats are on bcast_o
+in steps 3 to 19 on consecutive cycles, with ``last`` on beat 16 and the
+slot number on every beat. In step 19 the job (slot, tag from word 0, ring
+index) is pushed into the dispatch FIFO, so it is offered from the next
+cycle, and the next load can start in the same cycle. One load takes 20
+cycles, within the 24 of the budget.
+
+Done pulses
+-----------
+
+Every done pulse frees the head entry of the queue. For an accepted job it
+also frees the ring index and the slot. A done pulse must not arrive for a
+job that has not been loaded, or with the queue empty, and the pulse's
+record is not read.
+
+Assertions
+----------
+
+* A word is written only while the ring holds fewer than 64 contexts.
+* A load starts only on a free slot.
+* A done pulse arrives only while the queue holds a job, and for an
+  accepted job only after its load.
+* The loader and the writer never use one macro in the same cycle.
+* The dispatch FIFO never overflows and never holds more jobs than slots
+  are held.
+* dispatch_o stays stable while it is offered and not taken, and ctx_i
+  obeys the same rule.
+* Once a broadcast has started, a beat follows every cycle on the same slot
+  until the last one.
+
+Verification
+------------
+
+The unit testbench in ``dv/unit/ctx`` (``make test-ctx``) runs the context
+store and rotation together, joined by their broadcast and dispatch as in
+the top level, and checks them against its own C++ implementation of this
+document, ``doc/rotation.rst`` and the formats in ``doc/units.rst``.
+
+==========  ====================================================================
+test        content
+==========  ====================================================================
+sizes       every stream count from 1 to 8, vectors offered at once, bundle sizes
+            exact, 8x8 latency and bundle interval measured
+ring        70 contexts with done pulses held, the ring full for 200 cycles,
+            then a second lap with rejected jobs between
+random      400 jobs, a quarter rejected, 1 to 64 vectors, full-scale samples,
+            random stalls on every handshake and random done delays
+short       300 jobs of one or two vectors, interval between loads measured
+reset       reset in mid-traffic four times, new traffic from the first cycle
+            after reset
+==========  ====================================================================
+
+Every test checks each broadcast beat, the slot of every load against the
+slots still held, the dispatch order and ring index, and every root record
+and sideband bit for bit.
