@@ -46,6 +46,7 @@ Detector::Detector(int) {}
 // APB
 
 ApbResult Detector::apb_write(uint32_t addr, uint32_t data, uint8_t strb) {
+  cleared_this_cycle_ = false;
   addr &= 0xFFC;
   ApbResult result;
   bool mapped = addr <= kRegErrlogPop || (addr >= kRegSets && addr < kRegSetsEnd);
@@ -63,6 +64,7 @@ ApbResult Detector::apb_write(uint32_t addr, uint32_t data, uint8_t strb) {
       cnt_jobs_ = cnt_vectors_ = cnt_errors_ = cnt_kdec_ = 0;
       cnt_nodes_ = cnt_ksum_ = 0;
       nodes_hi_latch_ = ksum_hi_latch_ = 0;
+      cleared_this_cycle_ = cycle_marks_;
     }
   } else if (addr == kRegIrqStatus) {
     irq_status_ &= ~uint8_t(data & 0xF);
@@ -88,6 +90,7 @@ ApbResult Detector::apb_write(uint32_t addr, uint32_t data, uint8_t strb) {
 }
 
 ApbResult Detector::apb_read(uint32_t addr) {
+  cleared_this_cycle_ = false;
   addr &= 0xFFC;
   ApbResult result;
   if (addr >= kRegSets && addr < kRegSetsEnd) {
@@ -189,6 +192,7 @@ void Detector::start_drop(uint8_t status) {
 }
 
 void Detector::in_beat(const uint32_t words[8], bool last) {
+  cleared_this_cycle_ = false;
   switch (in_state_) {
     case InState::kHeader: {
       job_ = parse_header(words, sets_, next_tag_++);
@@ -328,18 +332,22 @@ void Detector::detect_job() {
 OutBeat Detector::pop_out() {
   Pending head = out_.front();
   out_.pop_front();
+
+  // A counter cleared in this cycle reads 0 afterwards
+  const bool count = !cleared_this_cycle_;
+  cleared_this_cycle_ = false;
   if (!head.is_status) {
-    if (head.beat.tlast) ++cnt_vectors_;
+    if (head.beat.tlast && count) ++cnt_vectors_;
     return head.beat;
   }
 
   const Eoj& e = head.eoj;
-  ++cnt_jobs_;
+  if (count) ++cnt_jobs_;
   --jobs_in_flight_;
   irq_status_ |= kIrqDone;
   if (e.holds_ref) --refs_[e.set];
   if (e.status != kStOk) {
-    ++cnt_errors_;
+    if (count) ++cnt_errors_;
     irq_status_ |= kIrqErr;
     if (int(errlog_.size()) < kErrLogDepth) {
       errlog_.push_back(Err{e.status, e.tag, e.set, e.group});

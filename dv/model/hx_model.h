@@ -443,6 +443,15 @@ class Detector {
 
   bool irq() const;
 
+  // Marks a clock edge. Events between two calls are taken as one cycle in
+  // the order input beat, APB access, output beat, which decides the case of
+  // CNT_CLR meeting a counter increment.
+  // Without calls every event is taken as a cycle of its own.
+  void next_cycle() {
+    cycle_marks_ = true;
+    cleared_this_cycle_ = false;
+  }
+
   // State for benches
   const std::array<Cfg, kNumSets>& sets() const { return sets_; }
   uint8_t set_lock() const;
@@ -475,6 +484,8 @@ class Detector {
   uint32_t cnt_kdec_ = 0;
   uint32_t nodes_hi_latch_ = 0;
   uint32_t ksum_hi_latch_ = 0;
+  bool cleared_this_cycle_ = false;
+  bool cycle_marks_ = false;
   std::deque<Err> errlog_;
   std::array<int, kNumSets> refs_{};
   int jobs_in_flight_ = 0;

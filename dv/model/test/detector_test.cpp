@@ -240,6 +240,22 @@ void test_lengths() {
   CHECK(nodes > 0 && rd(d, kCntNodesHi) == 0);
   d.apb_write(kCtrl, 3);
   CHECK(rd(d, kCntVectors) == 0 && rd(d, kCntNodesLo) == 0 && rd(d, kCntKdec) == 0);
+
+  // CNT_CLR and a status beat in one cycle, then a status beat in a later one
+  d.next_cycle();
+  send_identity_job(d, 0, 2, 1, 1, true, 1000);
+  while (d.out_count() > 1) d.pop_out();
+  d.next_cycle();
+  d.apb_write(kCtrl, 3);
+  d.pop_out();
+  d.next_cycle();
+  CHECK(rd(d, kCntJobs) == 0);
+  send_identity_job(d, 0, 2, 1, 1, true, 1000);
+  d.next_cycle();
+  d.apb_write(kCtrl, 3);
+  d.next_cycle();
+  drain(d);
+  CHECK(rd(d, kCntJobs) == 1);
 }
 
 void test_in_enable() {
