@@ -27,7 +27,7 @@ Stage 3 starts a new list on a bundle's first record, so bundles can follow
 each other with no gap. An emitter reads the bundle buffers in order and
 offers one vector a cycle.
 
-hx_out holds the vectors in a FIFO of eight entries (``VecDepth``). The head
+hx_out holds the vectors in a FIFO of four entries (``VecDepth``). The head
 vector is sent straight from the FIFO, 16 LLRs a beat, and popped when its
 last beat is loaded into the output register. Status beats come from the
 end-of-job queue of the front end. Every m_axis output is a register.
@@ -52,7 +52,7 @@ leaf_room_o   out  logic          a bundle may start in the next cycle
 llr_valid_o   out  logic          an LLR vector is offered
 llr_ready_i   in   logic          the vector is taken when both are high
 llr_o         out  hx_llr_vec_t
-out_room_i    in   logic          hx_out can take a bundle's vectors
+out_room_i    in   logic          hx_out can take a vector
 ============  ===  =============  ================================================
 
 hx_out:
@@ -68,7 +68,7 @@ eoj_i          in   hx_eoj_t
 llr_valid_i    in   logic
 llr_ready_o    out  logic
 llr_i          in   hx_llr_vec_t
-out_room_o     out  logic          the vector FIFO has eight free entries
+out_room_o     out  logic          the vector FIFO is not full
 m_axis_*       out                 see ``interface.rst``
 done_o         out  hx_done_t      status beat accepted this cycle
 vec_evt_o      out  logic          last beat of a vector packet accepted
@@ -115,6 +115,8 @@ member m has a candidate when ``live`` is set for m = M−1, and when bit m of
 The PAM index of the candidate of member m on axis a (0 for I, 1 for Q) of
 detection column i is u = ``path[e]`` with e = mL + L − 1 − (2i + a). The
 axis has P = 2^b_i levels, and the odd-integer symbol is s = 2u − (P − 1).
+The tree never sends an index at or above P. hx_llr takes u modulo P (its
+low b_i bits) for both the metric and the label.
 
 Metric
 ------
@@ -132,8 +134,7 @@ E[mod] is round(2^24 / Es) for Es = 2, 10, 42, 170, 682 (QPSK to 1024-QAM),
 so W/2^24 is ‖s_unit‖² and W·sc/2^28 is the bias in LLR codes. p·f/2^28 is
 PED/σ² scaled to LLR codes in the same way. Every product is exact: p·f fits
 56 bits and W·sc fits 37. The division is a floor (an arithmetic shift), and
-any result below zero becomes zero. w is defined by the formula for every u of
-0 to 31, including indices at or above P.
+any result below zero becomes zero.
 
 Bit labels
 ----------
@@ -209,9 +210,11 @@ cycles passes with no stall.
 Output formatter
 ----------------
 
-hx_out takes a vector whenever its FIFO is not full and raises
-``out_room_o`` while the FIFO has at least eight free entries. A vector
-taken in cycle t can be on m_axis in cycle t + 2.
+hx_out takes a vector whenever its FIFO is not full, and ``out_room_o``
+shows the same condition. No room is reserved in the FIFO for a bundle,
+because a started bundle already owns a bundle buffer in hx_llr and its
+vectors wait there. A vector taken in cycle t is on m_axis in cycle t + 2
+when the packet ahead of it has left the output register.
 
 A vector leaves as ⌈bytes/16⌉ beats. Byte k of beat j is ``llr[16j + k]``,
 ``m_axis_tkeep`` is all ones except on the last beat, where it has one bit

@@ -1,0 +1,818 @@
+// Testbench for hx_llr and hx_out: synthetic candidate lists against the model.
+#include <algorithm>
+#include <cinttypes>
+#include <cstdio>
+#include <cstdlib>
+#include <deque>
+#include <memory>
+#include <string>
+#include <vector>
+
+#include "Vtb_llr_top.h"
+#include "hx_model.h"
+#include "tb_rng.h"
+#include "verilated.h"
+
+namespace {
+
+using hx::Words;
+
+constexpr uint64_t kSeed = 20261220;
+constexpr int kMaxReported = 20;
+constexpr int kLlrLatency = 4;
+constexpr int kOutLatency = 2;
+constexpr int kDescLead = 2;  // cycles from a BcDesc beat to the first record of its slot
+constexpr uint64_t kTimeout = 2000000;
+
+// PORT ACCESS
+template <std::size_t N>
+void put(VlWide<N>& port, const Words& words) {
+  for (std::size_t i = 0; i < N; ++i) port[i] = i < words.size() ? words[i] : 0;
+}
+void put(QData& port, const Words& words) { port = hx::to_u64(words); }
+void put(IData& port, const Words& words) { port = words.empty() ? 0 : words[0]; }
+
+template <std::size_t N>
+Words get(const VlWide<N>& port) {
+  Words words(N);
+  for (std::size_t i = 0; i < N; ++i) words[i] = port[i];
+  return words;
+}
+Words get(QData value) { return hx::from_u64(value, 64); }
+
+// INDEPENDENT REFERENCE
+// The LLR arithmetic of doc/llr.rst, written around the hard decision and
+// its counter-hypotheses, as a cross-check of the model.
+constexpr int64_t kEnergyRecip[5] = {8388608, 1677722, 399458, 98690, 24600};
+
+struct RefCandidate {
+  int64_t z = 0;
+  std::vector<int> label;  // by output position
+};
+
+std::vector<hx::LlrVec> reference_llr(const hx::SlotDesc& desc, const std::vector<hx::Record>& records,
+                                      const hx::Bundle& bundle) {
+  const int n = desc.streams;
+  const int levels = 2 * n;
+  int bytes = 0;
+  std::vector<int> column_start(n, 0);
+  for (int stream = 0; stream < n; ++stream) {
+    for (int column = 0; column < n; ++column) {
+      if (desc.perm[column] == stream) {
+        column_start[column] = bytes;
+        bytes += 2 * (desc.mod_det[column] + 1);
+      }
+    }
+  }
+  const int64_t factor = int64_t(desc.inv_sigma2) * desc.llr_scale;
+
+  std::vector<hx::LlrVec> out;
+  for (int member = 0; member < bundle.members; ++member) {
+    const bool last = member == bundle.members - 1;
+    std::vector<RefCandidate> list;
+    for (const hx::Record& rec : records) {
+      if (!(last ? rec.live : ((rec.pass_live >> member) & 1))) continue;
+      RefCandidate cand;
+      cand.label.assign(bytes, 0);
+      int64_t weight = 0;
+      for (int column = 0; column < n; ++column) {
+        const int bits = desc.mod_det[column] + 1;
+        const int pam = 1 << bits;
+        for (int axis = 0; axis < 2; ++axis) {
+          const int level = 2 * column + axis;
+          const int u = rec.path[member * levels + levels - 1 - level] % pam;
+          const int64_t symbol = 2 * u - (pam - 1);
+          weight += symbol * symbol * kEnergyRecip[desc.mod_det[column]];
+          const int gray = u ^ (u >> 1);
+          for (int t = 0; t < bits; ++t) {
+            cand.label[column_start[column] + axis * bits + t] = (gray >> (bits - 1 - t)) & 1;
+          }
+        }
+      }
+      const int64_t ped = last ? rec.ped : rec.pass_ped[member];
+      int64_t z = (ped * factor - weight * desc.llr_scale);
+      z = z < 0 ? 0 : (z >> 24);
+      cand.z = std::min<int64_t>(z, (1 << 20) - 1);
+      list.push_back(cand);
+    }
+
+    hx::LlrVec vec;
+    vec.tag = bundle.tag;
+    vec.index = uint8_t((bundle.first_index + member) & 63);
+    vec.job_end = bundle.job_end && last;
+    vec.bytes = uint8_t(bytes);
+    if (!list.empty()) {
+      std::size_t best = 0;
+      for (std::size_t x = 1; x < list.size(); ++x) {
+        if (list[x].z < list[best].z) best = x;
+      }
+      for (int k = 0; k < bytes; ++k) {
+        const int bit = list[best].label[k];
+        int64_t counter = -1;
+        for (const RefCandidate& cand : list) {
+          if (cand.label[k] != bit && (counter < 0 || cand.z < counter)) counter = cand.z;
+        }
+        int magnitude = counter < 0 ? desc.llr_clip
+                                    : int(std::min<int64_t>(127, (counter - list[best].z + 8) >> 4));
+        vec.llr[k] = int8_t(bit ? -magnitude : magnitude);
+      }
+    }
+    out.push_back(vec);
+  }
+  return out;
+}
+
+// STIMULUS
+struct BundleItem {
+  int job = 0;
+  hx::Bundle bnd;
+  std::vector<hx::Record> records;
+};
+
+struct Job {
+  bool rejected = false;
+  hx::SlotDesc desc;
+  hx::Eoj eoj;
+  int slot = -1;
+  int64_t loaded_at = -1;  // cycle of the BcDesc beat
+  bool done = false;
+};
+
+enum class PedMode { kModerate, kWide, kFloor, kSaturate, kRaw };
+
+struct ExpectedVector {
+  hx::LlrVec vec;
+  bool bundle_head = false;
+  int bundle = 0;
+};
+
+struct ExpectedBeat {
+  hx::OutBeat beat;
+  bool packet_head = false;
+  int vector = -1;  // serial of the vector, -1 for a status beat
+  hx::Eoj eoj;
+};
+
+class Bench {
+ public:
+  Bench() : context_(new VerilatedContext), dut_(new Vtb_llr_top(context_.get())), rng_(kSeed) {
+    context_->fatalOnError(true);
+    dut_->clk = 0;
+    dut_->rst_ni = 1;
+    dut_->eval();
+    reset(3);
+  }
+  ~Bench() { dut_->final(); }
+
+  int errors() const { return errors_; }
+
+  void fail(const std::string& message) {
+    ++errors_;
+    if (errors_ <= kMaxReported) std::printf("ERROR cycle %" PRIu64 ": %s\n", cycle_, message.c_str());
+  }
+
+  // SCENARIO SETTINGS
+  double ready_chance = 1.0;
+  double start_chance = 1.0;
+  double bcast_noise = 0.3;
+  double eoj_early = 1.0;  // chance that a record is offered before its vectors are out
+  int fixed_interval = 0;  // cycles between bundle starts when non-zero
+  bool exact_timing = false;
+
+  // JOBS
+  hx::SlotDesc random_desc(int streams, int mod) {
+    hx::SlotDesc desc;
+    desc.tag = 0;
+    desc.streams = uint8_t(streams);
+    desc.antennas = 8;
+    std::vector<int> order(streams);
+    for (int i = 0; i < streams; ++i) order[i] = i;
+    for (int i = streams - 1; i > 0; --i) std::swap(order[i], order[rng_.range(0, i)]);
+    for (int i = 0; i < 8; ++i) {
+      desc.perm[i] = uint8_t(i < streams ? order[i] : i);
+      desc.mod_det[i] = uint8_t(i < streams ? (mod < 0 ? rng_.range(0, 4) : mod) : rng_.range(0, 4));
+    }
+    int exponent = rng_.range(4, 23);
+    desc.inv_sigma2 = uint32_t(std::min<uint64_t>((1ull << 24) - 1, (1ull << exponent) + rng_.next() % (1ull << exponent)));
+    desc.sigma2 = uint32_t(rng_.next() & 0xFFFFFF);
+    desc.llr_scale = uint8_t(rng_.chance(0.05) ? 0 : rng_.range(1, 255));
+    desc.llr_clip = uint8_t(rng_.range(0, 127));
+    desc.ltv = uint32_t(rng_.next() & 0xFFFFFF);  // fields hx_llr ignores
+    desc.k_fixed = uint8_t(rng_.range(1, 16));
+    return desc;
+  }
+
+  void add_rejected_job() {
+    Job job;
+    job.rejected = true;
+    job.eoj.tag = next_tag_++;
+    job.eoj.status = uint8_t(rng_.range(3, 7));
+    job.eoj.set = uint8_t(rng_.range(0, 7));
+    job.eoj.group = uint16_t(rng_.next());
+    job.eoj.declared = uint8_t(rng_.range(0, 64));
+    job.eoj.delivered = 0;
+    job.eoj.sigma2_clamped = rng_.chance(0.5);
+    jobs_.push_back(job);
+    expect_status(int(jobs_.size()) - 1);
+  }
+
+  void add_job(const hx::SlotDesc& base, int vectors, int max_records, PedMode mode) {
+    Job job;
+    job.desc = base;
+    job.eoj.tag = next_tag_++;
+    job.desc.tag = job.eoj.tag;
+    job.eoj.delivered = uint8_t(vectors);
+    job.eoj.declared = uint8_t(rng_.chance(0.8) ? vectors : rng_.range(vectors, 64));
+    job.eoj.status = job.eoj.declared == vectors ? hx::kStOk : hx::kStTruncated;
+    job.eoj.set = uint8_t(rng_.range(0, 7));
+    job.eoj.group = uint16_t(rng_.next());
+    job.eoj.holds_ref = true;
+    job.eoj.sigma2_clamped = rng_.chance(0.2);
+    jobs_.push_back(job);
+    const int index = int(jobs_.size()) - 1;
+
+    const int full = hx::bundle_members(base.streams);
+    for (int first = 0; first < vectors; first += full) {
+      BundleItem item;
+      item.job = index;
+      item.bnd.tag = job.eoj.tag;
+      item.bnd.first_index = uint8_t(first);
+      item.bnd.members = uint8_t(std::min(full, vectors - first));
+      item.bnd.levels = uint8_t(2 * base.streams);
+      item.bnd.job_end = first + item.bnd.members == vectors;
+      const int count = max_records < 0 ? -max_records : rng_.range(1, max_records);
+      item.records = random_records(job.desc, item.bnd.members, count, mode);
+      bundles_.push_back(item);
+      expect_bundle(bundles_.size() - 1);
+    }
+    expect_status(index);
+  }
+
+  // RUN
+  bool idle() const {
+    return next_bundle_ >= bundles_.size() && !in_bundle_ && expected_beats_.empty() && next_eoj_ >= jobs_.size();
+  }
+
+  void run_until_idle() {
+    uint64_t start = cycle_;
+    while (!idle()) {
+      step();
+      if (cycle_ - start > kTimeout) {
+        fail("time-out with work left");
+        return;
+      }
+    }
+    for (int i = 0; i < 8; ++i) step();
+  }
+
+  void reset(int cycles) {
+    dut_->rst_ni = 0;
+    for (int i = 0; i < cycles; ++i) {
+      drive_idle();
+      dut_->clk = 0;
+      dut_->eval();
+      check_quiet();
+      dut_->clk = 1;
+      dut_->eval();
+      ++cycle_;
+    }
+    dut_->rst_ni = 1;
+    in_bundle_ = false;
+    room_prev_ = false;
+    eoj_offered_ = false;
+    slot_busy_.assign(8, -1);
+    first_after_reset_ = true;
+  }
+
+  // Drops everything in flight and resets the design in the middle of traffic.
+  void reset_in_traffic(int cycles) {
+    for (int i = 0; i < cycles; ++i) step();
+    reset(3);
+    bundles_.clear();
+    jobs_.clear();
+    expected_vectors_.clear();
+    expected_beats_.clear();
+    next_bundle_ = 0;
+    next_eoj_ = 0;
+    next_load_ = 0;
+    bundle_last_cycle_.clear();
+    vector_take_cycle_.clear();
+    vector_serial_ = 0;
+    head_stamped_ = false;
+    beat_stamped_ = false;
+    held_ = false;
+  }
+
+  int refused_starts = 0;
+  int llr_latency_max = 0;
+  int llr_latency_min = 1 << 30;
+  int out_latency_max = 0;
+  int vectors_checked = 0;
+  int statuses_checked = 0;
+  int model_disagreements = 0;
+
+ private:
+  std::vector<hx::Record> random_records(const hx::SlotDesc& desc, int members, int count, PedMode mode) {
+    const int n = desc.streams;
+    const int levels = 2 * n;
+    std::vector<int> live_count(members);
+    for (int m = 0; m < members; ++m) live_count[m] = rng_.range(1, count);
+    live_count[rng_.range(0, members - 1)] = count;
+    const int64_t factor = int64_t(desc.inv_sigma2) * desc.llr_scale;
+
+    std::vector<hx::Record> records(count);
+    for (int x = 0; x < count; ++x) {
+      hx::Record& rec = records[x];
+      for (int e = 0; e < hx::kMaxLevels; ++e) rec.path[e] = uint8_t(rng_.range(0, 31));
+      for (int m = 0; m < members; ++m) {
+        for (int column = 0; column < n; ++column) {
+          const int pam = 2 << desc.mod_det[column];
+          for (int axis = 0; axis < 2; ++axis) {
+            rec.path[m * levels + levels - 1 - (2 * column + axis)] = uint8_t(rng_.range(0, pam - 1));
+          }
+        }
+        const bool present = x < live_count[m];
+        uint32_t ped = random_ped(desc, rec, m, factor, mode);
+        if (m == members - 1) {
+          rec.live = present;
+          rec.ped = present ? ped : 0;
+        } else {
+          rec.pass_live |= uint8_t(present ? 1u << m : 0u);
+          rec.pass_ped[m] = present ? ped : 0;
+        }
+      }
+      for (int m = members; m < 8; ++m) rec.pass_ped[m] = uint32_t(rng_.next() & 0xFFFFFF);
+      for (int e = 0; e < hx::kMaxLevels; ++e) rec.res[e] = 0;
+    }
+    return records;
+  }
+
+  uint32_t random_ped(const hx::SlotDesc& desc, const hx::Record& rec, int member, int64_t factor, PedMode mode) {
+    const int n = desc.streams;
+    const int levels = 2 * n;
+    int64_t weight = 0;
+    for (int column = 0; column < n; ++column) {
+      const int pam = 2 << desc.mod_det[column];
+      for (int axis = 0; axis < 2; ++axis) {
+        const int64_t symbol = 2 * rec.path[member * levels + levels - 1 - (2 * column + axis)] - (pam - 1);
+        weight += symbol * symbol * kEnergyRecip[desc.mod_det[column]];
+      }
+    }
+    const int64_t bias = weight * desc.llr_scale;
+    int64_t target;
+    switch (mode) {
+      case PedMode::kModerate: target = rng_.range(0, 3000); break;
+      case PedMode::kWide: target = rng_.range(0, 40000); break;
+      case PedMode::kFloor: target = -rng_.range(0, 3000); break;
+      case PedMode::kSaturate: target = int64_t(rng_.range(1 << 19, 1 << 22)); break;
+      default: return uint32_t(rng_.next() & 0xFFFFFF);
+    }
+    if (factor == 0) return uint32_t(rng_.next() & 0xFFFFFF);
+    int64_t ped = (target * (int64_t(1) << 24) + bias) / factor + rng_.range(0, 3);
+    return uint32_t(std::clamp<int64_t>(ped, 0, (1 << 24) - 1));
+  }
+
+  void expect_bundle(std::size_t index) {
+    const BundleItem& item = bundles_[index];
+    const hx::SlotDesc& desc = jobs_[item.job].desc;
+    std::vector<hx::LlrVec> model = hx::llr(desc, item.records, item.bnd);
+    std::vector<hx::LlrVec> reference = reference_llr(desc, item.records, item.bnd);
+    if (!(model == reference)) {
+      ++model_disagreements;
+      std::string text = "model and the doc/llr.rst reference disagree on bundle " + std::to_string(index);
+      for (std::size_t m = 0; m < model.size() && m < reference.size(); ++m) {
+        for (int k = 0; k < hx::kMaxBits; ++k) {
+          if (model[m].llr[k] != reference[m].llr[k]) {
+            text += ": member " + std::to_string(m) + " position " + std::to_string(k) + " model " +
+                    std::to_string(model[m].llr[k]) + " reference " + std::to_string(reference[m].llr[k]);
+            m = model.size();
+            break;
+          }
+        }
+      }
+      fail(text);
+    }
+    for (std::size_t m = 0; m < model.size(); ++m) {
+      ExpectedVector expected;
+      expected.vec = model[m];
+      expected.bundle_head = m == 0;
+      expected.bundle = int(index);
+      expected_vectors_.push_back(expected);
+      std::vector<hx::OutBeat> beats = hx::vector_beats(model[m]);
+      for (std::size_t j = 0; j < beats.size(); ++j) {
+        ExpectedBeat beat;
+        beat.beat = beats[j];
+        beat.packet_head = j == 0;
+        beat.vector = vector_serial_;
+        expected_beats_.push_back(beat);
+      }
+      ++vector_serial_;
+    }
+  }
+
+  void expect_status(int job) {
+    ExpectedBeat beat;
+    beat.beat = hx::status_beat(jobs_[job].eoj);
+    beat.packet_head = true;
+    beat.eoj = jobs_[job].eoj;
+    expected_beats_.push_back(beat);
+  }
+
+  void drive_idle() {
+    put(dut_->bcast, Words(9, 0));
+    dut_->leaf_valid = 0;
+    dut_->leaf_first = 0;
+    dut_->leaf_last = 0;
+    dut_->eoj_valid = 0;
+    dut_->m_axis_tready = 0;
+  }
+
+  void check_quiet() {
+    if (dut_->m_axis_tvalid || dut_->leaf_room || dut_->eoj_ready || dut_->llr_ready || dut_->llr_valid) {
+      fail("a port is live while rst_ni is low");
+    }
+  }
+
+  // BROADCAST
+  void drive_bcast() {
+    hx::Bcast beat;
+    // descriptors go out in job order, each into a free slot
+    while (next_load_ < jobs_.size() && jobs_[next_load_].rejected) ++next_load_;
+    int free_slot = -1;
+    for (int s = 0; s < 8; ++s) {
+      int candidate = (s + int(next_load_)) % 8;
+      if (slot_busy_[candidate] < 0) {
+        free_slot = candidate;
+        break;
+      }
+    }
+    if (next_load_ < jobs_.size() && free_slot >= 0 && (first_after_reset_ || rng_.chance(0.5))) {
+      Job& job = jobs_[next_load_];
+      job.slot = free_slot;
+      job.loaded_at = int64_t(cycle_);
+      slot_busy_[free_slot] = int(next_load_);
+      beat.valid = true;
+      beat.slot = uint8_t(free_slot);
+      beat.kind = hx::kBcDesc;
+      Words desc = hx::pack(job.desc);
+      for (std::size_t i = 0; i < desc.size(); ++i) beat.payload[i] = desc[i];
+      ++next_load_;
+    } else {
+      // other beats and idle cycles must leave every slot as it is
+      beat.valid = rng_.chance(bcast_noise);
+      beat.slot = uint8_t(rng_.range(0, 7));
+      beat.kind = uint8_t(beat.valid ? rng_.range(1, 2) : 0);
+      beat.index = uint8_t(rng_.range(0, 7));
+      for (auto& word : beat.payload) word = uint32_t(rng_.next());
+    }
+    put(dut_->bcast, hx::pack(beat));
+  }
+
+  // LEAF RECORDS
+  void drive_leaf() {
+    dut_->leaf_valid = 0;
+    dut_->leaf_first = 0;
+    dut_->leaf_last = 0;
+    if (!in_bundle_ && next_bundle_ < bundles_.size()) {
+      const BundleItem& item = bundles_[next_bundle_];
+      const Job& job = jobs_[item.job];
+      bool ready = job.loaded_at >= 0 && int64_t(cycle_) >= job.loaded_at + kDescLead;
+      bool want = ready && (fixed_interval ? int64_t(cycle_) >= last_start_ + fixed_interval : rng_.chance(start_chance));
+      if (want && !room_prev_) {
+        if (fixed_interval && bundles_started_ > 0) ++refused_starts;
+      }
+      if (want && room_prev_) {
+        in_bundle_ = true;
+        record_ = 0;
+        last_start_ = int64_t(cycle_);
+        ++bundles_started_;
+      }
+    }
+    if (in_bundle_) {
+      BundleItem& item = bundles_[next_bundle_];
+      hx::Bundle bnd = item.bnd;
+      bnd.slot = uint8_t(jobs_[item.job].slot);
+      dut_->leaf_valid = 1;
+      dut_->leaf_first = record_ == 0;
+      dut_->leaf_last = record_ + 1 == item.records.size();
+      put(dut_->leaf_rec, hx::pack(item.records[record_]));
+      put(dut_->leaf_bnd, hx::pack(bnd));
+      if (dut_->leaf_last) {
+        bundle_last_cycle_.push_back(int64_t(cycle_));
+        in_bundle_ = false;
+        ++next_bundle_;
+      } else {
+        ++record_;
+      }
+    } else {
+      // a stale record on the bus must be ignored
+      hx::Record junk;
+      junk.ped = uint32_t(rng_.next() & 0xFFFFFF);
+      junk.live = true;
+      put(dut_->leaf_rec, hx::pack(junk));
+    }
+  }
+
+  // END-OF-JOB QUEUE
+  void drive_eoj() {
+    if (!eoj_offered_ && next_eoj_ < jobs_.size()) {
+      const Job& job = jobs_[next_eoj_];
+      bool vectors_out = true;
+      for (const ExpectedBeat& beat : expected_beats_) {
+        if (beat.vector >= 0 && beat.beat.tuser % 256 == job.eoj.tag) {
+          vectors_out = false;
+          break;
+        }
+      }
+      if (first_after_reset_ || vectors_out || rng_.chance(eoj_early)) eoj_offered_ = true;
+    }
+    dut_->eoj_valid = eoj_offered_;
+    if (next_eoj_ < jobs_.size()) put(dut_->eoj, hx::pack(jobs_[next_eoj_].eoj));
+  }
+
+  // ONE CYCLE
+  void step() {
+    drive_bcast();
+    drive_leaf();
+    drive_eoj();
+    dut_->m_axis_tready = rng_.chance(ready_chance);
+    dut_->clk = 0;
+    dut_->eval();
+
+    if (first_after_reset_) {
+      if (dut_->eoj_ready || dut_->llr_ready || dut_->leaf_room) fail("a port is live in the first cycle after reset");
+      first_after_reset_ = false;
+    }
+
+    check_llr_port();
+    check_m_axis();
+    if (dut_->eoj_valid && dut_->eoj_ready) {
+      eoj_offered_ = false;
+      ++next_eoj_;
+    }
+    room_prev_ = dut_->leaf_room;
+
+    dut_->clk = 1;
+    dut_->eval();
+    ++cycle_;
+  }
+
+  void check_llr_port() {
+    if (!dut_->llr_valid) return;
+    hx::LlrVec vec = hx::unpack_as<hx::LlrVec>(get(dut_->llr));
+    if (expected_vectors_.empty()) {
+      fail("hx_llr offered a vector that was not expected");
+      return;
+    }
+    ExpectedVector& head = expected_vectors_.front();
+    if (head.bundle_head && !head_stamped_) {
+      head_stamped_ = true;
+      int64_t latency = int64_t(cycle_) - bundle_last_cycle_[head.bundle];
+      llr_latency_max = std::max<int>(llr_latency_max, int(latency));
+      llr_latency_min = std::min<int>(llr_latency_min, int(latency));
+      if (latency < kLlrLatency) fail("vector offered " + std::to_string(latency) + " cycles after the last record");
+      if (exact_timing && latency != kLlrLatency) {
+        fail("vector offered " + std::to_string(latency) + " cycles after the last record, expected 4");
+      }
+    }
+    if (!dut_->llr_ready) return;
+    if (!(vec == head.vec)) {
+      std::string text = "LLR vector differs: tag " + std::to_string(vec.tag) + " index " + std::to_string(vec.index);
+      for (int k = 0; k < hx::kMaxBits; ++k) {
+        if (vec.llr[k] != head.vec.llr[k]) {
+          text += " first at position " + std::to_string(k) + " got " + std::to_string(vec.llr[k]) + " expected " +
+                  std::to_string(head.vec.llr[k]);
+          break;
+        }
+      }
+      if (vec.bytes != head.vec.bytes || vec.job_end != head.vec.job_end || vec.index != head.vec.index ||
+          vec.tag != head.vec.tag) {
+        text += " (header fields differ)";
+      }
+      fail(text);
+    }
+    ++vectors_checked;
+    vector_take_cycle_.push_back(int64_t(cycle_));
+    expected_vectors_.pop_front();
+    head_stamped_ = false;
+  }
+
+  void check_m_axis() {
+    hx::Done done = hx::unpack_as<hx::Done>(get(QData(dut_->done)));
+    bool accepted = dut_->m_axis_tvalid && dut_->m_axis_tready;
+    if (dut_->m_axis_tvalid && !expected_beats_.empty()) {
+      ExpectedBeat& head = expected_beats_.front();
+      if (head.packet_head && head.vector >= 0 && !beat_stamped_) {
+        beat_stamped_ = true;
+        if (head.vector < int(vector_take_cycle_.size())) {
+          // the packet ahead may still hold the output register
+          int64_t start = std::max(vector_take_cycle_[head.vector], last_accept_ + 1 - kOutLatency);
+          int64_t latency = int64_t(cycle_) - start;
+          out_latency_max = std::max<int>(out_latency_max, int(latency));
+          if (exact_timing && latency > kOutLatency) {
+            fail("first beat " + std::to_string(latency) + " cycles after its vector was taken");
+          }
+        }
+      }
+    }
+    if (dut_->m_axis_tvalid && !dut_->m_axis_tready) {
+      held_ = true;
+      held_data_ = get(dut_->m_axis_tdata);
+      held_user_ = dut_->m_axis_tuser;
+    } else if (held_ && dut_->m_axis_tvalid) {
+      if (get(dut_->m_axis_tdata) != held_data_ || dut_->m_axis_tuser != held_user_) fail("m_axis beat changed while held");
+      held_ = false;
+    } else if (held_) {
+      fail("m_axis_tvalid dropped before the beat was accepted");
+      held_ = false;
+    }
+
+    if (!accepted) {
+      if (done.valid) fail("done_o without an accepted status beat");
+      if (dut_->vec_evt) fail("vec_evt_o without an accepted beat");
+      return;
+    }
+    held_ = false;
+    last_accept_ = int64_t(cycle_);
+    hx::OutBeat beat;
+    Words data = get(dut_->m_axis_tdata);
+    for (int i = 0; i < 4; ++i) beat.tdata[i] = data[i];
+    beat.tkeep = uint16_t(dut_->m_axis_tkeep);
+    beat.tuser = uint16_t(dut_->m_axis_tuser);
+    beat.tlast = dut_->m_axis_tlast;
+    if (expected_beats_.empty()) {
+      fail("unexpected m_axis beat " + hx::describe(beat));
+      return;
+    }
+    ExpectedBeat head = expected_beats_.front();
+    expected_beats_.pop_front();
+    beat_stamped_ = false;
+    if (!(beat == head.beat)) {
+      fail("m_axis beat " + hx::describe(beat) + " expected " + hx::describe(head.beat));
+    }
+    const bool status = head.vector < 0;
+    if (status) {
+      ++statuses_checked;
+      if (!done.valid || !(done.eoj == head.eoj)) fail("done_o missing or wrong with a status beat");
+      for (Job& job : jobs_) {
+        if (!job.rejected && !job.done && job.eoj.tag == head.eoj.tag && job.slot >= 0) {
+          job.done = true;
+          slot_busy_[job.slot] = -1;
+          break;
+        }
+      }
+    } else if (done.valid) {
+      fail("done_o with a vector beat");
+    }
+    if (bool(dut_->vec_evt) != (!status && head.beat.tlast)) fail("vec_evt_o wrong");
+  }
+
+  std::unique_ptr<VerilatedContext> context_;
+  std::unique_ptr<Vtb_llr_top> dut_;
+  tb::Rng rng_;
+  uint64_t cycle_ = 0;
+  int errors_ = 0;
+
+  std::vector<Job> jobs_;
+  std::vector<BundleItem> bundles_;
+  std::deque<ExpectedVector> expected_vectors_;
+  std::deque<ExpectedBeat> expected_beats_;
+  std::vector<int64_t> bundle_last_cycle_;
+  std::vector<int64_t> vector_take_cycle_;
+  std::vector<int> slot_busy_ = std::vector<int>(8, -1);
+  uint8_t next_tag_ = 0;
+  std::size_t next_bundle_ = 0;
+  std::size_t next_eoj_ = 0;
+  std::size_t next_load_ = 0;
+  std::size_t record_ = 0;
+  int vector_serial_ = 0;
+  bool in_bundle_ = false;
+  bool room_prev_ = false;
+  bool eoj_offered_ = false;
+  bool head_stamped_ = false;
+  bool beat_stamped_ = false;
+  bool first_after_reset_ = false;
+  bool held_ = false;
+  Words held_data_;
+  uint32_t held_user_ = 0;
+  int64_t last_start_ = -1000;
+  int64_t last_accept_ = -1000;
+  int bundles_started_ = 0;
+};
+
+int report(const char* name, Bench& bench, int errors_before) {
+  int errors = bench.errors() - errors_before;
+  std::printf("%-14s %s (%d errors)\n", name, errors ? "FAIL" : "pass", errors);
+  return errors;
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  Verilated::commandArgs(argc, argv);
+  Bench bench;
+  int before = 0;
+
+  // every modulation and stream count, light backpressure
+  before = bench.errors();
+  bench.ready_chance = 0.8;
+  bench.start_chance = 0.7;
+  bench.eoj_early = 0.5;
+  for (int mod = 0; mod < 5; ++mod) {
+    for (int streams = 1; streams <= 8; ++streams) {
+      for (int repeat = 0; repeat < 3; ++repeat) {
+        bench.add_job(bench.random_desc(streams, mod), 1 + (repeat * 7 + streams) % 19, 16, PedMode::kModerate);
+      }
+    }
+  }
+  for (int i = 0; i < 60; ++i) {
+    bench.add_job(bench.random_desc(1 + i % 8, -1), 1 + i % 17, 16, i % 2 ? PedMode::kWide : PedMode::kModerate);
+  }
+  bench.run_until_idle();
+  int failed = report("sweep", bench, before);
+
+  // short lists without counter-hypotheses, saturation, floor at zero
+  before = bench.errors();
+  for (int i = 0; i < 40; ++i) {
+    bench.add_job(bench.random_desc(1 + i % 8, -1), 1 + i % 9, -1, PedMode::kModerate);
+    bench.add_job(bench.random_desc(1 + (i + 3) % 8, -1), 1 + i % 5, 3, PedMode::kWide);
+    bench.add_job(bench.random_desc(1 + (i + 5) % 8, -1), 1 + i % 6, 16, PedMode::kSaturate);
+    bench.add_job(bench.random_desc(1 + (i + 1) % 8, -1), 1 + i % 7, 16, PedMode::kFloor);
+    bench.add_job(bench.random_desc(1 + (i + 2) % 8, -1), 1 + i % 4, 16, PedMode::kRaw);
+  }
+  bench.run_until_idle();
+  failed += report("edges", bench, before);
+
+  // status beats for jobs with nothing delivered, between and after jobs with vectors
+  before = bench.errors();
+  bench.eoj_early = 0.1;
+  for (int i = 0; i < 40; ++i) {
+    bench.add_rejected_job();
+    if (i % 3 == 0) bench.add_rejected_job();
+    bench.add_job(bench.random_desc(1 + i % 8, -1), 1 + i % 8, 12, PedMode::kModerate);
+  }
+  bench.run_until_idle();
+  failed += report("status", bench, before);
+
+  // heavy random backpressure on m_axis
+  before = bench.errors();
+  for (double chance : {0.1, 0.5, 0.9}) {
+    bench.ready_chance = chance;
+    bench.eoj_early = 0.7;
+    bench.start_chance = 1.0;
+    for (int i = 0; i < 30; ++i) {
+      if (i % 5 == 0) bench.add_rejected_job();
+      bench.add_job(bench.random_desc(1 + i % 8, -1), 1 + (i * 5) % 23, 16, PedMode::kWide);
+    }
+    bench.run_until_idle();
+  }
+  failed += report("backpressure", bench, before);
+
+  // full rate at K = 10: one bundle every ten cycles must never be refused
+  before = bench.errors();
+  bench.ready_chance = 1.0;
+  bench.eoj_early = 1.0;
+  bench.bcast_noise = 0.0;
+  bench.fixed_interval = 10;
+  bench.exact_timing = true;
+  for (int streams : {8, 4}) {
+    for (int mod : {4, 1}) {
+      bench.refused_starts = 0;
+      for (int i = 0; i < 6; ++i) {
+        hx::SlotDesc desc = bench.random_desc(streams, mod);
+        bench.add_job(desc, 16, -10, PedMode::kModerate);
+      }
+      bench.run_until_idle();
+      if (bench.refused_starts > 0) {
+        bench.fail(std::to_string(streams) + " streams: " + std::to_string(bench.refused_starts) +
+                   " bundle starts refused at one bundle per ten cycles");
+      }
+    }
+  }
+  bench.fixed_interval = 0;
+  bench.exact_timing = false;
+  bench.bcast_noise = 0.3;
+  failed += report("rate", bench, before);
+
+  // reset in the middle of traffic, then traffic again from the first cycle
+  before = bench.errors();
+  bench.ready_chance = 0.6;
+  for (int round = 0; round < 3; ++round) {
+    for (int i = 0; i < 10; ++i) bench.add_job(bench.random_desc(1 + (i + round) % 8, -1), 8, 16, PedMode::kModerate);
+    bench.reset_in_traffic(150 + 97 * round);
+    bench.add_rejected_job();
+    for (int i = 0; i < 10; ++i) bench.add_job(bench.random_desc(1 + i % 8, -1), 1 + i, 16, PedMode::kModerate);
+    bench.run_until_idle();
+  }
+  failed += report("reset", bench, before);
+
+  std::printf("vectors %d, status beats %d, LLR latency %d to %d, first-beat latency max %d, model disagreements %d\n",
+              bench.vectors_checked, bench.statuses_checked, bench.llr_latency_min, bench.llr_latency_max,
+              bench.out_latency_max, bench.model_disagreements);
+  if (failed || bench.errors()) {
+    std::printf("test-llr: FAIL (%d errors)\n", bench.errors());
+    return 1;
+  }
+  std::printf("test-llr: pass\n");
+  return 0;
+}

@@ -1,0 +1,558 @@
+// Max-log LLRs of every bundle member from the last engine's candidate lists.
+module hx_llr
+  import hx_pkg::*;
+(
+    input  logic        clk,
+    input  logic        rst_ni,
+    input  hx_bcast_t   bcast_i,
+    input  logic        leaf_valid_i,
+    input  logic        leaf_first_i,
+    input  logic        leaf_last_i,
+    // verilator lint_off UNUSEDSIGNAL
+    // leaf records carry no residuals
+    input  hx_rec_t     leaf_rec_i,
+    // verilator lint_on UNUSEDSIGNAL
+    input  hx_bnd_t     leaf_bnd_i,
+    output logic        leaf_room_o,
+    output logic        llr_valid_o,
+    input  logic        llr_ready_i,
+    output hx_llr_vec_t llr_o,
+    input  logic        out_room_i
+);
+
+  localparam int unsigned Pairs = MaxStreams;
+  localparam int unsigned Positions = MaxBits;  // output positions of a bundle
+  localparam int unsigned Members = MaxStreams;
+  localparam int unsigned DestWidth = 8;
+  localparam int unsigned BytesWidth = 7;
+  localparam int unsigned FactorWidth = InvSigma2Width + 8;
+  localparam int unsigned TermWidth = 25;  // one level's s^2 * E
+  localparam int unsigned WeightWidth = TermWidth + 4;  // sum over 16 levels
+  localparam int unsigned ProductWidth = PedWidth + FactorWidth;
+  localparam int unsigned BiasWidth = WeightWidth + 8;
+  localparam int unsigned MetricShift = 24;
+  localparam int unsigned MetricWidth = 20;  // 1/16 LLR code
+  localparam int unsigned RoundShift = 4;
+  localparam int unsigned LlrMax = 127;
+  localparam int unsigned Buffers = 2;
+
+  typedef logic [MetricWidth-1:0] metric_t;
+  typedef logic [Positions-1:0] plane_t;
+  typedef logic [TermWidth-1:0] term_t;
+  typedef logic [WeightWidth-1:0] weight_t;
+
+  // bundle fields that travel with the records
+  typedef struct packed {
+    hx_tag_t tag;
+    hx_vidx_t first_index;
+    logic [3:0] members;
+    logic job_end;
+    logic [BytesWidth-1:0] vec_bytes;
+    logic [6:0] clip;
+  } meta_t;
+
+  // COMMON
+  // s^2 * round(2^24 / Es) per modulation and PAM index; the index is taken
+  // modulo the PAM size
+  localparam logic [4:0][23:0] EnergyRecip = {
+    24'd24600, 24'd98690, 24'd399458, 24'd1677722, 24'd8388608
+  };
+
+  function automatic term_t term_entry(input int unsigned mod, input int unsigned index);
+    longint pam;
+    longint symbol;
+    pam = longint'(2) << mod;
+    symbol = 2 * (longint'(index) % pam) - (pam - 1);
+    return term_t'(symbol * symbol * longint'(EnergyRecip[mod]));
+  endfunction
+
+  typedef term_t [7:0][31:0] term_table_t;
+
+  function automatic term_table_t term_table();
+    term_table_t table_value;
+    for (int unsigned mod = 0; mod < 8; mod++) begin
+      for (int unsigned index = 0; index < 32; index++) begin
+        table_value[mod][index] = (mod < 5) ? term_entry(mod, index) : '0;
+      end
+    end
+    return table_value;
+  endfunction
+
+  localparam term_table_t TermTable = term_table();
+
+  // Gray label of an axis, most significant bit first in the low b bits
+  function automatic logic [4:0] axis_label(input hx_sym_t index, input logic [2:0] bits);
+    logic [4:0] masked;
+    logic [4:0] gray;
+    logic [4:0] label;
+    masked = index & ~(5'h1F << bits);
+    gray   = masked ^ (masked >> 1);
+    label  = '0;
+    for (int unsigned t = 0; t < 5; t++) begin
+      if (t < 32'(bits)) begin
+        label[t] = gray[32'(bits)-1-t];
+      end
+    end
+    return label;
+  endfunction
+
+  logic active_q;
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_q <= 1'b0;
+    end else begin
+      active_q <= 1'b1;
+    end
+  end
+
+  // SLOT TABLE
+  logic [Pairs-1:0][DestWidth-1:0] pair_dest;
+  hx_mod_e [Pairs-1:0] pair_mod;
+  logic [Pairs-1:0][2:0] pair_member;
+  logic [Pairs-1:0] pair_valid;
+  logic [BytesWidth-1:0] slot_bytes;
+  logic [FactorWidth-1:0] slot_factor;
+  logic [7:0] slot_scale;
+  logic [6:0] slot_clip;
+
+  hx_llr_slot u_slot (
+      .clk          (clk),
+      .rst_ni       (rst_ni),
+      .bcast_i      (bcast_i),
+      .rd_slot_i    (leaf_bnd_i.slot),
+      .pair_dest_o  (pair_dest),
+      .pair_mod_o   (pair_mod),
+      .pair_member_o(pair_member),
+      .pair_valid_o (pair_valid),
+      .vec_bytes_o  (slot_bytes),
+      .factor_o     (slot_factor),
+      .scale_o      (slot_scale),
+      .clip_o       (slot_clip)
+  );
+
+  // STAGE 1: LABELS, WEIGHTS AND PRODUCTS
+  plane_t labels_d;
+  plane_t used_d;
+  plane_t [2:0] member_plane_d;
+  weight_t [Members-1:0] weight_d;
+  logic [Members-1:0] present_d;
+  logic [Members-1:0][ProductWidth-1:0] product_d;
+  meta_t meta_d;
+
+  always_comb begin
+    logic [Pairs-1:0] pair_on;
+    logic [2:0] bits;
+    logic [4:0] label_i;
+    logic [4:0] label_q;
+    logic [9:0] block;
+    logic [9:0] mask;
+    logic [9:0] masked;
+    term_t term_i;
+    term_t term_q;
+    hx_ped_t ped;
+
+    masked = '0;
+    term_i = '0;
+    term_q = '0;
+    ped = '0;
+    present_d = '0;
+    product_d = '0;
+    meta_d = '0;
+    labels_d = '0;
+    used_d = '0;
+    member_plane_d = '0;
+    weight_d = '0;
+
+    for (int unsigned pair = 0; pair < Pairs; pair++) begin
+      pair_on[pair] = pair_valid[pair] && ({1'b0, pair_member[pair]} < leaf_bnd_i.members);
+      bits = hx_mod_bits(pair_mod[pair]);
+
+      // the odd position of a pair is the I axis, the even one the Q axis
+      label_i = axis_label(leaf_rec_i.path[2*pair+1], bits);
+      label_q = axis_label(leaf_rec_i.path[2*pair], bits);
+      block = (10'(label_q) << bits) | 10'(label_i);
+      mask = ~(10'h3FF << {bits, 1'b0});
+
+      if (pair_on[pair]) begin
+        masked   = block & mask;
+        labels_d = labels_d | (plane_t'(masked) << pair_dest[pair]);
+        used_d   = used_d | (plane_t'(mask) << pair_dest[pair]);
+        for (int unsigned plane = 0; plane < 3; plane++) begin
+          if (pair_member[pair][plane]) begin
+            member_plane_d[plane] = member_plane_d[plane] | (plane_t'(mask) << pair_dest[pair]);
+          end
+        end
+      end
+
+      term_i = TermTable[pair_mod[pair]][leaf_rec_i.path[2*pair+1]];
+      term_q = TermTable[pair_mod[pair]][leaf_rec_i.path[2*pair]];
+      for (int unsigned member = 0; member < Members; member++) begin
+        if (pair_on[pair] && (32'(pair_member[pair]) == member)) begin
+          weight_d[member] = weight_d[member] + weight_t'(term_i) + weight_t'(term_q);
+        end
+      end
+    end
+
+    for (int unsigned member = 0; member < Members; member++) begin
+      if (member + 1 == 32'(leaf_bnd_i.members)) begin
+        present_d[member] = leaf_rec_i.live;
+        ped = leaf_rec_i.ped;
+      end else begin
+        present_d[member] = (member + 1 < 32'(leaf_bnd_i.members)) && leaf_rec_i.pass_live[member];
+        ped = leaf_rec_i.pass_ped[member];
+      end
+      product_d[member] = ProductWidth'(ped) * ProductWidth'(slot_factor);
+    end
+
+    meta_d.tag = leaf_bnd_i.tag;
+    meta_d.first_index = leaf_bnd_i.first_index;
+    meta_d.members = leaf_bnd_i.members;
+    meta_d.job_end = leaf_bnd_i.job_end;
+    meta_d.vec_bytes = slot_bytes;
+    meta_d.clip = slot_clip;
+  end
+
+  logic s1_valid_q;
+  logic s1_first_q;
+  logic s1_last_q;
+  plane_t s1_labels_q;
+  plane_t s1_used_q;
+  plane_t [2:0] s1_member_plane_q;
+  weight_t [Members-1:0] s1_weight_q;
+  logic [Members-1:0] s1_present_q;
+  logic [Members-1:0][ProductWidth-1:0] s1_product_q;
+  logic [7:0] s1_scale_q;
+  meta_t s1_meta_q;
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s1_valid_q <= 1'b0;
+      s1_first_q <= 1'b0;
+      s1_last_q  <= 1'b0;
+    end else begin
+      s1_valid_q <= leaf_valid_i;
+      s1_first_q <= leaf_valid_i && leaf_first_i;
+      s1_last_q  <= leaf_valid_i && leaf_last_i;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (leaf_valid_i) begin
+      s1_labels_q <= labels_d;
+      s1_used_q <= used_d;
+      s1_member_plane_q <= member_plane_d;
+      s1_weight_q <= weight_d;
+      s1_present_q <= present_d;
+      s1_product_q <= product_d;
+      s1_scale_q <= slot_scale;
+      s1_meta_q <= meta_d;
+    end
+  end
+
+  // STAGE 2: CORRECTED METRICS
+  metric_t [Members-1:0] metric_d;
+
+  always_comb begin
+    logic signed [ProductWidth:0] difference;
+    logic [ProductWidth-MetricShift-1:0] quotient;
+    for (int unsigned member = 0; member < Members; member++) begin
+      difference = $signed({1'b0, s1_product_q[member]}) -
+          $signed({1'b0, ProductWidth'(BiasWidth'(s1_weight_q[member]) * BiasWidth'(s1_scale_q))});
+      quotient = difference[ProductWidth-1:MetricShift];
+      if (difference < 0) begin
+        metric_d[member] = '0;
+      end else if (quotient > (ProductWidth - MetricShift)'({MetricWidth{1'b1}})) begin
+        metric_d[member] = '1;
+      end else begin
+        metric_d[member] = quotient[MetricWidth-1:0];
+      end
+    end
+  end
+
+  logic s2_valid_q;
+  logic s2_first_q;
+  logic s2_last_q;
+  plane_t s2_labels_q;
+  plane_t s2_used_q;
+  plane_t [2:0] s2_member_plane_q;
+  logic [Members-1:0] s2_present_q;
+  metric_t [Members-1:0] s2_metric_q;
+  meta_t s2_meta_q;
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s2_valid_q <= 1'b0;
+      s2_first_q <= 1'b0;
+      s2_last_q  <= 1'b0;
+    end else begin
+      s2_valid_q <= s1_valid_q;
+      s2_first_q <= s1_first_q;
+      s2_last_q  <= s1_last_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s1_valid_q) begin
+      s2_labels_q <= s1_labels_q;
+      s2_used_q <= s1_used_q;
+      s2_member_plane_q <= s1_member_plane_q;
+      s2_present_q <= s1_present_q;
+      s2_metric_q <= metric_d;
+      s2_meta_q <= s1_meta_q;
+    end
+  end
+
+  // STAGE 3: BIT MINIMA
+  metric_t [Positions-1:0] min0_q;
+  metric_t [Positions-1:0] min1_q;
+  plane_t has0_q;
+  plane_t has1_q;
+  logic s3_done_q;
+  meta_t s3_meta_q;
+  plane_t take0;
+  plane_t take1;
+  plane_t update0;
+  plane_t update1;
+  metric_t [Positions-1:0] position_metric;
+
+  always_comb begin
+    logic [2:0] member;
+    for (int unsigned position = 0; position < Positions; position++) begin
+      member = {
+        s2_member_plane_q[2][position],
+        s2_member_plane_q[1][position],
+        s2_member_plane_q[0][position]
+      };
+      position_metric[position] = s2_metric_q[member];
+      take0[position] = s2_valid_q && s2_used_q[position] && s2_present_q[member]
+          && !s2_labels_q[position];
+      take1[position] = s2_valid_q && s2_used_q[position] && s2_present_q[member]
+          && s2_labels_q[position];
+      update0[position] = take0[position] && (s2_first_q || !has0_q[position]
+          || (position_metric[position] < min0_q[position]));
+      update1[position] = take1[position] && (s2_first_q || !has1_q[position]
+          || (position_metric[position] < min1_q[position]));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      has0_q <= '0;
+      has1_q <= '0;
+      s3_done_q <= 1'b0;
+    end else begin
+      s3_done_q <= s2_valid_q && s2_last_q;
+      if (s2_valid_q && s2_first_q) begin
+        has0_q <= take0;
+        has1_q <= take1;
+      end else begin
+        has0_q <= has0_q | take0;
+        has1_q <= has1_q | take1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s2_valid_q) begin
+      s3_meta_q <= s2_meta_q;
+    end
+    for (int unsigned position = 0; position < Positions; position++) begin
+      if (update0[position]) begin
+        min0_q[position] <= position_metric[position];
+      end
+      if (update1[position]) begin
+        min1_q[position] <= position_metric[position];
+      end
+    end
+  end
+
+  // STAGE 4: LLRS
+  hx_llr_t [Positions-1:0] llr_d;
+
+  always_comb begin
+    logic [MetricWidth:0] distance;
+    // verilator lint_off UNUSEDSIGNAL
+    // the rounding shift drops the low bits
+    logic [MetricWidth:0] rounded;
+    // verilator lint_on UNUSEDSIGNAL
+    logic [MetricWidth-RoundShift:0] magnitude;
+    logic [6:0] clipped;
+    for (int unsigned position = 0; position < Positions; position++) begin
+      if (min1_q[position] >= min0_q[position]) begin
+        distance = {1'b0, min1_q[position]} - {1'b0, min0_q[position]};
+      end else begin
+        distance = {1'b0, min0_q[position]} - {1'b0, min1_q[position]};
+      end
+      rounded = distance + (MetricWidth + 1)'(1 << (RoundShift - 1));
+      magnitude = rounded[MetricWidth:RoundShift];
+      clipped = (magnitude > (MetricWidth - RoundShift + 1)'(LlrMax)) ? 7'(LlrMax) : magnitude[6:0];
+
+      if (has0_q[position] && has1_q[position]) begin
+        if (min1_q[position] >= min0_q[position]) begin
+          llr_d[position] = hx_llr_t'({1'b0, clipped});
+        end else begin
+          llr_d[position] = -hx_llr_t'({1'b0, clipped});
+        end
+      end else if (has0_q[position]) begin
+        llr_d[position] = hx_llr_t'({1'b0, s3_meta_q.clip});
+      end else if (has1_q[position]) begin
+        llr_d[position] = -hx_llr_t'({1'b0, s3_meta_q.clip});
+      end else begin
+        llr_d[position] = '0;
+      end
+    end
+  end
+
+  // BUNDLE BUFFERS
+  hx_llr_t [Buffers-1:0][Positions-1:0] buffer_llr_q;
+  meta_t [Buffers-1:0] buffer_meta_q;
+  logic [Buffers-1:0] buffer_full_q;
+  logic write_ptr_q;
+  logic read_ptr_q;
+  logic [2:0] emit_member_q;
+  logic [BytesWidth-1:0] emit_offset_q;
+  logic emit_take;
+  logic emit_release;
+  // verilator lint_off UNUSEDSIGNAL
+  // the clip value is used by stage 4 only
+  meta_t emit_meta;
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign emit_meta = buffer_meta_q[read_ptr_q];
+  assign emit_take = llr_valid_o && llr_ready_i;
+  assign emit_release = emit_take && ({1'b0, emit_member_q} + 4'd1 == emit_meta.members);
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      buffer_full_q <= '0;
+      write_ptr_q <= 1'b0;
+      read_ptr_q <= 1'b0;
+      emit_member_q <= '0;
+      emit_offset_q <= '0;
+    end else begin
+      if (s3_done_q) begin
+        buffer_full_q[write_ptr_q] <= 1'b1;
+        write_ptr_q <= !write_ptr_q;
+      end
+      if (emit_release) begin
+        buffer_full_q[read_ptr_q] <= 1'b0;
+        read_ptr_q <= !read_ptr_q;
+        emit_member_q <= '0;
+        emit_offset_q <= '0;
+      end else if (emit_take) begin
+        emit_member_q <= emit_member_q + 3'd1;
+        emit_offset_q <= emit_offset_q + emit_meta.vec_bytes;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s3_done_q) begin
+      buffer_llr_q[write_ptr_q]  <= llr_d;
+      buffer_meta_q[write_ptr_q] <= s3_meta_q;
+    end
+  end
+
+  // EMITTER
+  always_comb begin
+    logic [Positions*LlrWidth-1:0] shifted;
+    shifted = buffer_llr_q[read_ptr_q] >> {emit_offset_q, 3'b000};
+    llr_o.tag = emit_meta.tag;
+    llr_o.index = emit_meta.first_index + hx_vidx_t'(emit_member_q);
+    llr_o.job_end = emit_meta.job_end && ({1'b0, emit_member_q} + 4'd1 == emit_meta.members);
+    llr_o.bytes = emit_meta.vec_bytes;
+    for (int unsigned position = 0; position < Positions; position++) begin
+      if (position < 32'(emit_meta.vec_bytes)) begin
+        llr_o.llr[position] = shifted[position*LlrWidth+:LlrWidth];
+      end else begin
+        llr_o.llr[position] = '0;
+      end
+    end
+  end
+
+  assign llr_valid_o = buffer_full_q[read_ptr_q];
+
+  // ROOM
+  // A bundle holds a buffer from its first record to its last vector. The
+  // first record at the input is counted too, because the last engine
+  // decides a start one cycle before the record arrives.
+  logic [1:0] held_q;
+  logic starting;
+
+  assign starting = leaf_valid_i && leaf_first_i;
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_q <= '0;
+    end else begin
+      held_q <= held_q + 2'(starting) - 2'(emit_release);
+    end
+  end
+
+  assign leaf_room_o = active_q && out_room_i && ({1'b0, held_q} + 3'(starting) < 3'(Buffers));
+
+  // ASSERTIONS
+  // The assertions sample rst_ni to disable themselves, which is not a second reset style.
+  // verilator lint_off SYNCASYNCNET
+  logic in_bundle_q;
+  logic room_q;
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_bundle_q <= 1'b0;
+      room_q <= 1'b0;
+    end else begin
+      room_q <= leaf_room_o;
+      if (leaf_valid_i) begin
+        in_bundle_q <= !leaf_last_i;
+      end
+    end
+  end
+
+  a_start_with_room :
+  assert property (@(posedge clk) disable iff (!rst_ni) leaf_valid_i && leaf_first_i |-> room_q)
+  else $error("hx_llr: bundle started without room");
+
+  a_records_consecutive :
+  assert property (@(posedge clk) disable iff (!rst_ni) in_bundle_q |-> leaf_valid_i && !leaf_first_i)
+  else $error("hx_llr: gap or restart inside a bundle");
+
+  a_bundle_opens :
+  assert property (@(posedge clk) disable iff (!rst_ni) leaf_valid_i && !in_bundle_q |-> leaf_first_i)
+  else $error("hx_llr: record outside a bundle");
+
+  a_sideband_stable :
+  assert property (@(posedge clk) disable iff (!rst_ni) in_bundle_q && leaf_valid_i |-> $stable(
+      leaf_bnd_i
+  ))
+  else $error("hx_llr: bundle sideband changed inside a bundle");
+
+  a_members_range :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      leaf_valid_i |-> leaf_bnd_i.members >= 4'd1 && leaf_bnd_i.members <= 4'(Members))
+  else $error("hx_llr: member count out of range");
+
+  a_first_record_full :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      leaf_valid_i && leaf_first_i |-> present_d == Members'((1 << leaf_bnd_i.members) - 1))
+  else $error("hx_llr: a member has no candidate in record 0");
+
+  a_held_bound :
+  assert property (@(posedge clk) disable iff (!rst_ni) held_q <= 2'(Buffers))
+  else $error("hx_llr: more bundles held than buffers");
+
+  a_buffer_free :
+  assert property (@(posedge clk) disable iff (!rst_ni) s3_done_q |-> !buffer_full_q[write_ptr_q])
+  else $error("hx_llr: bundle buffer overwritten");
+
+  a_llr_stable :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      llr_valid_o && !llr_ready_i |=> llr_valid_o && $stable(
+      llr_o
+  ))
+  else $error("hx_llr: vector changed before it was taken");
+
+  // verilator lint_on SYNCASYNCNET
+
+endmodule
