@@ -12,15 +12,17 @@ Design
 The unit is two pipeline stages with a handshake between them, so two
 channels are in flight at once.
 
-* The Gram stage accepts a channel, forms G = H^H H exactly, one antenna per
-  cycle, and in parallel computes 1/σ² with its own reciprocal square root.
-* The factor stage runs a pivoted Cholesky on A = G + σ²I. The pivot of step
-  k is the remaining column with the smallest diagonal of the Schur
-  complement, which is the residual column norm of the sorted MMSE QR, so the
-  pivot order is the sorted MMSE order. Row k of R is the pivot row of the
+* The Gram stage (hx_qr_gram) accepts a channel, forms G = H^H H exactly,
+  one antenna per cycle, and in parallel computes 1/σ² with its own
+  reciprocal square root (hx_qr_rsqrt).
+* The factor stage (hx_qr_factor) runs a pivoted Cholesky on A = G + σ²I.
+  The pivot of step k is the remaining column with the smallest diagonal of
+  the Schur complement, which is the residual column norm of the sorted MMSE
+  QR, so the pivot order is the sorted MMSE order. Row k of R is the pivot row of the
   Schur complement times 1/r_kk. Row k of Q1^H follows from the substitution
   q_k = (h_pk − Σ_{l<k} q_l r_{l,pk}) / r_kk, which runs one step behind the
-  pivot chain on its own multipliers.
+  pivot chain on its own multipliers (hx_qr_qcol). hx_qr_out puts the
+  result in detection order and rounds it into the output register.
 
 R of [H; σI]P and the Cholesky factor of P^T (H^H H + σ²I) P are the same
 matrix when the diagonal is positive, and the Givens sequence that zeroes
@@ -33,8 +35,8 @@ before the Gram matrix and the output register, which leaves no margin
 against 160. The Cholesky step below takes 12 cycles.
 
 The precision cost is that the Schur update works on squared magnitudes, so
-at full-scale, nearly singular channels the error of late pivots grows (see
-Accuracy).
+at full-scale, nearly singular channels the error of late pivots can grow.
+The accuracy figures below do not cover such channels.
 
 Ports
 -----
@@ -52,8 +54,9 @@ res_ready_i   in   logic        result taken when both are high
 res_o         out  hx_qr_res_t  result
 ============  ===  ===========  ===============================================
 
-chan_ready_o is low during reset. res_o is held stable while res_valid_o is
-high and res_ready_i is low.
+chan_ready_o is low during reset and in the first cycle after it. res_o is
+held stable while res_valid_o is high and res_ready_i is low. A reset drops
+every channel in flight and its result.
 
 Results
 -------
@@ -225,43 +228,84 @@ Timing
 ------
 
 The Gram stage takes one cycle per antenna for all eight antennas, whatever
-m is, and hands A to the factor stage when it is free. The factor stage runs
-one pivot step every 12 cycles, and the Q1 column of step k finishes a fixed
-number of cycles after its pivot. A result is written into the output
-register as soon as the last Q1 column is done, and the factor stage takes
-the next channel in the same cycle.
+m is, and holds its result until the factor stage takes it. It accepts a
+channel only while the factor stage is idle, holds its output, or has reached
+cycle 5 of its last pivot step. A channel therefore never waits in the Gram
+stage for the factor stage, and the latency below holds under back-to-back
+traffic.
 
-Each step of the factor stage has this pipeline:
+The factor stage runs one pivot step every 12 cycles:
 
 ========  ==================================================================
 cycle     work
 ========  ==================================================================
 0         pairwise and quad minima of the remaining diagonals
 1         final minimum, pivot p, d and the pivot row A[p][·] selected
-2         leading one of d, normalised mantissa mn and e
-3         seed table
-4         mn · CUBE product
-5         Newton subtraction and rounding, y
+2–5       reciprocal square root of d (normalise, seed table, Newton
+          product, Newton subtraction)
 6         A[p][j] · y products
-7         rounding shift and saturation, row k of R
+7         rounding shift and saturation, row k of R written
 8         outer products conj(rr[k][i]) · rr[k][j]
 9         complex sums and rounding
 10        Schur subtraction, A written
-11        spare, so that step k+1 starts on cycle 12
+11        spare
 ========  ==================================================================
 
-Row k of Q1^H accumulates one term q[l]·rr[l][p] per cycle from cycle 2 of
-its step, then rounds, scales by y and rounds again.
+Column k of Q1 starts on cycle 2 of step k. It accumulates one term
+q[l] · rr[l][p] per cycle for eight cycles (terms with l ≥ k are skipped),
+then rounds, scales by y and rounds again, and is written on cycle 2 of the
+next step, in time for its own term there. The result is registered in the
+cycle after the last column is written, when the output register is empty or
+being read, and the factor stage takes its next channel from the cycle after
+that.
 
-The measured latency (accept to res_valid_o) and interval are listed below
-for every stream count, from the unit testbench.
+With no backpressure the unit testbench measures, from the cycle of the
+chan_valid_i and chan_ready_o handshake to the first cycle of res_valid_o:
+
+=======  ==========  ==============  ========================
+streams  latency     interval        requirement
+=======  ==========  ==============  ========================
+1        28          17              interval 80
+2        40          29              interval 80
+3        52          41              interval 80
+4        64          53              interval 80
+5        76          65              interval 160
+6        88          77              interval 160
+7        100         89              interval 160
+8        112         101             latency and interval 160
+=======  ==========  ==============  ========================
+
+That is 16 + 12n cycles of latency and 5 + 12n cycles between channels, for
+every antenna count.
 
 Accuracy
 --------
 
-The testbench compares R and Q1^H against double-precision sorted MMSE QR of
-the same inputs. The measured figures and the channel set are given in the
-Verification section.
+The testbench compares R and Q1^H with a double-precision sorted MMSE QR
+(modified Gram-Schmidt with least-norm pivoting) of the same quantised
+inputs. The accuracy set holds Rayleigh channels and Kronecker channels with
+exponential correlation ρ from 0.3 to 0.9 at both ends, unit average entry
+power, n from 1 to 8, m from n to 8, and σ² log-uniform in [2^−8, 1]. Over
+339 channels in each of seeds 1 and 2 of ``make test-qr`` we measured:
+
+==========================  ============  ============  =====================
+quantity                    seed 1        seed 2        limit in the bench
+==========================  ============  ============  =====================
+max abs error of R          0.000351      0.000389      2^−9 (4 LSB)
+max abs error of Q1^H       0.000364      0.000381      2^−10 (16 LSB)
+max abs entry of HP − Q1 R  0.000509      0.000488      2^−8
+==========================  ============  ============  =====================
+
+Full-scale, rank-one, zero-column and minimum-σ² channels are checked bit for
+bit only. Their floating-point error was not measured.
+
+Limitations
+-----------
+
+* Several products are wider than 16x16 and sit in one stage: 24x24 in the
+  Schur outer products, 32x22 in the pivot row, 24x25 in the Newton step, and
+  18x24 and 24x22 in the Q1 columns. Synthesis timing at 400 MHz has not been
+  run on this unit.
 
 Verification
 ------------
@@ -272,4 +316,6 @@ implementation of this chapter, over random Rayleigh and correlated channels
 for every n from 1 to 8 and m from n to 8, a zero column, σ² at the minimum
 code, full-scale inputs and rejected jobs in between, with random backpressure
 on both sides. It also checks the ordering against a floating-point sorted
-MMSE QR on channels without near-ties and measures latency and interval.
+MMSE QR on channels whose two least residual norms differ by more than 5% at
+every step, measures latency and interval, and resets the unit with channels
+in flight before offering a channel in the first cycle after the reset.

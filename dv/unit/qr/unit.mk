@@ -1,0 +1,23 @@
+QR_DIR := dv/unit/qr
+QR_BUILD := build/unit/qr
+QR_RTL := $(addprefix $(CURDIR)/rtl/,hx_pkg.sv hx_qr_tables.sv hx_qr_rsqrt.sv hx_qr_gram.sv \
+  hx_qr_qcol.sv hx_qr_out.sv hx_qr_factor.sv hx_qr.sv)
+QR_CPP := $(addprefix $(CURDIR)/,$(QR_DIR)/tb_qr.cpp $(QR_DIR)/qr_ref.cpp dv/model/hx_pack.cpp)
+QR_SEEDS ?= 1 2
+
+.PHONY: test-qr lint-qr
+
+UNIT_TESTS += test-qr
+
+$(QR_BUILD)/Vhx_qr: $(QR_RTL) $(QR_CPP) $(QR_DIR)/qr_ref.h $(QR_DIR)/lint.vlt dv/model/hx_model.h dv/tb/tb_rng.h
+	@mkdir -p $(QR_BUILD)
+	verilator --cc --exe --build --assert -Wall -O2 -CFLAGS "-O2 -std=c++20 \
+	  -I$(CURDIR)/dv/model -I$(CURDIR)/dv/tb -I$(CURDIR)/$(QR_DIR)" \
+	  --Mdir $(QR_BUILD) --top-module hx_qr -o Vhx_qr $(CURDIR)/$(QR_DIR)/lint.vlt $(QR_RTL) $(QR_CPP)
+
+test-qr: $(QR_BUILD)/Vhx_qr
+	@for seed in $(QR_SEEDS); do $(QR_BUILD)/Vhx_qr +seed=$$seed || exit 1; done
+
+lint-qr:
+	verilator --lint-only -Wall --assert --top-module hx_qr $(CURDIR)/$(QR_DIR)/lint.vlt $(QR_RTL)
+	slang --top hx_qr $(QR_RTL)

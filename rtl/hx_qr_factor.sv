@@ -1,0 +1,469 @@
+// Factor stage of the QR unit: pivoted Cholesky of H^H H + sigma2 I, the R rows and the result.
+module hx_qr_factor
+  import hx_pkg::*;
+#(
+    localparam int unsigned GExactWidth = 36,
+    localparam int unsigned AWidth = 32,
+    localparam int unsigned RowWidth = 24,
+    localparam int unsigned QColWidth = 18,
+    localparam int unsigned RootWidth = 21
+) (
+    input logic clk,
+    input logic rst_ni,
+
+    input  logic                                                              gram_valid_i,
+    output logic                                                              gram_ready_o,
+    output logic                                                              free_soon_o,
+    input  hx_job_t                                                           job_i,
+    input  hx_sigma2_t                                                        sigma2_i,
+    input  hx_cplx16_t     [MaxStreams-1:0][MaxAntennas-1:0]                  h_i,
+    input  logic           [MaxStreams-1:0][ MaxStreams-1:0][GExactWidth-1:0] g_re_i,
+    input  logic           [MaxStreams-1:0][ MaxStreams-1:0][GExactWidth-1:0] g_im_i,
+    input  hx_inv_sigma2_t                                                    inv_sigma2_i,
+
+    output logic       res_valid_o,
+    input  logic       res_ready_i,
+    output hx_qr_res_t res_o
+);
+
+  localparam int unsigned StepCycles = 12;
+  localparam int unsigned PivotWidth = 31;
+  localparam int unsigned RowProdWidth = AWidth + RootWidth + 1;
+  localparam int unsigned OuterWidth = 2 * RowWidth;
+  localparam int unsigned UpdateWidth = OuterWidth + 1 - 14;
+  localparam int unsigned ShiftWidth = 5;
+
+  // Cycles of a pivot step
+  localparam logic [3:0] CycSelect = 4'd1;
+  localparam logic [3:0] CycRoot = 4'd2;
+  localparam logic [3:0] CycProduct = 4'd6;
+  localparam logic [3:0] CycRow = 4'd7;
+  localparam logic [3:0] CycOuter = 4'd8;
+  localparam logic [3:0] CycSum = 4'd9;
+  localparam logic [3:0] CycUpdate = 4'd10;
+  // Cycle of the last step from which a channel taken by the Gram stage reaches the factor
+  // stage no earlier than it goes idle.
+  localparam logic [3:0] CycFreeSoon = 4'd5;
+
+  typedef enum logic [1:0] {
+    FcIdle,
+    FcRun,
+    FcOut
+  } factor_state_e;
+
+  typedef logic signed [AWidth-1:0] a_word_t;
+  typedef logic signed [RowWidth-1:0] row_word_t;
+
+  factor_state_e state_q;
+  logic [3:0] cycle_q;
+  logic [3:0] step_q;
+  logic [3:0] streams_q;
+  logic [MaxStreams-1:0] remaining_q;
+  logic load;
+  logic step_active;
+  logic q_done;
+  logic [2:0] q_done_step;
+  logic out_free;
+
+  assign gram_ready_o = (state_q == FcIdle);
+  assign load = gram_valid_i && gram_ready_o;
+  assign step_active = (state_q == FcRun) && (step_q < streams_q);
+  assign out_free = !res_valid_o || res_ready_i;
+  assign free_soon_o = (state_q != FcRun) || (step_q >= streams_q) ||
+      ((step_q == streams_q - 4'd1) && (cycle_q >= CycFreeSoon));
+
+  // JOB REGISTERS
+  hx_job_t job_q;
+  hx_sigma2_t sigma2_q;
+  hx_inv_sigma2_t inv_sigma2_q;
+  logic [MaxStreams-1:0][MaxStreams-1:0][GExactWidth-1:0] g_re_q;
+  logic [MaxStreams-1:0][MaxStreams-1:0][GExactWidth-1:0] g_im_q;
+
+  always_ff @(posedge clk) begin
+    if (load) begin
+      job_q <= job_i;
+      sigma2_q <= sigma2_i;
+      inv_sigma2_q <= inv_sigma2_i;
+      g_re_q <= g_re_i;
+      g_im_q <= g_im_i;
+    end
+  end
+
+  // CONTROL
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= FcIdle;
+      cycle_q <= '0;
+      step_q <= '0;
+      streams_q <= '0;
+    end else begin
+      unique case (state_q)
+        FcIdle: begin
+          if (load) begin
+            state_q <= hx_rejected(job_i.status) ? FcOut : FcRun;
+            cycle_q <= '0;
+            step_q <= '0;
+            streams_q <= job_i.cfg.streams;
+          end
+        end
+        FcRun: begin
+          if (cycle_q == 4'(StepCycles - 1)) begin
+            cycle_q <= '0;
+            if (step_q < streams_q) begin
+              step_q <= step_q + 4'd1;
+            end
+          end else begin
+            cycle_q <= cycle_q + 4'd1;
+          end
+          if (q_done && (4'(q_done_step) == streams_q - 4'd1)) begin
+            state_q <= FcOut;
+          end
+        end
+        FcOut: begin
+          if (out_free) begin
+            state_q <= FcIdle;
+          end
+        end
+        default: state_q <= FcIdle;
+      endcase
+    end
+  end
+
+  // PIVOT SEARCH
+  a_word_t [MaxStreams-1:0][MaxStreams-1:0] a_re_q;  // Schur complement, [i][j] for i <= j
+  a_word_t [MaxStreams-1:0][MaxStreams-1:0] a_im_q;
+  logic [1:0][2:0] half_index_q;
+  logic [1:0] half_valid_q;
+  a_word_t [1:0] half_value_q;
+
+  function automatic logic take_upper(input logic lower_valid, input a_word_t lower_value,
+                                      input logic upper_valid, input a_word_t upper_value);
+    return upper_valid && (!lower_valid || (upper_value < lower_value));
+  endfunction
+
+  a_word_t [MaxStreams-1:0] diag_value;
+
+  always_comb begin
+    for (int unsigned j = 0; j < MaxStreams; j++) begin
+      diag_value[j] = a_re_q[j][j];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned half = 0; half < 2; half++) begin
+      logic [1:0][2:0] pair_index;
+      logic [1:0] pair_valid;
+      a_word_t [1:0] pair_value;
+      for (int unsigned pair = 0; pair < 2; pair++) begin
+        int unsigned low;
+        low = 4 * half + 2 * pair;
+        if (take_upper(
+                remaining_q[low], diag_value[low], remaining_q[low+1], diag_value[low+1]
+            )) begin
+          pair_index[pair] = 3'(low + 1);
+          pair_valid[pair] = 1'b1;
+          pair_value[pair] = diag_value[low+1];
+        end else begin
+          pair_index[pair] = 3'(low);
+          pair_valid[pair] = remaining_q[low];
+          pair_value[pair] = diag_value[low];
+        end
+      end
+      if (take_upper(pair_valid[0], pair_value[0], pair_valid[1], pair_value[1])) begin
+        half_index_q[half] <= pair_index[1];
+        half_valid_q[half] <= 1'b1;
+        half_value_q[half] <= pair_value[1];
+      end else begin
+        half_index_q[half] <= pair_index[0];
+        half_valid_q[half] <= pair_valid[0];
+        half_value_q[half] <= pair_value[0];
+      end
+    end
+  end
+
+  logic [2:0] pivot;
+  a_word_t pivot_value;
+
+  always_comb begin
+    if (take_upper(half_valid_q[0], half_value_q[0], half_valid_q[1], half_value_q[1])) begin
+      pivot = half_index_q[1];
+      pivot_value = half_value_q[1];
+    end else begin
+      pivot = half_index_q[0];
+      pivot_value = half_value_q[0];
+    end
+  end
+
+  // PIVOT ROW
+  logic [2:0] pivot_q;
+  logic [PivotWidth-1:0] pivot_diag_q;
+  a_word_t [MaxStreams-1:0] prow_re_q;
+  a_word_t [MaxStreams-1:0] prow_im_q;
+  logic [MaxStreams-1:0][2:0] perm_q;
+  logic select_cycle;
+
+  assign select_cycle = step_active && (cycle_q == CycSelect);
+
+  always_ff @(posedge clk) begin
+    if (select_cycle) begin
+      pivot_q <= pivot;
+      perm_q[step_q[2:0]] <= pivot;
+      if (pivot_value < $signed({8'd0, sigma2_q})) begin
+        pivot_diag_q <= PivotWidth'(sigma2_q);
+      end else begin
+        pivot_diag_q <= PivotWidth'(pivot_value);
+      end
+      for (int unsigned j = 0; j < MaxStreams; j++) begin
+        if (3'(j) > pivot) begin
+          prow_re_q[j] <= a_re_q[pivot][j];
+          prow_im_q[j] <= a_im_q[pivot][j];
+        end else begin
+          prow_re_q[j] <= a_re_q[j][pivot];
+          prow_im_q[j] <= -a_im_q[j][pivot];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      remaining_q <= '0;
+    end else if (load) begin
+      remaining_q <= MaxStreams'((9'd1 << job_i.cfg.streams) - 9'd1);
+    end else if (select_cycle) begin
+      remaining_q[pivot] <= 1'b0;
+    end
+  end
+
+  // PIVOT ROOT
+  logic [RootWidth-1:0] root_mant;
+  logic [3:0] root_half_shift;
+  logic [MaxStreams-1:0][RootWidth-1:0] root_mant_q;
+  logic [MaxStreams-1:0][3:0] root_half_shift_q;
+
+  hx_qr_rsqrt u_rsqrt (
+      .clk     (clk),
+      .d_i     (pivot_diag_q),
+      .y_o     (root_mant),
+      .e_half_o(root_half_shift)
+  );
+
+  // ROW PRODUCTS
+  logic signed [RowProdWidth-1:0] prod_re_q[MaxStreams];
+  logic signed [RowProdWidth-1:0] prod_im_q[MaxStreams];
+  logic signed [RowProdWidth-1:0] prod_diag_q;
+  logic [ShiftWidth-1:0] row_shift_q;
+  logic signed [RootWidth:0] root_signed;
+
+  assign root_signed = $signed({1'b0, root_mant});
+
+  always_ff @(posedge clk) begin
+    if (step_active && (cycle_q == CycProduct)) begin
+      for (int unsigned j = 0; j < MaxStreams; j++) begin
+        prod_re_q[j] <= prow_re_q[j] * root_signed;
+        prod_im_q[j] <= prow_im_q[j] * root_signed;
+      end
+      prod_diag_q <= $signed({1'b0, pivot_diag_q}) * root_signed;
+      row_shift_q <= ShiftWidth'(13) + ShiftWidth'(root_half_shift);
+      root_mant_q[step_q[2:0]] <= root_mant;
+      root_half_shift_q[step_q[2:0]] <= root_half_shift;
+    end
+  end
+
+  // R ROW
+  function automatic row_word_t round_row(input logic signed [RowProdWidth-1:0] value,
+                                          input logic [ShiftWidth-1:0] shift);
+    logic signed [RowProdWidth-1:0] rounded;
+    rounded = (value + (RowProdWidth'(1) <<< (shift - 1'b1))) >>> shift;
+    if (rounded > RowProdWidth'(2 ** (RowWidth - 1) - 1)) begin
+      return row_word_t'(2 ** (RowWidth - 1) - 1);
+    end else if (rounded < -RowProdWidth'(2 ** (RowWidth - 1))) begin
+      return row_word_t'(-(2 ** (RowWidth - 1)));
+    end
+    return row_word_t'(rounded);
+  endfunction
+
+  row_word_t [MaxStreams-1:0][MaxStreams-1:0] rr_re_q;  // [step][original column]
+  row_word_t [MaxStreams-1:0][MaxStreams-1:0] rr_im_q;
+  row_word_t [MaxStreams-1:0] x_re_q;
+  row_word_t [MaxStreams-1:0] x_im_q;
+
+  always_ff @(posedge clk) begin
+    if (step_active && (cycle_q == CycRow)) begin
+      for (int unsigned j = 0; j < MaxStreams; j++) begin
+        if (3'(j) == pivot_q) begin
+          rr_re_q[step_q[2:0]][j] <= round_row(prod_diag_q, row_shift_q);
+          rr_im_q[step_q[2:0]][j] <= '0;
+          x_re_q[j] <= '0;
+          x_im_q[j] <= '0;
+        end else if (remaining_q[j]) begin
+          rr_re_q[step_q[2:0]][j] <= round_row(prod_re_q[j], row_shift_q);
+          rr_im_q[step_q[2:0]][j] <= round_row(prod_im_q[j], row_shift_q);
+          x_re_q[j] <= round_row(prod_re_q[j], row_shift_q);
+          x_im_q[j] <= round_row(prod_im_q[j], row_shift_q);
+        end else begin
+          rr_re_q[step_q[2:0]][j] <= '0;
+          rr_im_q[step_q[2:0]][j] <= '0;
+          x_re_q[j] <= '0;
+          x_im_q[j] <= '0;
+        end
+      end
+    end
+  end
+
+  // SCHUR UPDATE
+
+  function automatic a_word_t start_value(input logic [GExactWidth-1:0] gram_value,
+                                          input logic [Sigma2Width-1:0] add_value);
+    logic signed [GExactWidth-1:0] rounded;
+    rounded = ($signed(gram_value) + GExactWidth'(8)) >>> 4;
+    return a_word_t'(rounded + GExactWidth'($signed({1'b0, add_value})));
+  endfunction
+
+  for (genvar i = 0; i < MaxStreams; i++) begin : g_row
+    for (genvar j = 0; j < MaxStreams; j++) begin : g_col
+      if (j >= i) begin : g_upper
+        logic signed [OuterWidth-1:0] outer_rr_q;
+        logic signed [OuterWidth-1:0] outer_ii_q;
+        logic signed [OuterWidth-1:0] outer_ri_q;
+        logic signed [OuterWidth-1:0] outer_ir_q;
+        logic signed [UpdateWidth-1:0] update_re_q;
+        logic signed [UpdateWidth-1:0] update_im_q;
+        logic signed [OuterWidth:0] sum_re;
+        logic signed [OuterWidth:0] sum_im;
+        logic signed [UpdateWidth:0] diff_re;
+        logic signed [UpdateWidth:0] diff_im;
+        logic both_remaining;
+
+        always_ff @(posedge clk) begin
+          if (step_active && (cycle_q == CycOuter)) begin
+            outer_rr_q <= x_re_q[i] * x_re_q[j];
+            outer_ii_q <= x_im_q[i] * x_im_q[j];
+            outer_ri_q <= x_re_q[i] * x_im_q[j];
+            outer_ir_q <= x_im_q[i] * x_re_q[j];
+          end
+        end
+
+        assign sum_re = (OuterWidth + 1)'(outer_rr_q) + (OuterWidth + 1)'(outer_ii_q)
+            + (OuterWidth + 1)'(2 ** 13);
+        assign sum_im = (OuterWidth + 1)'(outer_ri_q) - (OuterWidth + 1)'(outer_ir_q)
+            + (OuterWidth + 1)'(2 ** 13);
+
+        always_ff @(posedge clk) begin
+          if (step_active && (cycle_q == CycSum)) begin
+            update_re_q <= UpdateWidth'(sum_re >>> 14);
+            update_im_q <= UpdateWidth'(sum_im >>> 14);
+          end
+        end
+
+        assign diff_re = (UpdateWidth + 1)'(a_re_q[i][j]) - (UpdateWidth + 1)'(update_re_q);
+        assign diff_im = (UpdateWidth + 1)'(a_im_q[i][j]) - (UpdateWidth + 1)'(update_im_q);
+        assign both_remaining = remaining_q[i] && remaining_q[j];
+
+        always_ff @(posedge clk) begin
+          if (load) begin
+            if ((i < 32'(job_i.cfg.streams)) && (j < 32'(job_i.cfg.streams))) begin
+              a_re_q[i][j] <= start_value(g_re_i[i][j], (i == j) ? sigma2_i : '0);
+              a_im_q[i][j] <= start_value(g_im_i[i][j], '0);
+            end else begin
+              a_re_q[i][j] <= '0;
+              a_im_q[i][j] <= '0;
+            end
+          end else if (step_active && (cycle_q == CycUpdate) && both_remaining) begin
+            a_re_q[i][j] <= saturate_a(diff_re);
+            a_im_q[i][j] <= saturate_a(diff_im);
+          end
+        end
+      end else begin : g_lower
+        assign a_re_q[i][j] = '0;
+        assign a_im_q[i][j] = '0;
+      end
+    end
+  end
+
+  function automatic a_word_t saturate_a(input logic signed [UpdateWidth:0] value);
+    if (value > (UpdateWidth + 1)'(2 ** (AWidth - 1) - 1)) begin
+      return a_word_t'(2 ** (AWidth - 1) - 1);
+    end else if (value < -(UpdateWidth + 1)'(2 ** (AWidth - 1))) begin
+      return a_word_t'(-(2 ** (AWidth - 1)));
+    end
+    return a_word_t'(value);
+  endfunction
+
+  // Q1 COLUMNS
+  logic [MaxStreams-1:0][MaxAntennas-1:0][QColWidth-1:0] q_re;
+  logic [MaxStreams-1:0][MaxAntennas-1:0][QColWidth-1:0] q_im;
+
+  hx_qr_qcol u_qcol (
+      .clk              (clk),
+      .rst_ni           (rst_ni),
+      .start_i          (step_active && (cycle_q == CycRoot)),
+      .step_i           (step_q[2:0]),
+      .pivot_i          (pivot_q),
+      .h_i              (h_i),
+      .load_i           (load),
+      .rr_re_i          (rr_re_q),
+      .rr_im_i          (rr_im_q),
+      .root_mant_i      (root_mant_q),
+      .root_half_shift_i(root_half_shift_q),
+      .q_re_o           (q_re),
+      .q_im_o           (q_im),
+      .done_o           (q_done),
+      .done_step_o      (q_done_step)
+  );
+
+  // RESULT
+  hx_qr_res_t result;
+  hx_qr_res_t res_q;
+  logic res_valid_q;
+
+  hx_qr_out u_out (
+      .job_i       (job_q),
+      .perm_i      (perm_q),
+      .rr_re_i     (rr_re_q),
+      .rr_im_i     (rr_im_q),
+      .q_re_i      (q_re),
+      .q_im_i      (q_im),
+      .g_re_i      (g_re_q),
+      .g_im_i      (g_im_q),
+      .inv_sigma2_i(inv_sigma2_q),
+      .result_o    (result)
+  );
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      res_valid_q <= 1'b0;
+    end else if ((state_q == FcOut) && out_free) begin
+      res_valid_q <= 1'b1;
+    end else if (res_ready_i) begin
+      res_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if ((state_q == FcOut) && out_free) begin
+      res_q <= result;
+    end
+  end
+
+  assign res_valid_o = res_valid_q;
+  assign res_o = res_q;
+
+  // ASSERTIONS
+  a_res_stable :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      res_valid_o && !res_ready_i |=> res_valid_o && $stable(
+      res_o
+  ))
+  else $error("hx_qr_factor: result changed while held");
+
+  a_pivot_remaining :
+  assert property (@(posedge clk) disable iff (!rst_ni) select_cycle |-> remaining_q[pivot])
+  else $error("hx_qr_factor: pivot outside the remaining columns");
+
+  a_pivot_diag_positive :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      step_active && (cycle_q == CycRoot) |-> pivot_diag_q >= PivotWidth'(Sigma2Min))
+  else $error("hx_qr_factor: pivot below the noise floor");
+
+endmodule

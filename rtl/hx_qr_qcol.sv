@@ -1,0 +1,197 @@
+// Q1 columns of the QR unit by substitution, one column per pivot step.
+module hx_qr_qcol
+  import hx_pkg::*;
+#(
+    localparam int unsigned RowWidth  = 24,
+    localparam int unsigned QColWidth = 18,
+    localparam int unsigned RootWidth = 21
+) (
+    input logic clk,
+    input logic rst_ni,
+
+    input logic load_i,
+    input hx_cplx16_t [MaxStreams-1:0][MaxAntennas-1:0] h_i,
+    input logic start_i,
+    input logic [2:0] step_i,
+    input logic [2:0] pivot_i,
+    input logic [MaxStreams-1:0][MaxStreams-1:0][RowWidth-1:0] rr_re_i,  // [step][column]
+    input logic [MaxStreams-1:0][MaxStreams-1:0][RowWidth-1:0] rr_im_i,
+    input logic [MaxStreams-1:0][RootWidth-1:0] root_mant_i,
+    input logic [MaxStreams-1:0][3:0] root_half_shift_i,
+
+    output logic [MaxStreams-1:0][MaxAntennas-1:0][QColWidth-1:0] q_re_o,      // [column][antenna]
+    output logic [MaxStreams-1:0][MaxAntennas-1:0][QColWidth-1:0] q_im_o,
+    output logic                                                  done_o,
+    output logic [           2:0]                                 done_step_o
+);
+
+  localparam int unsigned TermWidth = QColWidth + RowWidth;
+  localparam int unsigned AccWidth = 48;
+  localparam int unsigned ResidualWidth = 24;
+  localparam int unsigned ScaledWidth = ResidualWidth + RootWidth + 1;
+  localparam int unsigned LastTerm = MaxStreams - 1;
+
+  // Cycles of a column
+  localparam logic [3:0] CntResidual = 4'd9;
+  localparam logic [3:0] CntScale = 4'd10;
+  localparam logic [3:0] CntWrite = 4'd11;
+
+  logic active_q;
+  logic [3:0] count_q;
+  logic [2:0] step_q;
+  logic [2:0] pivot_q;
+
+  // CONTROL
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_q <= 1'b0;
+      count_q  <= '0;
+      step_q   <= '0;
+      pivot_q  <= '0;
+    end else if (start_i) begin
+      active_q <= 1'b1;
+      count_q  <= '0;
+      step_q   <= step_i;
+      pivot_q  <= pivot_i;
+    end else if (active_q) begin
+      count_q <= count_q + 4'd1;
+      if (count_q == CntWrite) begin
+        active_q <= 1'b0;
+      end
+    end
+  end
+
+  hx_cplx16_t [MaxStreams-1:0][MaxAntennas-1:0] h_q;
+
+  always_ff @(posedge clk) begin
+    if (load_i) begin
+      h_q <= h_i;
+    end
+  end
+
+  // TERM SELECT
+  logic [2:0] term;
+  logic term_valid;
+  logic signed [RowWidth-1:0] r_re;
+  logic signed [RowWidth-1:0] r_im;
+  logic term_valid_q;
+
+  assign term = count_q[2:0];
+  assign term_valid = active_q && (count_q <= 4'(LastTerm)) && (term < step_q);
+  assign r_re = $signed(rr_re_i[term][pivot_q]);
+  assign r_im = $signed(rr_im_i[term][pivot_q]);
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      term_valid_q <= 1'b0;
+    end else begin
+      term_valid_q <= term_valid;
+    end
+  end
+
+  logic [MaxStreams-1:0][MaxAntennas-1:0][QColWidth-1:0] q_re_q;
+  logic [MaxStreams-1:0][MaxAntennas-1:0][QColWidth-1:0] q_im_q;
+  logic [RootWidth:0] root_mant;
+  logic [4:0] scale_shift;
+
+  assign root_mant   = {1'b0, root_mant_i[step_q]};
+  assign scale_shift = 5'd11 + 5'(root_half_shift_i[step_q]);
+
+  for (genvar a = 0; a < MaxAntennas; a++) begin : g_antenna
+    // TERM PRODUCTS
+    logic signed [QColWidth-1:0] q_re;
+    logic signed [QColWidth-1:0] q_im;
+    logic signed [TermWidth-1:0] prod_rr_q;
+    logic signed [TermWidth-1:0] prod_ii_q;
+    logic signed [TermWidth-1:0] prod_ri_q;
+    logic signed [TermWidth-1:0] prod_ir_q;
+
+    assign q_re = $signed(q_re_q[term][a]);
+    assign q_im = $signed(q_im_q[term][a]);
+
+    always_ff @(posedge clk) begin
+      if (term_valid) begin
+        prod_rr_q <= q_re * r_re;
+        prod_ii_q <= q_im * r_im;
+        prod_ri_q <= q_re * r_im;
+        prod_ir_q <= q_im * r_re;
+      end
+    end
+
+    // ACCUMULATE
+    logic signed [AccWidth-1:0] acc_re_q;
+    logic signed [AccWidth-1:0] acc_im_q;
+
+    always_ff @(posedge clk) begin
+      if (active_q && (count_q == '0)) begin
+        acc_re_q <= AccWidth'(h_q[pivot_q][a].i) <<< 21;
+        acc_im_q <= AccWidth'(h_q[pivot_q][a].q) <<< 21;
+      end else if (term_valid_q) begin
+        acc_re_q <= acc_re_q - AccWidth'(prod_rr_q) + AccWidth'(prod_ii_q);
+        acc_im_q <= acc_im_q - AccWidth'(prod_ri_q) - AccWidth'(prod_ir_q);
+      end
+    end
+
+    // RESIDUAL AND SCALE
+    logic signed [ResidualWidth-1:0] res_re_q;
+    logic signed [ResidualWidth-1:0] res_im_q;
+    logic signed [  ScaledWidth-1:0] scaled_re_q;
+    logic signed [  ScaledWidth-1:0] scaled_im_q;
+
+    always_ff @(posedge clk) begin
+      if (active_q && (count_q == CntResidual)) begin
+        res_re_q <= round_residual(acc_re_q);
+        res_im_q <= round_residual(acc_im_q);
+      end
+      if (active_q && (count_q == CntScale)) begin
+        scaled_re_q <= res_re_q * $signed(root_mant);
+        scaled_im_q <= res_im_q * $signed(root_mant);
+      end
+    end
+
+    // COLUMN STORE
+    for (genvar c = 0; c < MaxStreams; c++) begin : g_column
+      always_ff @(posedge clk) begin
+        if (active_q && (count_q == CntWrite) && (step_q == 3'(c))) begin
+          q_re_q[c][a] <= round_column(scaled_re_q, scale_shift);
+          q_im_q[c][a] <= round_column(scaled_im_q, scale_shift);
+        end
+      end
+    end
+  end
+
+  function automatic logic signed [ResidualWidth-1:0] round_residual(
+      input logic signed [AccWidth-1:0] value);
+    logic signed [AccWidth-1:0] rounded;
+    rounded = (value + AccWidth'(2 ** 15)) >>> 16;
+    if (rounded > AccWidth'(2 ** (ResidualWidth - 1) - 1)) begin
+      return (ResidualWidth)'(2 ** (ResidualWidth - 1) - 1);
+    end else if (rounded < -AccWidth'(2 ** (ResidualWidth - 1))) begin
+      return (ResidualWidth)'(-(2 ** (ResidualWidth - 1)));
+    end
+    return ResidualWidth'(rounded);
+  endfunction
+
+  function automatic logic signed [QColWidth-1:0] round_column(
+      input logic signed [ScaledWidth-1:0] value, input logic [4:0] shift);
+    logic signed [ScaledWidth-1:0] rounded;
+    rounded = (value + (ScaledWidth'(1) <<< (shift - 5'd1))) >>> shift;
+    if (rounded > ScaledWidth'(2 ** (QColWidth - 1) - 1)) begin
+      return QColWidth'(2 ** (QColWidth - 1) - 1);
+    end else if (rounded < -ScaledWidth'(2 ** (QColWidth - 1))) begin
+      return QColWidth'(-(2 ** (QColWidth - 1)));
+    end
+    return QColWidth'(rounded);
+  endfunction
+
+  assign q_re_o = q_re_q;
+  assign q_im_o = q_im_q;
+  assign done_o = active_q && (count_q == CntWrite);
+  assign done_step_o = step_q;
+
+  // ASSERTIONS
+  a_no_overlap :
+  assert property (@(posedge clk) disable iff (!rst_ni) start_i |-> !active_q || count_q == CntWrite)
+  else $error("hx_qr_qcol: column started while the previous one runs");
+
+endmodule
