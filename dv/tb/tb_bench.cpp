@@ -57,6 +57,7 @@ Bench::Bench(uint64_t seed, const std::string& test, int argc, char** argv)
     : context_(new VerilatedContext), rng_(seed), test_(test) {
   context_->commandArgs(argc, argv);
   context_->fatalOnError(true);
+  for (int index = 1; index < argc; ++index) trace_ |= std::string(argv[index]) == "+trace";
   dut_.reset(new Vhx_detector(context_.get()));
   staging_ = hx::Cfg{};
 
@@ -64,7 +65,7 @@ Bench::Bench(uint64_t seed, const std::string& test, int argc, char** argv)
   dut_->clk = 0;
   dut_->rst_ni = 1;
   dut_->eval();
-  reset(4, false);
+  reset(4, true);
 }
 
 Bench::~Bench() { dut_->final(); }
@@ -181,7 +182,7 @@ void Bench::drain(uint64_t limit) {
 
 // RESET
 
-void Bench::reset(int low_cycles, bool access_after) {
+void Bench::reset(int low_cycles, bool access_after, bool write_after) {
   dut_->rst_ni = 0;
   dut_->eval();
   in_reset_ = true;
@@ -206,8 +207,12 @@ void Bench::reset(int low_cycles, bool access_after) {
   cover_.hit("reset");
   if (access_after) {
     cover_.hit("apb_first_cycle_after_reset");
-    const ApbOutcome id = apb_read(HX_ID);
-    if (id.prdata != HX_ID_VALUE) fail("ID read in the first cycle after reset is wrong");
+    if (!write_after || rng_.chance(0.5)) {
+      const ApbOutcome id = apb_read(HX_ID);
+      if (id.prdata != HX_ID_VALUE) fail("ID read in the first cycle after reset is wrong");
+    } else {
+      apb_write(HX_IRQ_ENABLE, static_cast<uint32_t>(rng_.range(0, 15)));
+    }
   }
   last_progress_ = cycle_;
 }
@@ -309,6 +314,21 @@ void Bench::tick() {
   if (context_->gotFinish()) fail("the design finished the simulation");
 
   // model events in the order the interface gives for one cycle
+  if (trace_ && (in_fire || apb_fire || out_fire)) {
+    std::printf("trace %" PRIu64 ":%s%s%s\n", cycle_, in_fire ? " in" : "",
+                apb_fire ? (" apb " + std::to_string(apb_addr_)).c_str() : "",
+                out_fire ? (" out " + hex_beat(out_beat)).c_str() : "");
+  }
+  // A read that meets an input beat may show the registers before or after that beat, because
+  // the interface gives no order for it; the read's value before the beat is kept as the other
+  // acceptable answer.
+  apb_alternative_valid_ = false;
+  if (in_fire && apb_fire && !apb_write_) {
+    hx::Detector before = model_;
+    const hx::ApbResult result = before.apb_read(apb_addr_);
+    apb_alternative_ = {result.prdata, result.pslverr};
+    apb_alternative_valid_ = true;
+  }
   if (in_fire) {
     const SourceBeat beat = source_.front();
     source_.pop_front();
@@ -386,7 +406,10 @@ void Bench::on_apb_complete(ApbOutcome seen) {
                   apb_write_ ? "write" : "read", apb_addr_, seen.pslverr, expected.pslverr);
     fail(text);
   }
-  if (!apb_write_ && apb_compare_ && seen.prdata != expected.prdata) {
+  const bool alternative = apb_alternative_valid_ && seen.prdata == apb_alternative_.prdata &&
+                           seen.pslverr == apb_alternative_.pslverr;
+  if (alternative && seen.prdata != expected.prdata) cover_.hit("apb_read_meets_input");
+  if (!apb_write_ && apb_compare_ && seen.prdata != expected.prdata && !alternative) {
     std::snprintf(text, sizeof(text), "APB read 0x%03x: 0x%08x, the model gives 0x%08x", apb_addr_,
                   seen.prdata, expected.prdata);
     fail(text);

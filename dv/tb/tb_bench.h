@@ -68,7 +68,8 @@ class Bench {
   JobSpec job(const hx::Cfg& cfg, const JobOptions& options);
   void run(uint64_t cycles);
   void drain(uint64_t limit = 400000);  // until every packet has left and every beat was checked
-  void reset(int low_cycles, bool access_after);
+  // access_after starts an APB access in the first cycle after rst_ni rises
+  void reset(int low_cycles, bool access_after, bool write_after = false);
   void final_checks();
 
   // STATE SEEN BY TESTS
@@ -142,6 +143,8 @@ class Bench {
   bool apb_compare_ = true;
   bool apb_done_ = false;
   ApbOutcome apb_seen_;
+  ApbOutcome apb_alternative_;
+  bool apb_alternative_valid_ = false;
 
   // scoreboard
   std::deque<ExpectedJob> jobs_;
@@ -154,6 +157,7 @@ class Bench {
   std::vector<VectorTiming> vector_timing_;
   std::vector<JobTiming> job_timing_;
   bool in_reset_ = false;
+  bool trace_ = false;
   int reset_edges_ = 0;
 };
 

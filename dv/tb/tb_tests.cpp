@@ -143,6 +143,57 @@ void test_regs(Bench& bench, bool) {
   bench.drain();
 }
 
+// Register reads and writes that meet traffic; the model decides every outcome
+void test_regs_traffic(Bench& bench, bool full) {
+  traffic_noise(bench);
+  setup(bench, 0, random_cfg(bench.rng(), 4, 4));
+  setup(bench, 1, random_cfg(bench.rng(), 2, 8));
+  bench.apb_write(HX_IRQ_ENABLE, static_cast<uint32_t>(bench.rng().range(0, 15)));
+  const uint32_t exact[] = {HX_CNT_JOBS, HX_CNT_VECTORS, HX_CNT_ERRORS, HX_SET_LOCK,
+                            HX_IRQ_STATUS, HX_REFUSED, HX_ERRLOG_STATUS, HX_ERRLOG_POP};
+  const uint32_t timing_dependent[] = {HX_STATUS, HX_CNT_NODES_LO, HX_CNT_NODES_HI,
+                                       HX_CNT_KSUM_LO, HX_CNT_KSUM_HI, HX_CNT_KDEC};
+  const int jobs = full ? 80 : 24;
+  for (int job = 0; job < jobs; ++job) {
+    JobOptions options = vectors(bench.rng().range(1, 8));
+    if (bench.rng().chance(0.3)) options.fault = Fault::kReservedBit;
+    send_jobs(bench, static_cast<uint8_t>(job % 2), 1, options);
+    for (int access = 0; access < 6; ++access) {
+      const int choice = bench.rng().range(0, 9);
+      if (choice < 6) {
+        bench.apb_read(exact[bench.rng().range(0, 7)]);
+      } else if (choice == 6) {
+        bench.apb_read(timing_dependent[bench.rng().range(0, 5)], false);
+      } else if (choice == 7) {
+        bench.apb_write(HX_IRQ_STATUS, static_cast<uint32_t>(bench.rng().range(0, 15)));
+      } else if (choice == 8) {
+        bench.apb_write(HX_CTRL, bench.rng().chance(0.2) ? 0x3 : 0x1);
+      } else {
+        bench.program_set(static_cast<uint8_t>(bench.rng().range(0, 1)), bench.shadow(job % 2));
+      }
+      bench.run(bench.rng().range(0, 20));
+    }
+  }
+  bench.drain();
+}
+
+// CTRL.IN_EN written low in the middle of a packet lets that packet finish
+void test_in_enable(Bench& bench, bool) {
+  setup(bench, 0, make_cfg(4, 4, hx::k16Qam, 6));
+  for (int round = 0; round < 4; ++round) {
+    bench.in_gap = 0.5;
+    send_jobs(bench, 0, 2, vectors(12));
+    bench.run(static_cast<uint64_t>(bench.rng().range(4, 30)));
+    bench.apb_write(HX_CTRL, 0x0);
+    bench.run(600);
+    const size_t held = bench.expected_jobs();
+    bench.run(300);
+    if (bench.expected_jobs() != held) bench.fail("a header was taken with CTRL.IN_EN low");
+    bench.apb_write(HX_CTRL, 0x1);
+    bench.drain();
+  }
+}
+
 // TRAFFIC
 
 void test_smoke(Bench& bench, bool) {
@@ -397,7 +448,7 @@ void test_reset_mid(Bench& bench, bool) {
       send_jobs(bench, static_cast<uint8_t>(job % 2), 1, vectors(bench.rng().range(1, 10)));
     }
     bench.run(bench.rng().range(20, 600));
-    bench.reset(bench.rng().range(1, 5), true);
+    bench.reset(bench.rng().range(1, 5), true, true);
   }
   setup(bench, 0, random_cfg(bench.rng(), 2, 2));
   send_jobs(bench, 0, 3, vectors(4));
@@ -537,6 +588,8 @@ const std::map<std::string, TestFunction>& tests() {
   static const std::map<std::string, TestFunction> table = {
       {"smoke", test_smoke},
       {"regs", test_regs},
+      {"regs_traffic", test_regs_traffic},
+      {"in_enable", test_in_enable},
       {"shapes", test_shapes},
       {"kfixed", test_kfixed},
       {"kpolicy", test_kpolicy},
