@@ -319,6 +319,8 @@ void Bench::tick() {
                 apb_fire ? (" apb " + std::to_string(apb_addr_)).c_str() : "",
                 out_fire ? (" out " + hex_beat(out_beat)).c_str() : "");
   }
+  model_.next_cycle();
+
   // A read that meets an input beat may show the registers before or after that beat, because
   // the interface gives no order for it; the read's value before the beat is kept as the other
   // acceptable answer.
