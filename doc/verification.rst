@@ -28,6 +28,9 @@ Every cycle the testbench:
   completed and the output beat taken in that cycle, which is the order the
   interface gives for requests that meet in one cycle;
 - compares irq with the model after the previous cycle's events;
+- accepts, for an APB read that completes in the cycle an input beat is taken,
+  either the value before or after that beat, because the interface gives no
+  order for that case (a SET_LOCK read meeting a header, for example);
 - checks that s_axis_tready, m_axis_tvalid, pready and irq are low while
   rst_ni is low and until the second rising edge after it rises.
 
@@ -58,6 +61,11 @@ regs                 reset values, staging read-back, pslverr on a partial strob
                      a read-only or an unmapped address, interrupt sources and
                      W1C, a refused commit while a job holds the set, error log
                      fill, overflow and pop, CNT_CLR, CTRL.IN_EN
+regs_traffic         register reads, W1C writes, CNT_CLR and commits at random points
+                     of traffic with header errors; STATUS and the tree counters
+                     are compared only once traffic has drained
+in_enable            CTRL.IN_EN written low in the middle of a packet, which must
+                     complete while the next header waits
 shapes               every stream count 1 to 8 with antennas at and above it
                      (every pair under ``+full``), random modulation per stream
                      and random fixed K
@@ -122,7 +130,7 @@ Each test prints its cover counts at the end. The points are:
 - ``k_fixed_1`` to ``k_fixed_16``, and ``k_policy_P_sic_S`` for the four
   policies with SIC off and on;
 - ``commit_taken`` and ``commit_refused``;
-- ``apb_pslverr`` and ``apb_first_cycle_after_reset``;
+- ``apb_pslverr``, ``apb_first_cycle_after_reset`` and ``apb_read_meets_input``;
 - ``sigma2_clamped``, ``noise_free_beat``, ``vector_out``, ``status_out`` and
   ``reset``.
 
@@ -148,7 +156,7 @@ latency with the job's own preprocessing           perf_t2_latency (reported fig
 raw vector buffer feeding 1x2 bundles              perf_t4_switch (1x2), reconfig
 context layout                                     joblen, random (ring wrap)
 MMSE bias in max-log LLRs                          noise_free, every model comparison
-half-written set captured by a header              commit_race, regs
+half-written set captured by a header              commit_race, regs, regs_traffic
 pass-through bundle behind an 8x8 bundle           shapes, random
 zero column looks well conditioned                 zero_column
 preprocessing at 4x4 with a new channel each job   perf_t1_4x4
