@@ -1,0 +1,338 @@
+// Condition-number estimator: kappa and channel K from the Gram matrix, and R scaled to the integer grid.
+module hx_cond
+  import hx_pkg::*;
+  import hx_cond_pkg::*;
+(
+    input  logic       clk,
+    input  logic       rst_ni,
+    input  logic       res_valid_i,
+    output logic       res_ready_o,
+    input  hx_qr_res_t res_i,
+    output logic       ctx_valid_o,
+    input  logic       ctx_ready_i,
+    output hx_ctx_t    ctx_o
+);
+
+  localparam int unsigned ScaleWidth = 16;
+  localparam int unsigned ScaleProdWidth = RWidth + ScaleWidth + 1;
+  localparam int unsigned ColWidth = 4;
+
+  typedef logic [ScaleWidth-1:0] scale_t;
+  typedef logic signed [ScaleProdWidth-1:0] scale_prod_t;
+
+  // 1/sqrt(Es) in U0.16 for QPSK to 1024-QAM; unused codes take the 1024-QAM value
+  function automatic scale_t grid_scale(input hx_mod_e mod);
+    case (mod)
+      ModQpsk: return 16'd46341;
+      Mod16:   return 16'd20724;
+      Mod64:   return 16'd10112;
+      Mod256:  return 16'd5026;
+      default: return 16'd2510;
+    endcase
+  endfunction
+
+  // INPUT SLOT
+  logic live_q;
+  logic slot_full_q;
+  logic slot_skip_q;
+  hx_qr_res_t slot_q;
+  logic accept;
+  logic [3:0] streams;
+
+  assign res_ready_o = live_q && !slot_full_q;
+  assign accept = res_valid_i && res_ready_o;
+  assign streams = slot_q.job.cfg.streams;
+
+  // GRAM NORMALISATION
+  logic [2:0] norm_stage_q;
+  logic signed [GramWidth-1:0] diag_max_q[2];
+  exp_t gram_shift_q;
+  mant_t [MaxStreams-1:0] norm_diag;
+  cmant_t [OffDiag-1:0] norm_off;
+  logic units_start;
+
+  always_ff @(posedge clk) begin
+    if (norm_stage_q[0]) begin
+      for (int unsigned half = 0; half < 2; half++) begin
+        logic signed [GramWidth-1:0] largest;
+        largest = '0;
+        for (int unsigned i = 4 * half; i < 4 * half + 4; i++) begin
+          if ((4'(i) < streams) && (slot_q.gram.diag[i] > largest)) begin
+            largest = slot_q.gram.diag[i];
+          end
+        end
+        diag_max_q[half] <= largest;
+      end
+    end
+    if (norm_stage_q[1]) begin
+      gram_shift_q <=
+          norm_exp(WideWidth'((diag_max_q[0] > diag_max_q[1]) ? diag_max_q[0] : diag_max_q[1]));
+    end
+  end
+
+  always_comb begin
+    for (int unsigned row = 0; row < MaxStreams; row++) begin
+      norm_diag[row] = (4'(row) < streams) ?
+          sat_mant(shift(wide_t'(slot_q.gram.diag[row]), -gram_shift_q)) : '0;
+      for (int unsigned col = row + 1; col < MaxStreams; col++) begin
+        if (4'(col) < streams) begin
+          norm_off[hx_off_index(
+            row, col
+          )] =
+          '{
+              re:
+              sat_mant
+              (
+                shift(wide_t'(slot_q.gram.off[hx_off_index(row, col)].i), -gram_shift_q)
+              ),
+              im:
+              sat_mant
+              (
+                shift(wide_t'(slot_q.gram.off[hx_off_index(row, col)].q), -gram_shift_q)
+              )
+          };
+        end else begin
+          norm_off[hx_off_index(row, col)] = '0;
+        end
+      end
+    end
+  end
+
+  assign units_start = norm_stage_q[2];
+
+  // ESTIMATE UNITS
+  logic power_done;
+  logic signed [PowWidth-1:0] power_ar;
+  logic [PowWidth-1:0] power_cr;
+  exp_t power_e;
+
+  hx_cond_power u_power (
+      .clk      (clk),
+      .rst_ni   (rst_ni),
+      .start_i  (units_start),
+      .streams_i(streams),
+      .diag_i   (norm_diag),
+      .off_i    (norm_off),
+      .done_o   (power_done),
+      .ar_o     (power_ar),
+      .cr_o     (power_cr),
+      .e_o      (power_e)
+  );
+
+  logic chol_done;
+  logic chol_singular;
+  square_t [MaxStreams-1:0] chol_qx, chol_qy;
+  exp_t [MaxStreams-1:0] chol_ex, chol_ey;
+
+  hx_cond_chol u_chol (
+      .clk       (clk),
+      .rst_ni    (rst_ni),
+      .start_i   (units_start),
+      .streams_i (streams),
+      .diag_i    (norm_diag),
+      .off_i     (norm_off),
+      .done_o    (chol_done),
+      .singular_o(chol_singular),
+      .qx_o      (chol_qx),
+      .ex_o      (chol_ex),
+      .qy_o      (chol_qy),
+      .ey_o      (chol_ey)
+  );
+
+  // COLUMN SCALING
+  // One column a cycle: the multiply stage reads column b, the round stage writes it back.
+  logic scale_active_q;
+  logic [ColWidth-1:0] scale_col_q;
+  logic scale_write_q;
+  logic [2:0] scale_write_col_q;
+  scale_prod_t [MaxStreams-1:0] scale_re_q;
+  scale_prod_t [MaxStreams-1:0] scale_im_q;
+
+  function automatic hx_r_t grid_round(input scale_prod_t value);
+    return hx_r_t'(sat_mant_word((wide_t'(value) + wide_t'(1 << 15)) >>> 16));
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (scale_active_q) begin
+      for (int unsigned row = 0; row < MaxStreams; row++) begin
+        hx_r_t re, im;
+        scale_t factor;
+        factor = grid_scale(slot_q.job.cfg.mod[slot_q.perm[scale_col_q[2:0]]]);
+        re = '0;
+        im = '0;
+        if (3'(row) == scale_col_q[2:0]) begin
+          re = slot_q.r.diag[row];
+        end else if (3'(row) < scale_col_q[2:0]) begin
+          re = slot_q.r.off[hx_off_index(row, 32'(scale_col_q[2:0]))].i;
+          im = slot_q.r.off[hx_off_index(row, 32'(scale_col_q[2:0]))].q;
+        end
+        scale_re_q[row] <= re * $signed({1'b0, factor});
+        scale_im_q[row] <= im * $signed({1'b0, factor});
+      end
+      scale_write_col_q <= scale_col_q[2:0];
+    end
+  end
+
+  // SLOT REGISTER
+  always_ff @(posedge clk) begin
+    if (accept) begin
+      slot_q <= res_i;
+    end else if (scale_write_q) begin
+      for (int unsigned row = 0; row < MaxStreams; row++) begin
+        if (3'(row) == scale_write_col_q) begin
+          slot_q.r.diag[row] <= grid_round(scale_re_q[row]);
+        end
+        for (int unsigned col = row + 1; col < MaxStreams; col++) begin
+          if (3'(col) == scale_write_col_q) begin
+            slot_q.r.off[hx_off_index(row, col)] <=
+                '{q: grid_round(scale_im_q[row]), i: grid_round(scale_re_q[row])};
+          end
+        end
+      end
+    end
+  end
+
+  // HANDOFF
+  logic started_q;
+  logic estimate_ready;
+  logic handoff;
+  logic out_busy_q;
+
+  assign estimate_ready = slot_skip_q
+                       || (started_q && power_done && chol_done && !scale_active_q && !scale_write_q);
+  assign handoff = slot_full_q && estimate_ready && !out_busy_q;
+
+  // FINISHING PIPELINE
+  logic kappa_valid;
+  hx_kappa_t kappa;
+  hx_k_t chan_k;
+  logic singular;
+
+  hx_cond_kappa u_kappa (
+      .clk       (clk),
+      .rst_ni    (rst_ni),
+      .start_i   (handoff),
+      .skip_i    (slot_skip_q),
+      .singular_i(chol_singular),
+      .streams_i (streams),
+      .ar_i      (power_ar),
+      .cr_i      (power_cr),
+      .e10_i     (power_e),
+      .qx_i      (chol_qx),
+      .ex_i      (chol_ex),
+      .qy_i      (chol_qy),
+      .ey_i      (chol_ey),
+      .kappa_th_i(slot_q.job.cfg.kappa_th),
+      .k_low_i   (slot_q.job.cfg.k_low),
+      .k_high_i  (slot_q.job.cfg.k_high),
+      .valid_o   (kappa_valid),
+      .kappa_o   (kappa),
+      .chan_k_o  (chan_k),
+      .singular_o(singular)
+  );
+
+  // OUTPUT REGISTER
+  logic out_valid_q;
+  hx_ctx_t out_q;
+
+  always_ff @(posedge clk) begin
+    if (handoff) begin
+      out_q.job        <= slot_q.job;
+      out_q.perm       <= slot_q.perm;
+      out_q.r          <= slot_q.r;
+      out_q.qh         <= slot_q.qh;
+      out_q.inv_sigma2 <= slot_q.inv_sigma2;
+    end
+    if (kappa_valid) begin
+      out_q.kappa    <= kappa;
+      out_q.chan_k   <= chan_k;
+      out_q.singular <= singular;
+    end
+  end
+
+  assign ctx_valid_o = out_valid_q;
+  assign ctx_o = out_q;
+
+  // CONTROL
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      live_q         <= 1'b0;
+      slot_full_q    <= 1'b0;
+      slot_skip_q    <= 1'b0;
+      norm_stage_q   <= '0;
+      started_q      <= 1'b0;
+      scale_active_q <= 1'b0;
+      scale_col_q    <= '0;
+      scale_write_q  <= 1'b0;
+      out_busy_q     <= 1'b0;
+      out_valid_q    <= 1'b0;
+    end else begin
+      live_q        <= 1'b1;
+      norm_stage_q  <= {norm_stage_q[1:0], accept && !hx_rejected(res_i.job.status)};
+      scale_write_q <= scale_active_q;
+
+      if (accept) begin
+        slot_full_q <= 1'b1;
+        slot_skip_q <= hx_rejected(res_i.job.status);
+        started_q   <= 1'b0;
+      end else if (handoff) begin
+        slot_full_q <= 1'b0;
+      end
+      if (units_start) begin
+        started_q <= 1'b1;
+      end
+
+      if (accept && !hx_rejected(res_i.job.status)) begin
+        scale_active_q <= 1'b1;
+        scale_col_q    <= '0;
+      end else if (scale_active_q) begin
+        if (scale_col_q == ColWidth'(MaxStreams - 1)) begin
+          scale_active_q <= 1'b0;
+        end
+        scale_col_q <= scale_col_q + 1'b1;
+      end
+
+      if (handoff) begin
+        out_busy_q <= 1'b1;
+      end else if (ctx_valid_o && ctx_ready_i) begin
+        out_busy_q <= 1'b0;
+      end
+      if (kappa_valid) begin
+        out_valid_q <= 1'b1;
+      end else if (ctx_valid_o && ctx_ready_i) begin
+        out_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  // ASSERTIONS
+  // The assertions sample rst_ni to disable themselves, which is not a second reset style.
+  // verilator lint_off SYNCASYNCNET
+  a_ctx_stable :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      ctx_valid_o && !ctx_ready_i |=> ctx_valid_o && $stable(
+      ctx_o
+  ))
+  else $error("hx_cond: context changed while offered");
+
+  a_streams_range :
+  assert property (@(posedge clk) disable iff (!rst_ni) accept && !hx_rejected(
+      res_i.job.status
+  ) |-> res_i.job.cfg.streams inside {[4'd1 : 4'd8]})
+  else $error("hx_cond: accepted job with a stream count out of range");
+
+  a_kappa_into_free_register :
+  assert property (@(posedge clk) disable iff (!rst_ni) kappa_valid |-> out_busy_q && !out_valid_q)
+  else $error("hx_cond: result without a waiting output register");
+
+  a_units_idle_on_start :
+  assert property (@(posedge clk) disable iff (!rst_ni) units_start |-> !out_valid_q || out_busy_q)
+  else $error("hx_cond: estimate started in an unexpected state");
+
+  a_no_ready_in_reset :
+  assert property (@(posedge clk) !live_q |-> !res_ready_o)
+  else $error("hx_cond: ready before reset ended");
+
+  // verilator lint_on SYNCASYNCNET
+
+endmodule
