@@ -1,0 +1,415 @@
+// Unit testbench of hx_cond against the reference of doc/cond.rst.
+#include <Eigen/Dense>
+#include <algorithm>
+#include <cmath>
+#include <complex>
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <deque>
+#include <string>
+#include <vector>
+
+#include "Vhx_cond.h"
+#include "cond_ref.h"
+#include "hx_model.h"
+#include "tb_rng.h"
+#include "verilated.h"
+
+namespace {
+
+constexpr int kTimeout = 4000;  // cycles without progress
+
+enum class Shape { kRayleigh, kCorrelated, kZeroColumn, kTwinColumns, kTiny, kLarge };
+
+struct Job {
+  hx::QrRes res;
+  hx::Ctx expected;
+  double true_kappa = 0.0;  // SVD of the quantised H, 0 for a rejected job
+};
+
+struct Options {
+  uint64_t seed = 1;
+  int jobs = 0;
+  int accuracy = 0;  // 8x8 Rayleigh channels in the accuracy run
+  double accept_rate = 1.0;
+  double ready_rate = 1.0;
+};
+
+int32_t quantise(double value) {
+  long code = std::lround(value * 2048.0);
+  return int32_t(std::clamp<long>(code, -32768, 32767));
+}
+
+// H (antennas x streams) in Q4.11 and its Gram matrix in Q15.16, in detection order
+Job make_job(tb::Rng& rng, int streams, int antennas, Shape shape, bool reject) {
+  Job job;
+  hx::QrRes& res = job.res;
+  res.job.tag = uint8_t(rng.range(0, 255));
+  res.job.set = uint8_t(rng.range(0, 7));
+  res.job.group = uint16_t(rng.range(0, 65535));
+  res.job.declared = uint8_t(rng.range(1, 64));
+  res.job.status = reject ? uint8_t(rng.range(hx::kStDisabled, hx::kStShort)) : uint8_t(rng.range(0, 2));
+  res.job.sigma2 = uint32_t(rng.range(16, 1 << 20));
+  res.job.cfg.enable = true;
+  res.job.cfg.streams = uint8_t(streams);
+  res.job.cfg.antennas = uint8_t(antennas);
+  for (auto& mod : res.job.cfg.mod) mod = uint8_t(rng.range(0, 4));
+  res.job.cfg.kappa_th = rng.chance(0.5) ? 0x0A00 : uint16_t(rng.range(0x0100, 0x4000));
+  res.job.cfg.k_low = uint8_t(rng.range(1, 16));
+  res.job.cfg.k_high = uint8_t(rng.range(1, 16));
+  res.inv_sigma2 = uint32_t(rng.range(0, (1 << 24) - 1));
+
+  std::array<uint8_t, 8> perm{0, 1, 2, 3, 4, 5, 6, 7};
+  for (int i = streams - 1; i > 0; --i) std::swap(perm[i], perm[rng.range(0, i)]);
+  res.perm = perm;
+  for (int i = 0; i < 8; ++i) res.r.diag[i] = rng.range(0, (1 << 17) - 1);
+  for (auto& entry : res.r.off) entry = {rng.range(-(1 << 17), (1 << 17) - 1), rng.range(-(1 << 17), (1 << 17) - 1)};
+  for (auto& row : res.qh)
+    for (auto& entry : row) entry = {rng.range(-32768, 32767), rng.range(-32768, 32767)};
+
+  if (reject) return job;
+
+  // channel
+  using CMatrix = Eigen::MatrixXcd;
+  CMatrix h(antennas, streams);
+  for (int a = 0; a < antennas; ++a)
+    for (int s = 0; s < streams; ++s)
+      h(a, s) = std::complex<double>(rng.normal(), rng.normal()) * std::sqrt(0.5);
+  if (shape == Shape::kCorrelated) {
+    double rho_rx = 0.5 + 0.45 * rng.uniform();
+    double rho_tx = 0.5 + 0.45 * rng.uniform();
+    auto factor = [](int size, double rho) {
+      Eigen::MatrixXd corr(size, size);
+      for (int i = 0; i < size; ++i)
+        for (int j = 0; j < size; ++j) corr(i, j) = std::pow(rho, std::abs(i - j));
+      return Eigen::MatrixXd(Eigen::LLT<Eigen::MatrixXd>(corr).matrixL());
+    };
+    h = factor(antennas, rho_rx).cast<std::complex<double>>() * h *
+        factor(streams, rho_tx).transpose().cast<std::complex<double>>();
+  }
+  double gain = 1.0;
+  if (shape == Shape::kTiny) gain = 1.0 / 64.0;
+  if (shape == Shape::kLarge) gain = 4.0;
+  h *= gain;
+  if (shape == Shape::kZeroColumn) h.col(rng.range(0, streams - 1)).setZero();
+  if (shape == Shape::kTwinColumns && streams > 1) {
+    int first = rng.range(0, streams - 1);
+    int second = (first + 1) % streams;
+    h.col(second) = h.col(first);
+  }
+
+  std::vector<std::vector<std::array<int32_t, 2>>> code(antennas, std::vector<std::array<int32_t, 2>>(streams));
+  CMatrix quantised(antennas, streams);
+  for (int a = 0; a < antennas; ++a)
+    for (int s = 0; s < streams; ++s) {
+      code[a][s] = {quantise(h(a, s).real()), quantise(h(a, s).imag())};
+      quantised(a, s) = std::complex<double>(code[a][s][0], code[a][s][1]) / 2048.0;
+    }
+
+  // G = H^H H at 2^22, rounded to Q15.16, in detection order
+  auto gram = [&](int i, int j, int64_t* re, int64_t* im) {
+    int64_t sum_re = 0, sum_im = 0;
+    for (int a = 0; a < antennas; ++a) {
+      int64_t xr = code[a][perm[i]][0], xi = code[a][perm[i]][1];
+      int64_t yr = code[a][perm[j]][0], yi = code[a][perm[j]][1];
+      sum_re += xr * yr + xi * yi;
+      sum_im += xr * yi - xi * yr;
+    }
+    *re = (sum_re + 32) >> 6;
+    *im = (sum_im + 32) >> 6;
+  };
+  for (int i = 0; i < streams; ++i) {
+    int64_t re, im;
+    gram(i, i, &re, &im);
+    res.gram.diag[i] = int32_t(re);
+    for (int j = i + 1; j < streams; ++j) {
+      gram(i, j, &re, &im);
+      res.gram.off[hx::off_index(i, j)] = {int32_t(re), int32_t(im)};
+    }
+  }
+
+  Eigen::JacobiSVD<CMatrix> svd(quantised);
+  const auto& sv = svd.singularValues();
+  double smin = sv(sv.size() - 1);
+  job.true_kappa = smin > 0.0 ? sv(0) / smin : INFINITY;
+  return job;
+}
+
+void print_ctx_diff(const hx::Ctx& got, const hx::Ctx& want) {
+  std::printf("  kappa got 0x%04x want 0x%04x, chan_k got %d want %d, singular got %d want %d\n", got.kappa,
+              want.kappa, got.chan_k, want.chan_k, got.singular, want.singular);
+  if (!(got.r == want.r)) std::printf("  r differs\n");
+  if (!(got.job == want.job)) std::printf("  job differs\n");
+  if (got.perm != want.perm) std::printf("  perm differs\n");
+  if (!(got.qh == want.qh)) std::printf("  qh differs\n");
+  if (got.inv_sigma2 != want.inv_sigma2) std::printf("  inv_sigma2 differs\n");
+}
+
+class Bench {
+ public:
+  explicit Bench(uint64_t seed) : rng_(seed) {
+    top_.clk = 0;
+    top_.rst_ni = 0;
+    top_.res_valid_i = 0;
+    top_.ctx_ready_i = 0;
+    top_.eval();
+  }
+
+  ~Bench() { top_.final(); }
+
+  void reset(int cycles) {
+    top_.rst_ni = 0;
+    for (int i = 0; i < cycles; ++i) {
+      tick_checked_reset();
+    }
+    top_.rst_ni = 1;
+    pending_.clear();
+    expected_.clear();
+  }
+
+  // One clock cycle; returns false on a failure.
+  bool tick(const Options& options) {
+    bool ok = true;
+    top_.res_valid_i = 0;
+    if (!pending_.empty() && rng_.chance(options.accept_rate)) {
+      top_.res_valid_i = 1;
+      hx::Words words = hx::pack(pending_.front().res);
+      for (size_t w = 0; w < words.size(); ++w) top_.res_i[w] = words[w];
+    }
+    top_.ctx_ready_i = rng_.chance(options.ready_rate) ? 1 : 0;
+    top_.eval();
+
+    bool accepted = top_.res_valid_i && top_.res_ready_o;
+    bool delivered = top_.ctx_valid_o && top_.ctx_ready_i;
+    if (delivered) {
+      hx::Words words(hx::words_for(hx::kCtxBits));
+      for (size_t w = 0; w < words.size(); ++w) words[w] = top_.ctx_o[w];
+      hx::Ctx got = hx::unpack_as<hx::Ctx>(words);
+      if (expected_.empty()) {
+        std::printf("FAIL: context delivered with none expected at cycle %ld\n", cycle_);
+        ok = false;
+      } else {
+        const Job& want = expected_.front();
+        if (!(got == want.expected)) {
+          std::printf("FAIL: job %ld (streams %d) mismatch at cycle %ld\n", delivered_count_,
+                      want.res.job.cfg.streams, cycle_);
+          print_ctx_diff(got, want.expected);
+          ok = false;
+        }
+        if (want.true_kappa > 0.0) kappa_pairs_.push_back({got.kappa / 256.0, want.true_kappa});
+        latencies_.push_back({want.res.job.cfg.streams, cycle_ - accept_cycle_.front()});
+        accept_cycle_.pop_front();
+        expected_.pop_front();
+      }
+      ++delivered_count_;
+      idle_ = 0;
+    }
+    if (accepted) {
+      if (last_accept_ >= 0) intervals_.push_back({pending_.front().res.job.cfg.streams, cycle_ - last_accept_});
+      last_accept_ = cycle_;
+      expected_.push_back(pending_.front());
+      accept_cycle_.push_back(cycle_);
+      pending_.pop_front();
+      idle_ = 0;
+    }
+
+    top_.clk = 1;
+    top_.eval();
+    top_.clk = 0;
+    top_.eval();
+    ++cycle_;
+    if (!expected_.empty() || !pending_.empty()) {
+      if (++idle_ > kTimeout) {
+        std::printf("FAIL: no progress for %d cycles at cycle %ld\n", kTimeout, cycle_);
+        ok = false;
+      }
+    }
+    return ok;
+  }
+
+  bool run(const Options& options) {
+    while (!pending_.empty() || !expected_.empty()) {
+      if (!tick(options)) return false;
+    }
+    return true;
+  }
+
+  void push(const Job& job) { pending_.push_back(job); }
+
+  bool busy() const { return !pending_.empty() || !expected_.empty(); }
+
+  // Reset with jobs in flight; the jobs still inside are lost, and the ports must stay quiet.
+  bool reset_in_flight() {
+    top_.rst_ni = 0;
+    bool ok = true;
+    for (int i = 0; i < 3; ++i) ok = tick_checked_reset() && ok;
+    top_.rst_ni = 1;
+    expected_.clear();
+    accept_cycle_.clear();
+    last_accept_ = -1;
+    return ok;
+  }
+
+  tb::Rng& rng() { return rng_; }
+  std::vector<std::pair<double, double>>& kappa_pairs() { return kappa_pairs_; }
+  std::vector<std::pair<int, long>>& latencies() { return latencies_; }
+  std::vector<std::pair<int, long>>& intervals() { return intervals_; }
+  void clear_measurements() {
+    latencies_.clear();
+    intervals_.clear();
+    last_accept_ = -1;
+  }
+
+ private:
+  bool tick_checked_reset() {
+    top_.res_valid_i = 1;
+    top_.ctx_ready_i = 1;
+    top_.eval();
+    bool ok = true;
+    if (top_.res_ready_o || top_.ctx_valid_o) {
+      std::printf("FAIL: handshake signal high during reset at cycle %ld\n", cycle_);
+      ok = false;
+    }
+    top_.clk = 1;
+    top_.eval();
+    top_.clk = 0;
+    top_.eval();
+    ++cycle_;
+    return ok;
+  }
+
+  Vhx_cond top_;
+  tb::Rng rng_;
+  std::deque<Job> pending_;
+  std::deque<Job> expected_;
+  std::deque<long> accept_cycle_;
+  long cycle_ = 0;
+  long idle_ = 0;
+  long delivered_count_ = 0;
+  long last_accept_ = -1;
+  std::vector<std::pair<double, double>> kappa_pairs_;
+  std::vector<std::pair<int, long>> latencies_;
+  std::vector<std::pair<int, long>> intervals_;
+};
+
+Job finish(Job job) {
+  job.expected = cond_ref::cond(job.res);
+  return job;
+}
+
+Job random_job(tb::Rng& rng) {
+  int streams = rng.range(1, 8);
+  int antennas = rng.range(streams, 8);
+  int pick = rng.range(0, 99);
+  Shape shape = pick < 45 ? Shape::kRayleigh
+                : pick < 75 ? Shape::kCorrelated
+                : pick < 83 ? Shape::kZeroColumn
+                : pick < 89 ? Shape::kTwinColumns
+                : pick < 95 ? Shape::kTiny
+                            : Shape::kLarge;
+  return finish(make_job(rng, streams, antennas, shape, rng.chance(0.08)));
+}
+
+bool measure(Bench& bench, int streams, long* latency, long* interval) {
+  Options quiet;
+  bench.clear_measurements();
+  bench.push(finish(make_job(bench.rng(), streams, 8, Shape::kRayleigh, false)));
+  if (!bench.run(quiet)) return false;
+  *latency = bench.latencies().back().second;
+  bench.clear_measurements();
+  for (int i = 0; i < 8; ++i) bench.push(finish(make_job(bench.rng(), streams, 8, Shape::kRayleigh, false)));
+  if (!bench.run(quiet)) return false;
+  long worst = 0;
+  for (size_t i = 2; i < bench.intervals().size(); ++i) worst = std::max(worst, bench.intervals()[i].second);
+  *interval = worst;
+  return true;
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  Verilated::commandArgs(argc, argv);
+  Options options;
+  options.jobs = 600;
+  options.accuracy = 500;
+  for (int i = 1; i < argc; ++i) {
+    std::string arg = argv[i];
+    if (arg.rfind("+seed=", 0) == 0) options.seed = std::stoull(arg.substr(6));
+    if (arg.rfind("+jobs=", 0) == 0) options.jobs = std::stoi(arg.substr(6));
+    if (arg.rfind("+accuracy=", 0) == 0) options.accuracy = std::stoi(arg.substr(10));
+  }
+
+  Bench bench(options.seed);
+  bench.reset(4);
+  bool ok = true;
+  int failures = 0;
+  auto check = [&](bool result, const char* name) {
+    std::printf("%s: %s\n", name, result ? "pass" : "FAIL");
+    if (!result) ++failures;
+    ok = ok && result;
+  };
+
+  // directed: singular, rejected, every size
+  {
+    Options quiet;
+    for (int streams = 1; streams <= 8; ++streams) {
+      bench.push(finish(make_job(bench.rng(), streams, 8, Shape::kZeroColumn, false)));
+      bench.push(finish(make_job(bench.rng(), streams, streams, Shape::kRayleigh, false)));
+      bench.push(finish(make_job(bench.rng(), streams, 8, Shape::kRayleigh, true)));
+    }
+    check(bench.run(quiet), "directed sizes, zero columns and rejected jobs");
+  }
+
+  // random mix with backpressure on both sides
+  {
+    Options busy;
+    busy.accept_rate = 0.7;
+    busy.ready_rate = 0.4;
+    for (int i = 0; i < options.jobs; ++i) bench.push(random_job(bench.rng()));
+    check(bench.run(busy), "random mix under backpressure");
+  }
+
+  // reset with jobs inside, then traffic from the first cycle after it
+  {
+    Options busy;
+    busy.ready_rate = 0.3;
+    for (int i = 0; i < 6; ++i) bench.push(random_job(bench.rng()));
+    bool result = true;
+    for (int i = 0; i < 200 && result; ++i) result = bench.tick(busy);
+    result = bench.reset_in_flight() && result;
+    for (int i = 0; i < 6; ++i) bench.push(random_job(bench.rng()));
+    result = bench.run(busy) && result;
+    check(result, "reset in mid-traffic");
+  }
+
+  // latency and interval
+  for (int streams : {8, 4, 2}) {
+    long latency = 0, interval = 0;
+    bool result = measure(bench, streams, &latency, &interval);
+    std::printf("streams %d: latency %ld cycles, interval %ld cycles\n", streams, latency, interval);
+    long budget = streams > 4 ? 160 : 80;
+    check(result && interval <= budget, streams == 8 ? "interval at 8 streams" : "interval at 4 streams or fewer");
+  }
+
+  // accuracy against the SVD
+  if (options.accuracy > 0) {
+    bench.kappa_pairs().clear();
+    Options quiet;
+    for (int i = 0; i < options.accuracy; ++i)
+      bench.push(finish(make_job(bench.rng(), 8, 8, Shape::kRayleigh, false)));
+    bool result = bench.run(quiet);
+    int within = 0;
+    for (const auto& [estimate, truth] : bench.kappa_pairs()) {
+      double ratio = estimate / truth;
+      if (ratio >= 0.5 && ratio <= 2.0) ++within;
+    }
+    double share = double(within) / double(bench.kappa_pairs().size());
+    std::printf("accuracy: %d of %zu 8x8 Rayleigh channels within a factor of two of the SVD (%.2f%%)\n", within,
+                bench.kappa_pairs().size(), 100.0 * share);
+    check(result && share >= 0.95, "kappa accuracy");
+  }
+
+  std::printf("%s: %d failed\n", ok ? "PASS" : "FAIL", failures);
+  return ok ? 0 : 1;
+}

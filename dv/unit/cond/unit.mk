@@ -1,0 +1,28 @@
+COND_DIR := dv/unit/cond
+COND_BUILD := build/unit/cond
+COND_RTL := rtl/hx_pkg.sv rtl/hx_cond_pkg.sv rtl/hx_cond_seed.sv rtl/hx_cond_rsqrt.sv \
+  rtl/hx_cond_power.sv rtl/hx_cond_chol.sv rtl/hx_cond_kappa.sv rtl/hx_cond.sv
+COND_CPP := $(CURDIR)/$(COND_DIR)/tb_cond.cpp $(CURDIR)/$(COND_DIR)/cond_ref.cpp \
+  $(CURDIR)/dv/model/hx_pack.cpp
+COND_CFLAGS := -O2 -std=c++20 -I$(CURDIR)/$(COND_DIR) -I$(CURDIR)/dv/model -I$(CURDIR)/dv/tb \
+  -I/usr/include/eigen3
+COND_BIN := $(COND_BUILD)/obj/Vhx_cond
+
+.PHONY: test-cond kappa-rtl
+
+UNIT_TESTS += test-cond
+
+$(COND_BIN): $(COND_RTL) $(COND_DIR)/tb_cond.cpp $(COND_DIR)/cond_ref.cpp $(COND_DIR)/cond_ref.h \
+    dv/model/hx_pack.cpp dv/model/hx_model.h
+	@mkdir -p $(COND_BUILD)
+	verilator --cc --exe --build --assert -Wall -O2 --x-assign unique --x-initial unique \
+	  -CFLAGS "$(COND_CFLAGS)" --Mdir $(COND_BUILD)/obj --top-module hx_cond -j 2 \
+	  dv/lint/verilator.vlt $(COND_RTL) $(COND_CPP) > $(COND_BUILD)/build.log 2>&1 \
+	  || { tail -n 40 $(COND_BUILD)/build.log; exit 1; }
+
+test-cond: $(COND_BIN)
+	$(COND_BIN) +seed=1 +jobs=600 +accuracy=500
+
+# the accuracy target of the specification, 10,000 8x8 Rayleigh channels
+kappa-rtl: $(COND_BIN)
+	$(COND_BIN) +seed=2 +jobs=0 +accuracy=10000
