@@ -32,7 +32,7 @@ a rotation step with parameters formed from the partial norms of the pivot
 column (squares, suffix sums, reciprocal roots, rotation of the next pivot
 column) needs about 18 cycles on the critical chain, about 144 cycles for 8x8
 before the Gram matrix and the output register, which leaves no margin
-against 160. The Cholesky step below takes 12 cycles.
+against 160. The Cholesky step below takes 14 cycles.
 
 The precision cost is that the Schur update works on squared magnitudes, so
 at full-scale, nearly singular channels the error of late pivots can grow.
@@ -230,34 +230,35 @@ Timing
 The Gram stage takes one cycle per antenna for all eight antennas, whatever
 m is, and holds its result until the factor stage takes it. It accepts a
 channel only while the factor stage is idle, holds its output, or has reached
-cycle 5 of its last pivot step. A channel therefore never waits in the Gram
+cycle 7 of its last pivot step. A channel therefore never waits in the Gram
 stage for the factor stage, and the latency below holds under back-to-back
 traffic.
 
-The factor stage runs one pivot step every 12 cycles:
+The factor stage runs one pivot step every 14 cycles. Every product wider
+than 16x16 is split into four partial products of at most 17x17 bits in one
+stage and summed in the next (hx_qr_mul).
 
 ========  ==================================================================
 cycle     work
 ========  ==================================================================
 0         pairwise and quad minima of the remaining diagonals
 1         final minimum, pivot p, d and the pivot row A[p][·] selected
-2–5       reciprocal square root of d (normalise, seed table, Newton
-          product, Newton subtraction)
-6         A[p][j] · y products
-7         rounding shift and saturation, row k of R written
-8         outer products conj(rr[k][i]) · rr[k][j]
-9         complex sums and rounding
-10        Schur subtraction, A written
-11        spare
+2–6       reciprocal square root of d (normalise, seed table, two stages
+          of the mn · CUBE product, Newton subtraction)
+7–8       A[p][j] · y products
+9         rounding shift and saturation, row k of R written
+10–11     outer products conj(rr[k][i]) · rr[k][j]
+12        complex sums and rounding
+13        Schur subtraction, A written
 ========  ==================================================================
 
-Column k of Q1 starts on cycle 2 of step k. It accumulates one term
-q[l] · rr[l][p] per cycle for eight cycles (terms with l ≥ k are skipped),
-then rounds, scales by y and rounds again, and is written on cycle 2 of the
-next step, in time for its own term there. The result is registered in the
-cycle after the last column is written, when the output register is empty or
-being read, and the factor stage takes its next channel from the cycle after
-that.
+Column k of Q1 starts on cycle 2 of step k. It forms one term
+q[l] · rr[l][p] per cycle for eight cycles (terms with l ≥ k are skipped) and
+adds each one two cycles later, then rounds, scales by y and rounds again, and
+is written on cycle 2 of the next step, in time for its own term there. The
+result is registered in the cycle after the last column is written, when the
+output register is empty or being read, and the factor stage takes its next
+channel from the cycle after that.
 
 With no backpressure the unit testbench measures, from the cycle of the
 chan_valid_i and chan_ready_o handshake to the first cycle of res_valid_o:
@@ -265,17 +266,17 @@ chan_valid_i and chan_ready_o handshake to the first cycle of res_valid_o:
 =======  ==========  ==============  ========================
 streams  latency     interval        requirement
 =======  ==========  ==============  ========================
-1        28          17              interval 80
-2        40          29              interval 80
-3        52          41              interval 80
-4        64          53              interval 80
-5        76          65              interval 160
-6        88          77              interval 160
-7        100         89              interval 160
-8        112         101             latency and interval 160
+1        30          19              interval 80
+2        44          33              interval 80
+3        58          47              interval 80
+4        72          61              interval 80
+5        86          75              interval 160
+6        100         89              interval 160
+7        114         103             interval 160
+8        128         117             latency and interval 160
 =======  ==========  ==============  ========================
 
-That is 16 + 12n cycles of latency and 5 + 12n cycles between channels, for
+That is 16 + 14n cycles of latency and 5 + 14n cycles between channels, for
 every antenna count.
 
 Accuracy
@@ -291,9 +292,9 @@ power, n from 1 to 8, m from n to 8, and σ² log-uniform in [2^−8, 1]. Over
 ==========================  ============  ============  =====================
 quantity                    seed 1        seed 2        limit in the bench
 ==========================  ============  ============  =====================
-max abs error of R          0.000351      0.000389      2^−9 (4 LSB)
-max abs error of Q1^H       0.000364      0.000381      2^−10 (16 LSB)
-max abs entry of HP − Q1 R  0.000509      0.000488      2^−8
+max abs error of R          0.000401      0.000362      2^−9 (4 LSB)
+max abs error of Q1^H       0.000206      0.000184      2^−10 (16 LSB)
+max abs entry of HP − Q1 R  0.000491      0.000493      2^−8
 ==========================  ============  ============  =====================
 
 Full-scale, rank-one, zero-column and minimum-σ² channels are checked bit for
@@ -302,10 +303,12 @@ bit only. Their floating-point error was not measured.
 Limitations
 -----------
 
-* Several products are wider than 16x16 and sit in one stage: 24x24 in the
-  Schur outer products, 32x22 in the pivot row, 24x25 in the Newton step, and
-  18x24 and 24x22 in the Q1 columns. Synthesis timing at 400 MHz has not been
-  run on this unit.
+* Synthesis timing at 400 MHz has not been run on this unit. The variable
+  rounding shifts (a barrel shift, a rounding add and a saturation compare in
+  one stage) are the stages most likely to need a split.
+* The unit holds 196 two-stage multipliers (128 of them in the Schur outer
+  products, 17 on the pivot row, 48 in the Q1 columns and three in the
+  reciprocal square roots) and 144 16x16 products in the Gram array.
 
 Verification
 ------------

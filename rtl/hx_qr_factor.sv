@@ -26,7 +26,7 @@ module hx_qr_factor
     output hx_qr_res_t res_o
 );
 
-  localparam int unsigned StepCycles = 12;
+  localparam int unsigned StepCycles = 14;
   localparam int unsigned PivotWidth = 31;
   localparam int unsigned RowProdWidth = AWidth + RootWidth + 1;
   localparam int unsigned OuterWidth = 2 * RowWidth;
@@ -36,14 +36,14 @@ module hx_qr_factor
   // Cycles of a pivot step
   localparam logic [3:0] CycSelect = 4'd1;
   localparam logic [3:0] CycRoot = 4'd2;
-  localparam logic [3:0] CycProduct = 4'd6;
-  localparam logic [3:0] CycRow = 4'd7;
-  localparam logic [3:0] CycOuter = 4'd8;
-  localparam logic [3:0] CycSum = 4'd9;
-  localparam logic [3:0] CycUpdate = 4'd10;
+  localparam logic [3:0] CycProduct = 4'd7;
+  localparam logic [3:0] CycRow = 4'd9;
+  localparam logic [3:0] CycOuter = 4'd10;
+  localparam logic [3:0] CycSum = 4'd12;
+  localparam logic [3:0] CycUpdate = 4'd13;
   // Cycle of the last step from which a channel taken by the Gram stage reaches the factor
   // stage no earlier than it goes idle.
-  localparam logic [3:0] CycFreeSoon = 4'd5;
+  localparam logic [3:0] CycFreeSoon = 4'd7;
 
   typedef enum logic [1:0] {
     FcIdle,
@@ -243,27 +243,71 @@ module hx_qr_factor
 
   hx_qr_rsqrt u_rsqrt (
       .clk     (clk),
+      .rst_ni  (rst_ni),
       .d_i     (pivot_diag_q),
       .y_o     (root_mant),
       .e_half_o(root_half_shift)
   );
 
   // ROW PRODUCTS
-  logic signed [RowProdWidth-1:0] prod_re_q[MaxStreams];
-  logic signed [RowProdWidth-1:0] prod_im_q[MaxStreams];
-  logic signed [RowProdWidth-1:0] prod_diag_q;
+  logic signed [RowProdWidth-1:0] prod_re[MaxStreams];
+  logic signed [RowProdWidth-1:0] prod_im[MaxStreams];
+  logic signed [RowProdWidth-1:0] prod_diag;
   logic [ShiftWidth-1:0] row_shift_q;
   logic signed [RootWidth:0] root_signed;
+  logic product_cycle;
 
-  assign root_signed = $signed({1'b0, root_mant});
+  assign root_signed   = $signed({1'b0, root_mant});
+  assign product_cycle = step_active && (cycle_q == CycProduct);
+
+  for (genvar j = 0; j < MaxStreams; j++) begin : g_row_mul
+    logic unused_re_valid;
+    logic unused_im_valid;
+
+    hx_qr_mul #(
+        .AWidth(AWidth),
+        .BWidth(RootWidth + 1)
+    ) u_re_mul (
+        .clk    (clk),
+        .rst_ni (rst_ni),
+        .valid_i(product_cycle),
+        .a_i    (prow_re_q[j]),
+        .b_i    (root_signed),
+        .valid_o(unused_re_valid),
+        .prod_o (prod_re[j])
+    );
+
+    hx_qr_mul #(
+        .AWidth(AWidth),
+        .BWidth(RootWidth + 1)
+    ) u_im_mul (
+        .clk    (clk),
+        .rst_ni (rst_ni),
+        .valid_i(product_cycle),
+        .a_i    (prow_im_q[j]),
+        .b_i    (root_signed),
+        .valid_o(unused_im_valid),
+        .prod_o (prod_im[j])
+    );
+  end
+
+  logic unused_diag_valid;
+
+  hx_qr_mul #(
+      .AWidth(AWidth),
+      .BWidth(RootWidth + 1)
+  ) u_diag_mul (
+      .clk    (clk),
+      .rst_ni (rst_ni),
+      .valid_i(product_cycle),
+      .a_i    ($signed({1'b0, pivot_diag_q})),
+      .b_i    (root_signed),
+      .valid_o(unused_diag_valid),
+      .prod_o (prod_diag)
+  );
 
   always_ff @(posedge clk) begin
-    if (step_active && (cycle_q == CycProduct)) begin
-      for (int unsigned j = 0; j < MaxStreams; j++) begin
-        prod_re_q[j] <= prow_re_q[j] * root_signed;
-        prod_im_q[j] <= prow_im_q[j] * root_signed;
-      end
-      prod_diag_q <= $signed({1'b0, pivot_diag_q}) * root_signed;
+    if (product_cycle) begin
       row_shift_q <= ShiftWidth'(13) + ShiftWidth'(root_half_shift);
       root_mant_q[step_q[2:0]] <= root_mant;
       root_half_shift_q[step_q[2:0]] <= root_half_shift;
@@ -292,15 +336,15 @@ module hx_qr_factor
     if (step_active && (cycle_q == CycRow)) begin
       for (int unsigned j = 0; j < MaxStreams; j++) begin
         if (3'(j) == pivot_q) begin
-          rr_re_q[step_q[2:0]][j] <= round_row(prod_diag_q, row_shift_q);
+          rr_re_q[step_q[2:0]][j] <= round_row(prod_diag, row_shift_q);
           rr_im_q[step_q[2:0]][j] <= '0;
           x_re_q[j] <= '0;
           x_im_q[j] <= '0;
         end else if (remaining_q[j]) begin
-          rr_re_q[step_q[2:0]][j] <= round_row(prod_re_q[j], row_shift_q);
-          rr_im_q[step_q[2:0]][j] <= round_row(prod_im_q[j], row_shift_q);
-          x_re_q[j] <= round_row(prod_re_q[j], row_shift_q);
-          x_im_q[j] <= round_row(prod_im_q[j], row_shift_q);
+          rr_re_q[step_q[2:0]][j] <= round_row(prod_re[j], row_shift_q);
+          rr_im_q[step_q[2:0]][j] <= round_row(prod_im[j], row_shift_q);
+          x_re_q[j] <= round_row(prod_re[j], row_shift_q);
+          x_im_q[j] <= round_row(prod_im[j], row_shift_q);
         end else begin
           rr_re_q[step_q[2:0]][j] <= '0;
           rr_im_q[step_q[2:0]][j] <= '0;
@@ -312,6 +356,9 @@ module hx_qr_factor
   end
 
   // SCHUR UPDATE
+  logic outer_cycle;
+
+  assign outer_cycle = step_active && (cycle_q == CycOuter);
 
   function automatic a_word_t start_value(input logic [GExactWidth-1:0] gram_value,
                                           input logic [Sigma2Width-1:0] add_value);
@@ -323,10 +370,10 @@ module hx_qr_factor
   for (genvar i = 0; i < MaxStreams; i++) begin : g_row
     for (genvar j = 0; j < MaxStreams; j++) begin : g_col
       if (j >= i) begin : g_upper
-        logic signed [OuterWidth-1:0] outer_rr_q;
-        logic signed [OuterWidth-1:0] outer_ii_q;
-        logic signed [OuterWidth-1:0] outer_ri_q;
-        logic signed [OuterWidth-1:0] outer_ir_q;
+        logic signed [OuterWidth-1:0] outer_rr;
+        logic signed [OuterWidth-1:0] outer_ii;
+        logic signed [OuterWidth-1:0] outer_ri;
+        logic signed [OuterWidth-1:0] outer_ir;
         logic signed [UpdateWidth-1:0] update_re_q;
         logic signed [UpdateWidth-1:0] update_im_q;
         logic signed [OuterWidth:0] sum_re;
@@ -335,18 +382,73 @@ module hx_qr_factor
         logic signed [UpdateWidth:0] diff_im;
         logic both_remaining;
 
-        always_ff @(posedge clk) begin
-          if (step_active && (cycle_q == CycOuter)) begin
-            outer_rr_q <= x_re_q[i] * x_re_q[j];
-            outer_ii_q <= x_im_q[i] * x_im_q[j];
-            outer_ri_q <= x_re_q[i] * x_im_q[j];
-            outer_ir_q <= x_im_q[i] * x_re_q[j];
-          end
+        logic unused_rr_valid;
+        logic unused_ii_valid;
+
+        hx_qr_mul #(
+            .AWidth(RowWidth),
+            .BWidth(RowWidth)
+        ) u_rr_mul (
+            .clk    (clk),
+            .rst_ni (rst_ni),
+            .valid_i(outer_cycle),
+            .a_i    (x_re_q[i]),
+            .b_i    (x_re_q[j]),
+            .valid_o(unused_rr_valid),
+            .prod_o (outer_rr)
+        );
+
+        hx_qr_mul #(
+            .AWidth(RowWidth),
+            .BWidth(RowWidth)
+        ) u_ii_mul (
+            .clk    (clk),
+            .rst_ni (rst_ni),
+            .valid_i(outer_cycle),
+            .a_i    (x_im_q[i]),
+            .b_i    (x_im_q[j]),
+            .valid_o(unused_ii_valid),
+            .prod_o (outer_ii)
+        );
+
+        // The imaginary part of a diagonal term is zero, so only off-diagonal entries form it.
+        if (j > i) begin : g_cross
+          logic unused_ri_valid;
+          logic unused_ir_valid;
+
+          hx_qr_mul #(
+              .AWidth(RowWidth),
+              .BWidth(RowWidth)
+          ) u_ri_mul (
+              .clk    (clk),
+              .rst_ni (rst_ni),
+              .valid_i(outer_cycle),
+              .a_i    (x_re_q[i]),
+              .b_i    (x_im_q[j]),
+              .valid_o(unused_ri_valid),
+              .prod_o (outer_ri)
+          );
+
+          hx_qr_mul #(
+              .AWidth(RowWidth),
+              .BWidth(RowWidth)
+          ) u_ir_mul (
+              .clk    (clk),
+              .rst_ni (rst_ni),
+              .valid_i(outer_cycle),
+              .a_i    (x_im_q[i]),
+              .b_i    (x_re_q[j]),
+              .valid_o(unused_ir_valid),
+              .prod_o (outer_ir)
+          );
+        end else begin : g_no_cross
+          assign outer_ri = '0;
+          assign outer_ir = '0;
         end
 
-        assign sum_re = (OuterWidth + 1)'(outer_rr_q) + (OuterWidth + 1)'(outer_ii_q)
+        assign sum_re = (OuterWidth + 1)'(outer_rr) + (OuterWidth + 1)'(outer_ii)
             + (OuterWidth + 1)'(2 ** 13);
-        assign sum_im = (OuterWidth + 1)'(outer_ri_q) - (OuterWidth + 1)'(outer_ir_q)
+        assign sum_im = (OuterWidth + 1)'(outer_ri) - (OuterWidth + 1)'(outer_ir)
             + (OuterWidth + 1)'(2 ** 13);
 
         always_ff @(posedge clk) begin

@@ -163,21 +163,38 @@ module hx_qr_gram
 
   logic [20:0] root_mant;
   logic [3:0] root_half_shift;
-  logic [41:0] root_square_q;
   logic [3:0] root_half_shift_q;
-  logic [42:0] inv_rounded;
+  logic [43:0] inv_rounded;
   hx_inv_sigma2_t inv_sigma2_q;
 
   hx_qr_rsqrt u_rsqrt (
       .clk     (clk),
+      .rst_ni  (rst_ni),
       .d_i     (31'(sigma2_q)),
       .y_o     (root_mant),
       .e_half_o(root_half_shift)
   );
 
+  logic signed [43:0] root_square;
+  logic unused_square_valid;
+  logic [3:0] root_half_shift_d_q;
+
+  hx_qr_mul #(
+      .AWidth(22),
+      .BWidth(22)
+  ) u_square_mul (
+      .clk    (clk),
+      .rst_ni (rst_ni),
+      .valid_i(1'b1),
+      .a_i    ($signed({1'b0, root_mant})),
+      .b_i    ($signed({1'b0, root_mant})),
+      .valid_o(unused_square_valid),
+      .prod_o (root_square)
+  );
+
   always_ff @(posedge clk) begin
-    root_square_q <= root_mant * root_mant;
-    root_half_shift_q <= root_half_shift;
+    root_half_shift_d_q <= root_half_shift;
+    root_half_shift_q   <= root_half_shift_d_q;
   end
 
   // The reciprocal settles during accumulation, so it is written only then and held in GrHold.
@@ -185,14 +202,14 @@ module hx_qr_gram
     if (accept) begin
       inv_sigma2_q <= '0;
     end else if ((state_q == GrAccum) || (state_q == GrDrain)) begin
-      inv_sigma2_q <= (inv_rounded > 43'(InvSigma2Max)) ? InvSigma2Max : InvSigma2Width'(inv_rounded);
+      inv_sigma2_q <= (inv_rounded > 44'(InvSigma2Max)) ? InvSigma2Max : InvSigma2Width'(inv_rounded);
     end
   end
 
   logic [5:0] inv_shift;
 
   assign inv_shift = 6'd12 + {1'b0, root_half_shift_q, 1'b0};
-  assign inv_rounded = (43'(root_square_q) + (43'd1 << (inv_shift - 6'd1))) >> inv_shift;
+  assign inv_rounded = ($unsigned(root_square) + (44'd1 << (inv_shift - 6'd1))) >> inv_shift;
 
   // OUTPUTS
   assign gram_valid_o = (state_q == GrHold);

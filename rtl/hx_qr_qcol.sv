@@ -32,9 +32,9 @@ module hx_qr_qcol
   localparam int unsigned LastTerm = MaxStreams - 1;
 
   // Cycles of a column
-  localparam logic [3:0] CntResidual = 4'd9;
-  localparam logic [3:0] CntScale = 4'd10;
-  localparam logic [3:0] CntWrite = 4'd11;
+  localparam logic [3:0] CntResidual = 4'd10;
+  localparam logic [3:0] CntScale = 4'd11;
+  localparam logic [3:0] CntWrite = 4'd13;
 
   logic active_q;
   logic [3:0] count_q;
@@ -74,49 +74,90 @@ module hx_qr_qcol
   logic term_valid;
   logic signed [RowWidth-1:0] r_re;
   logic signed [RowWidth-1:0] r_im;
-  logic term_valid_q;
 
   assign term = count_q[2:0];
   assign term_valid = active_q && (count_q <= 4'(LastTerm)) && (term < step_q);
   assign r_re = $signed(rr_re_i[term][pivot_q]);
   assign r_im = $signed(rr_im_i[term][pivot_q]);
 
-  always_ff @(posedge clk or negedge rst_ni) begin
-    if (!rst_ni) begin
-      term_valid_q <= 1'b0;
-    end else begin
-      term_valid_q <= term_valid;
-    end
-  end
 
   logic [MaxStreams-1:0][MaxAntennas-1:0][QColWidth-1:0] q_re_q;
   logic [MaxStreams-1:0][MaxAntennas-1:0][QColWidth-1:0] q_im_q;
   logic [RootWidth:0] root_mant;
+  logic scale_cycle;
   logic [4:0] scale_shift;
 
   assign root_mant   = {1'b0, root_mant_i[step_q]};
   assign scale_shift = 5'd11 + 5'(root_half_shift_i[step_q]);
+  assign scale_cycle = active_q && (count_q == CntScale);
 
   for (genvar a = 0; a < MaxAntennas; a++) begin : g_antenna
     // TERM PRODUCTS
     logic signed [QColWidth-1:0] q_re;
     logic signed [QColWidth-1:0] q_im;
-    logic signed [TermWidth-1:0] prod_rr_q;
-    logic signed [TermWidth-1:0] prod_ii_q;
-    logic signed [TermWidth-1:0] prod_ri_q;
-    logic signed [TermWidth-1:0] prod_ir_q;
+    logic signed [TermWidth-1:0] prod_rr;
+    logic signed [TermWidth-1:0] prod_ii;
+    logic signed [TermWidth-1:0] prod_ri;
+    logic signed [TermWidth-1:0] prod_ir;
+    logic term_done;
+    logic unused_ii_valid;
+    logic unused_ri_valid;
+    logic unused_ir_valid;
 
     assign q_re = $signed(q_re_q[term][a]);
     assign q_im = $signed(q_im_q[term][a]);
 
-    always_ff @(posedge clk) begin
-      if (term_valid) begin
-        prod_rr_q <= q_re * r_re;
-        prod_ii_q <= q_im * r_im;
-        prod_ri_q <= q_re * r_im;
-        prod_ir_q <= q_im * r_re;
-      end
-    end
+    hx_qr_mul #(
+        .AWidth(QColWidth),
+        .BWidth(RowWidth)
+    ) u_rr_mul (
+        .clk    (clk),
+        .rst_ni (rst_ni),
+        .valid_i(term_valid),
+        .a_i    (q_re),
+        .b_i    (r_re),
+        .valid_o(term_done),
+        .prod_o (prod_rr)
+    );
+
+    hx_qr_mul #(
+        .AWidth(QColWidth),
+        .BWidth(RowWidth)
+    ) u_ii_mul (
+        .clk    (clk),
+        .rst_ni (rst_ni),
+        .valid_i(term_valid),
+        .a_i    (q_im),
+        .b_i    (r_im),
+        .valid_o(unused_ii_valid),
+        .prod_o (prod_ii)
+    );
+
+    hx_qr_mul #(
+        .AWidth(QColWidth),
+        .BWidth(RowWidth)
+    ) u_ri_mul (
+        .clk    (clk),
+        .rst_ni (rst_ni),
+        .valid_i(term_valid),
+        .a_i    (q_re),
+        .b_i    (r_im),
+        .valid_o(unused_ri_valid),
+        .prod_o (prod_ri)
+    );
+
+    hx_qr_mul #(
+        .AWidth(QColWidth),
+        .BWidth(RowWidth)
+    ) u_ir_mul (
+        .clk    (clk),
+        .rst_ni (rst_ni),
+        .valid_i(term_valid),
+        .a_i    (q_im),
+        .b_i    (r_re),
+        .valid_o(unused_ir_valid),
+        .prod_o (prod_ir)
+    );
 
     // ACCUMULATE
     logic signed [AccWidth-1:0] acc_re_q;
@@ -126,35 +167,59 @@ module hx_qr_qcol
       if (active_q && (count_q == '0)) begin
         acc_re_q <= AccWidth'(h_q[pivot_q][a].i) <<< 21;
         acc_im_q <= AccWidth'(h_q[pivot_q][a].q) <<< 21;
-      end else if (term_valid_q) begin
-        acc_re_q <= acc_re_q - AccWidth'(prod_rr_q) + AccWidth'(prod_ii_q);
-        acc_im_q <= acc_im_q - AccWidth'(prod_ri_q) - AccWidth'(prod_ir_q);
+      end else if (term_done) begin
+        acc_re_q <= acc_re_q - AccWidth'(prod_rr) + AccWidth'(prod_ii);
+        acc_im_q <= acc_im_q - AccWidth'(prod_ri) - AccWidth'(prod_ir);
       end
     end
 
     // RESIDUAL AND SCALE
     logic signed [ResidualWidth-1:0] res_re_q;
     logic signed [ResidualWidth-1:0] res_im_q;
-    logic signed [  ScaledWidth-1:0] scaled_re_q;
-    logic signed [  ScaledWidth-1:0] scaled_im_q;
+    logic signed [ScaledWidth-1:0] scaled_re;
+    logic signed [ScaledWidth-1:0] scaled_im;
+    logic unused_scale_re_valid;
+    logic unused_scale_im_valid;
 
     always_ff @(posedge clk) begin
       if (active_q && (count_q == CntResidual)) begin
         res_re_q <= round_residual(acc_re_q);
         res_im_q <= round_residual(acc_im_q);
       end
-      if (active_q && (count_q == CntScale)) begin
-        scaled_re_q <= res_re_q * $signed(root_mant);
-        scaled_im_q <= res_im_q * $signed(root_mant);
-      end
     end
+
+    hx_qr_mul #(
+        .AWidth(ResidualWidth),
+        .BWidth(RootWidth + 1)
+    ) u_scale_re_mul (
+        .clk    (clk),
+        .rst_ni (rst_ni),
+        .valid_i(scale_cycle),
+        .a_i    (res_re_q),
+        .b_i    ($signed(root_mant)),
+        .valid_o(unused_scale_re_valid),
+        .prod_o (scaled_re)
+    );
+
+    hx_qr_mul #(
+        .AWidth(ResidualWidth),
+        .BWidth(RootWidth + 1)
+    ) u_scale_im_mul (
+        .clk    (clk),
+        .rst_ni (rst_ni),
+        .valid_i(scale_cycle),
+        .a_i    (res_im_q),
+        .b_i    ($signed(root_mant)),
+        .valid_o(unused_scale_im_valid),
+        .prod_o (scaled_im)
+    );
 
     // COLUMN STORE
     for (genvar c = 0; c < MaxStreams; c++) begin : g_column
       always_ff @(posedge clk) begin
         if (active_q && (count_q == CntWrite) && (step_q == 3'(c))) begin
-          q_re_q[c][a] <= round_column(scaled_re_q, scale_shift);
-          q_im_q[c][a] <= round_column(scaled_im_q, scale_shift);
+          q_re_q[c][a] <= round_column(scaled_re, scale_shift);
+          q_im_q[c][a] <= round_column(scaled_im, scale_shift);
         end
       end
     end

@@ -1,4 +1,4 @@
-// Four-stage reciprocal square root by seed table and one Newton step.
+// Five-stage reciprocal square root by seed table and one Newton step.
 module hx_qr_rsqrt #(
     localparam int unsigned InWidth = 31,
     localparam int unsigned MantWidth = 24,
@@ -8,8 +8,9 @@ module hx_qr_rsqrt #(
     localparam int unsigned HalfShiftWidth = 4
 ) (
     input  logic                      clk,
+    input  logic                      rst_ni,
     input  logic [       InWidth-1:0] d_i,      // 1 <= d < 2^31
-    output logic [      OutWidth-1:0] y_o,      // U1.20, valid four cycles after d_i
+    output logic [      OutWidth-1:0] y_o,      // U1.20, valid five cycles after d_i
     output logic [HalfShiftWidth-1:0] e_half_o  // 1/sqrt(d) = y * 2^-20 * 2^-e_half
 );
 
@@ -74,14 +75,31 @@ module hx_qr_rsqrt #(
   end
 
   // NEWTON PRODUCT
-  logic [ProdWidth-1:0] prod3_q;
+  logic signed [ProdWidth+1:0] prod4;
   logic [SeedWidth+1:0] triple3_q;
+  logic [SeedWidth+1:0] triple4_q;
   logic [HalfShiftWidth-1:0] ehalf3_q;
+  logic [HalfShiftWidth-1:0] ehalf4_q;
+  logic unused_valid;
+
+  hx_qr_mul #(
+      .AWidth(MantWidth + 1),
+      .BWidth(CubeWidth + 1)
+  ) u_newton_mul (
+      .clk    (clk),
+      .rst_ni (rst_ni),
+      .valid_i(1'b1),
+      .a_i    ($signed({1'b0, mant2_q})),
+      .b_i    ($signed({1'b0, cube2_q})),
+      .valid_o(unused_valid),
+      .prod_o (prod4)
+  );
 
   always_ff @(posedge clk) begin
-    prod3_q   <= mant2_q * cube2_q;
     triple3_q <= (SeedWidth + 2)'(seed2_q) + ((SeedWidth + 2)'(seed2_q) << 1);
+    triple4_q <= triple3_q;
     ehalf3_q  <= ehalf2_q;
+    ehalf4_q  <= ehalf3_q;
   end
 
   // NEWTON DIFFERENCE
@@ -91,12 +109,12 @@ module hx_qr_rsqrt #(
   logic signed [DiffWidth-1:0] rounded;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign diff = $signed(DiffWidth'(triple3_q) << 30) - $signed(DiffWidth'(prod3_q));
+  assign diff = $signed(DiffWidth'(triple4_q) << 30) - DiffWidth'(prod4);
   assign rounded = (diff + (DiffWidth'(1) <<< (NewtonShift - 1))) >>> NewtonShift;
 
   always_ff @(posedge clk) begin
     y_o      <= OutWidth'(rounded);
-    e_half_o <= ehalf3_q;
+    e_half_o <= ehalf4_q;
   end
 
 endmodule

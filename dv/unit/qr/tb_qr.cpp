@@ -55,7 +55,11 @@ int16_t to_code(double value) {
 
 class Bench {
  public:
-  explicit Bench(uint64_t seed) : rng_(seed), context_(new VerilatedContext), top_(new Vhx_qr{context_.get()}) {}
+  // Channels and handshakes draw from separate generators, so that the channel set of a seed
+  // does not depend on the unit's timing.
+  explicit Bench(uint64_t seed)
+      : rng_(seed), flow_rng_(seed ^ 0x5DEECE66Dull), context_(new VerilatedContext),
+        top_(new Vhx_qr{context_.get()}) {}
 
   // STIMULUS
   hx::Channel make_channel(Kind kind, int n, int m) {
@@ -183,13 +187,13 @@ class Bench {
 
   void step(double valid_chance, double ready_chance) {
     // drive
-    if (!offering_ && !to_send_.empty() && rng_.chance(valid_chance)) {
+    if (!offering_ && !to_send_.empty() && flow_rng_.chance(valid_chance)) {
       offering_ = true;
       const hx::Words words = hx::pack(to_send_.front().channel);
       for (size_t w = 0; w < words.size(); ++w) top_->chan_i[w] = words[w];
     }
     top_->chan_valid_i = offering_;
-    top_->res_ready_i = rng_.chance(ready_chance);
+    top_->res_ready_i = flow_rng_.chance(ready_chance);
     top_->clk = 0;
     top_->eval();
 
@@ -390,6 +394,7 @@ class Bench {
   }
 
   tb::Rng rng_;
+  tb::Rng flow_rng_;
   std::unique_ptr<VerilatedContext> context_;
   std::unique_ptr<Vhx_qr> top_;
   std::deque<Item> to_send_;
