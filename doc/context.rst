@@ -169,6 +169,10 @@ ring        70 contexts with done pulses held, the ring full for 200 cycles,
             then a second lap with rejected jobs between
 random      400 jobs, a quarter rejected, 1 to 64 vectors, full-scale samples,
             random stalls on every handshake and random done delays
+gather      vectors of up to four streams trickle in while the tree is ready for
+            3 cycles in 150, so bundles gather members
+trickle     vectors trickle in while the tree is always ready, so bundles leave
+            part-filled
 short       300 jobs of one or two vectors, interval between loads measured
 reset       reset in mid-traffic four times, new traffic from the first cycle
             after reset
@@ -176,4 +180,7 @@ reset       reset in mid-traffic four times, new traffic from the first cycle
 
 Every test checks each broadcast beat, the slot of every load against the
 slots still held, the dispatch order and ring index, and every root record
-and sideband bit for bit.
+and sideband bit for bit. A part-filled bundle fails the test unless the
+tree was ready with no vector offered after its last member was popped, and
+popped vectors fail it if they wait more than 12 cycles while the tree is
+ready and no vector follows. Seeds 1 to 7 pass, in about 1.5 s each.

@@ -24,6 +24,7 @@ constexpr int kBeats = 1 + 2 * kMaxStreams;
 constexpr int kRotLatency = 10;  // vector popped to root record offered, at 8x8
 constexpr int kBundleCycles = 8;
 constexpr int kLoadCycles = 24;
+constexpr int kHoldLimit = kMaxStreams + 4;  // last member's rows and the pipeline
 
 // REFERENCE
 // Written from doc/rotation.rst and from the broadcast and record formats of doc/units.rst.
@@ -151,6 +152,8 @@ struct Knobs {
   int max_vectors = 64;
   double reject_rate = 0.0;
   double extreme_rate = 0.0;
+  int root_period = 0;  // when set, the tree is ready only in the last root_high cycles of it
+  int root_high = 0;
   bool full_bundles = false;  // every vector is offered at once, so bundles fill
   bool check_timing = false;
 };
@@ -298,6 +301,8 @@ class Bench {
     pop_cycle_.clear();
     last_root_cycle_ = 0;
     load_pending_ = false;
+    idle_ready_cycle_ = 0;
+    idle_ready_run_ = 0;
   }
 
   void drive_idle() {
@@ -375,7 +380,10 @@ class Bench {
       hold_ = chance(knobs.hold_rate);
     }
     top_->dispatch_hold_i = hold_;
-    top_->root_ready_i = chance(knobs.root_rate);
+    if (knobs.root_period > 0)
+      top_->root_ready_i = int(cycle_ % knobs.root_period) >= knobs.root_period - knobs.root_high;
+    else
+      top_->root_ready_i = chance(knobs.root_rate);
     // done, in order, once the job's context is in and its last bundle has left
     Done done;
     if (done_enabled && done_next_ < int(jobs_.size())) {
@@ -422,6 +430,16 @@ class Bench {
       vec_offer_ = false;
     }
     if (root_valid && !root_valid_prev_) check_latency();
+    if (top_->root_ready_i && !top_->vec_valid_i) {
+      idle_ready_cycle_ = cycle_;
+      ++idle_ready_run_;
+    } else {
+      idle_ready_run_ = 0;
+    }
+    // Popped vectors must not wait in an open bundle while the tree is ready and none follow.
+    if (!pop_cycle_.empty() && !root_valid && idle_ready_run_ > kHoldLimit &&
+        cycle_ - pop_cycle_.back() > kHoldLimit)
+      fail("popped vectors held back while the tree waits");
     root_valid_prev_ = root_valid && !root_fire;
     if (root_fire) check_root();
     if (done_now_) {
@@ -538,6 +556,11 @@ class Bench {
     if (knobs.full_bundles && b.members != std::min(limit, remaining))
       fail("bundle of %d members where %d were offered", b.members, std::min(limit, remaining));
     if (b.job_end != (b.members == remaining)) fail("job_end %d with %d left", b.job_end, remaining);
+    // A part-filled bundle may close only in a cycle when the tree is ready and no vector waits,
+    // after its last member was popped.
+    if (b.members < std::min(limit, remaining) && pop_cycle_.size() >= b.members &&
+        idle_ready_cycle_ <= pop_cycle_[b.members - 1])
+      fail("bundle of %d members closed while the tree was not ready", b.members);
     std::vector<const Vec*> members;
     for (int m = 0; m < b.members; ++m) members.push_back(&job.vecs[root_index_ + m]);
     const auto expected = rotate_ref(job.ctx, members);
@@ -599,6 +622,8 @@ class Bench {
   bool root_valid_prev_ = false;
   std::deque<uint64_t> pop_cycle_;
   uint64_t last_root_cycle_ = 0;
+  uint64_t idle_ready_cycle_ = 0;
+  int idle_ready_run_ = 0;
 };
 
 // TESTS
@@ -659,6 +684,28 @@ bool test_random(uint64_t seed) {
   return report(bench, "random", bench.run_until_idle(2000000));
 }
 
+// The tree is ready only now and then while vectors trickle in, so bundles gather members.
+bool test_gather(uint64_t seed) {
+  Bench bench("gather", seed);
+  bench.knobs.vec_rate = 0.05;
+  bench.knobs.root_period = 150;
+  bench.knobs.root_high = 3;
+  bench.knobs.max_streams = 4;
+  bench.reset(4);
+  bench.add_random_jobs(60);
+  return report(bench, "gather", bench.run_until_idle(400000));
+}
+
+// Vectors trickle in while the tree is always ready, so bundles leave part-filled.
+bool test_trickle(uint64_t seed) {
+  Bench bench("trickle", seed);
+  bench.knobs.vec_rate = 0.03;
+  bench.knobs.max_streams = 4;
+  bench.reset(4);
+  bench.add_random_jobs(30);
+  return report(bench, "trickle", bench.run_until_idle(400000));
+}
+
 // Short jobs back to back, so the loader and the slots set the pace.
 bool test_short(uint64_t seed) {
   Bench bench("short", seed);
@@ -710,6 +757,8 @@ int main(int argc, char** argv) {
   const Test tests[] = {{"sizes", test_sizes},
                         {"ring", test_ring},
                         {"random", test_random},
+                        {"gather", test_gather},
+                        {"trickle", test_trickle},
                         {"short", test_short},
                         {"reset", test_reset}};
   int failed = 0;
