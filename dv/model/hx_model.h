@@ -350,7 +350,7 @@ T unpack_as(const Words& words) {
   return value;
 }
 
-// Field visitor width, for the self-test against kCfgBits and the rest
+// Width from the field description, checked against kCfgBits and the rest
 template <class T>
 int packed_bits();
 
@@ -361,8 +361,8 @@ Cfg cfg_from_regs(const std::array<uint32_t, 8>&);
 bool cfg_shape_ok(const Cfg&);  // the set's own fields are in range
 
 // UNIT FUNCTIONS
-// Real R1 of the scaled complex R, in engine-position order of one member:
-// r[a][b] couples real level a to real level b, counted from the bottom.
+// Real matrix of the scaled complex R, r[l][j] = R(l, j) with real levels
+// counted from the bottom of one member
 struct RColumns {
   int levels = 0;
   std::array<std::array<int32_t, kMaxLevels>, kMaxLevels> r{};

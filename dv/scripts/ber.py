@@ -56,7 +56,8 @@ def snr_at(snr, ber, target):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--seed", type=int, default=11)
-    parser.add_argument("--channels", type=int, default=200, help="channels per SNR point and worker")
+    parser.add_argument("--channels", type=int, default=125, help="channels per SNR point and chunk")
+    parser.add_argument("--chunks", type=int, default=8, help="chunks per SNR point, each on its own seed")
     parser.add_argument("--workers", type=int, default=8)
     parser.add_argument("--k", type=int, default=10)
     args = parser.parse_args()
@@ -66,10 +67,10 @@ def main():
         for name, case in CASES.items():
             tasks = []
             for p, snr in enumerate(case["snr"]):
-                for w in range(args.workers):
+                for w in range(args.chunks):
                     seed = args.seed * 1000003 + case["n"] * 10007 + p * 101 + w
                     tasks.append((case["n"], case["mod"], snr, args.channels, args.k, seed))
-            counts = np.array(pool.map(run_point, tasks)).reshape(len(case["snr"]), args.workers, 3).sum(axis=1)
+            counts = np.array(pool.map(run_point, tasks)).reshape(len(case["snr"]), args.chunks, 3).sum(axis=1)
             fixed = counts[:, 0] / counts[:, 2]
             double = counts[:, 1] / counts[:, 2]
             print(f"{name}, K = {args.k}, {counts[0, 2]} bits a point")

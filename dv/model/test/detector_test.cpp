@@ -368,6 +368,80 @@ void test_noise_free() {
   CHECK(wrong == 0);
 }
 
+// Random jobs on mixed sets with faults: every delivered vector leaves once,
+// in order, before its job's status beat
+void test_random_order() {
+  std::mt19937 rng(21);
+  Detector d;
+  const int shapes[4][2] = {{8, 8}, {4, 5}, {1, 2}, {3, 3}};
+  for (int s = 0; s < 4; ++s) commit_set(d, s, shapes[s][0], shapes[s][1], uint32_t(rng() % 5) * 0x249249u);
+
+  struct Expect {
+    int tag, delivered, status;
+  };
+  std::vector<Expect> expected;
+  for (int job = 0; job < 60; ++job) {
+    int set = int(rng() % 5);  // set 4 is disabled
+    int n = set < 4 ? shapes[set][0] : 1;
+    int count = 1 + int(rng() % 20);
+    int fault = int(rng() % 6);
+    int sent = fault == 1 ? 1 + int(rng() % count) : count;
+    d.in_beat(header(set, count, job).w, fault == 3);
+    if (fault == 3) {
+      expected.push_back({job & 0xFF, 0, set == 4 ? kStDisabled : kStShort});
+      continue;
+    }
+    if (set == 4) {
+      d.in_beat(noise(0).w, true);
+      expected.push_back({job & 0xFF, 0, kStDisabled});
+      continue;
+    }
+    for (int c = 0; c < n; ++c) {
+      Beat col;
+      for (int a = 0; a < 8; ++a) col.w[a] = rng();
+      d.in_beat(col.w, fault == 4 && c == n - 1);
+    }
+    if (fault == 4) {
+      expected.push_back({job & 0xFF, 0, kStShort});
+      continue;
+    }
+    d.in_beat(noise(rng() % 5000).w, false);
+    for (int v = 0; v < sent; ++v) {
+      Beat y;
+      for (int a = 0; a < 8; ++a) y.w[a] = rng();
+      d.in_beat(y.w, v == sent - 1 && fault != 2);
+    }
+    if (fault == 2) d.in_beat(noise(0).w, true);
+    int status = sent < count ? kStTruncated : (fault == 2 ? kStOverlong : kStOk);
+    expected.push_back({job & 0xFF, sent, status});
+  }
+
+  auto beats = drain(d);
+  size_t pos = 0;
+  for (const Expect& e : expected) {
+    for (int v = 0; v < e.delivered; ++v) {
+      bool last = false;
+      while (pos < beats.size() && !last) {
+        const OutBeat& b = beats[pos++];
+        CHECK(!is_status(b));
+        CHECK((b.tuser & 0xFF) == e.tag);
+        CHECK(((b.tuser >> 8) & 0x3F) == v);
+        last = b.tlast;
+      }
+    }
+    CHECK(pos < beats.size());
+    if (pos >= beats.size()) return;
+    const OutBeat& st = beats[pos++];
+    CHECK(is_status(st));
+    CHECK((st.tdata[0] & 0xFF) == uint32_t(e.tag));
+    CHECK(status_code(st) == e.status);
+    CHECK(delivered(st) == e.delivered);
+  }
+  CHECK(pos == beats.size());
+  CHECK(rd(d, kSetLock) == 0);
+  CHECK((rd(d, kStatus) & 1) == 0);
+}
+
 }  // namespace
 
 int main() {
@@ -378,6 +452,7 @@ int main() {
   test_lengths();
   test_in_enable();
   test_output_packing();
+  test_random_order();
   test_noise_free();
   std::printf("%s: detector model checks\n", failures ? "FAIL" : "PASS");
   return failures ? 1 : 0;
