@@ -69,8 +69,9 @@ word      content
 ========  ==================================================================
 
 The descriptor is formed when the context is written: mod_det[i] =
-cfg.mod[perm[i]], chan_k and inv_sigma2 from the context, sigma2 from the
-job, and the remaining fields from the job's configuration snapshot. κ and
+cfg.mod[perm[i]] for detection columns i below the stream count and zero
+above, chan_k and inv_sigma2 from the context, sigma2 from the job, and the
+remaining fields from the job's configuration snapshot. κ and
 the singular flag are not stored, because no consumer of the broadcast uses
 them.
 
@@ -157,8 +158,9 @@ Verification
 
 The unit testbench in ``dv/unit/ctx`` (``make test-ctx``) runs the context
 store and rotation together, joined by their broadcast and dispatch as in
-the top level, and checks them against its own C++ implementation of this
-document, ``doc/rotation.rst`` and the formats in ``doc/units.rst``.
+the top level. Expected beats and root records come from the model's
+``broadcast``, ``slot_desc`` and ``rotate`` functions, and the bundle rules of
+``doc/rotation.rst`` are checked by the testbench itself.
 
 ==========  ====================================================================
 test        content

@@ -140,7 +140,9 @@ module hx_ctx
     desc.llr_scale    = ctx_i.job.cfg.llr_scale;
     desc.llr_clip     = ctx_i.job.cfg.llr_clip;
     for (int i = 0; i < MaxStreams; i++) begin
-      desc.mod_det[i] = ctx_i.job.cfg.mod[ctx_i.perm[i]];
+      if (4'(i) < ctx_i.job.cfg.streams) begin
+        desc.mod_det[i] = ctx_i.job.cfg.mod[ctx_i.perm[i]];
+      end
     end
   end
 

@@ -27,101 +27,9 @@ constexpr int kLoadCycles = 24;
 constexpr int kHoldLimit = kMaxStreams + 4;  // last member's rows and the pipeline
 
 // REFERENCE
-// Written from doc/rotation.rst and from the broadcast and record formats of doc/units.rst.
+// Expected beats and root records come from the model (slot_desc, broadcast, rotate).
 
-int bundle_limit(int streams) { return streams > 4 ? 1 : 16 / (2 * streams); }
-
-int32_t round_saturate(int64_t sum) {
-  int64_t value = (sum + (int64_t(1) << 13)) >> 14;
-  const int64_t top = (int64_t(1) << 19) - 1;
-  const int64_t bottom = -(int64_t(1) << 19);
-  return int32_t(std::clamp(value, bottom, top));
-}
-
-std::array<int32_t, kMaxLevels> rotate_ref(const Ctx& ctx, const std::vector<const Vec*>& members) {
-  std::array<int32_t, kMaxLevels> res{};
-  const int n = ctx.job.cfg.streams;
-  const int m = ctx.job.cfg.antennas;
-  const int levels = 2 * n;
-  for (size_t member = 0; member < members.size(); ++member) {
-    for (int row = 0; row < n; ++row) {
-      int64_t sum_re = 0;
-      int64_t sum_im = 0;
-      for (int a = 0; a < m; ++a) {
-        const Cplx& q = ctx.qh[row][a];
-        const Cplx& y = members[member]->y[a];
-        sum_re += int64_t(q.i) * y.i - int64_t(q.q) * y.q;
-        sum_im += int64_t(q.i) * y.q + int64_t(q.q) * y.i;
-      }
-      const int base = int(member) * levels;
-      res[base + levels - 2 - 2 * row] = round_saturate(sum_im);
-      res[base + levels - 1 - 2 * row] = round_saturate(sum_re);
-    }
-  }
-  return res;
-}
-
-SlotDesc desc_ref(const Ctx& ctx) {
-  SlotDesc d;
-  const Cfg& cfg = ctx.job.cfg;
-  d.tag = ctx.job.tag;
-  d.set = ctx.job.set;
-  d.streams = cfg.streams;
-  d.antennas = cfg.antennas;
-  for (int i = 0; i < kMaxStreams; ++i) d.mod_det[i] = cfg.mod[ctx.perm[i]];
-  d.perm = ctx.perm;
-  d.k_policy = cfg.k_policy;
-  d.k_fixed = cfg.k_fixed;
-  d.chan_k = ctx.chan_k;
-  d.k_gamma_low = cfg.k_gamma_low;
-  d.k_gamma_mid = cfg.k_gamma_mid;
-  d.k_gamma_high = cfg.k_gamma_high;
-  d.sic_en = cfg.sic_en;
-  d.ltv = cfg.ltv;
-  d.htv = cfg.htv;
-  d.sigma2 = ctx.job.sigma2;
-  d.inv_sigma2 = ctx.inv_sigma2;
-  d.llr_scale = cfg.llr_scale;
-  d.llr_clip = cfg.llr_clip;
-  return d;
-}
-
-std::vector<Bcast> beats_ref(const Ctx& ctx, int slot) {
-  std::vector<Bcast> beats(kBeats);
-  for (int k = 0; k < kBeats; ++k) {
-    Bcast& b = beats[k];
-    b.valid = true;
-    b.slot = uint8_t(slot);
-    b.last = k == kBeats - 1;
-    uint32_t* p = b.payload.data();
-    if (k == 0) {
-      b.kind = kBcDesc;
-      Words w = pack(desc_ref(ctx));
-      for (int bit = 0; bit < kSlotDescBits; bit += 32) {
-        int width = std::min(32, kSlotDescBits - bit);
-        set_bits(p, bit, width, get_bits(w.data(), bit, width));
-      }
-    } else if (k <= kMaxStreams) {
-      b.kind = kBcQh;
-      b.index = uint8_t(k - 1);
-      for (int a = 0; a < kMaxAntennas; ++a) {
-        set_bits(p, 32 * a, 16, uint64_t(ctx.qh[k - 1][a].i));
-        set_bits(p, 32 * a + 16, 16, uint64_t(ctx.qh[k - 1][a].q));
-      }
-    } else {
-      const int col = k - 1 - kMaxStreams;
-      b.kind = kBcRcol;
-      b.index = uint8_t(col);
-      set_bits(p, 0, kRWidth, uint64_t(ctx.r.diag[col]));
-      for (int a = 0; a < col; ++a) {
-        const Cplx& r = ctx.r.off[off_index(a, col)];
-        set_bits(p, 36 * a + 18, kRWidth, uint64_t(r.i));
-        set_bits(p, 36 * a + 36, kRWidth, uint64_t(r.q));
-      }
-    }
-  }
-  return beats;
-}
+int bundle_limit(int streams) { return streams > 4 ? 1 : kMaxLevels / (2 * streams); }
 
 bool same_beat(const Bcast& a, const Bcast& b) {
   return a.valid == b.valid && a.slot == b.slot && a.kind == b.kind && a.index == b.index &&
@@ -485,7 +393,8 @@ class Bench {
              jobs_[slot_owner_[beat.slot]].ctx.job.tag);
       slot_owner_[beat.slot] = load_job_;
       job.slot = beat.slot;
-      expected_beats_ = beats_ref(job.ctx, beat.slot);
+      expected_beats_ = broadcast(job.ctx, beat.slot);
+      if (expected_beats_.size() != size_t(kBeats)) fail("model gives %zu beats", expected_beats_.size());
     }
     if (!same_beat(beat, expected_beats_[load_beat_]))
       fail("beat %d of tag %02x differs (kind %d index %d)", load_beat_,
@@ -561,20 +470,20 @@ class Bench {
     if (b.members < std::min(limit, remaining) && pop_cycle_.size() >= b.members &&
         idle_ready_cycle_ <= pop_cycle_[b.members - 1])
       fail("bundle of %d members closed while the tree was not ready", b.members);
-    std::vector<const Vec*> members;
-    for (int m = 0; m < b.members; ++m) members.push_back(&job.vecs[root_index_ + m]);
-    const auto expected = rotate_ref(job.ctx, members);
+    std::vector<Vec> members(job.vecs.begin() + root_index_,
+                             job.vecs.begin() + root_index_ + b.members);
+    Bundle expected_bundle;
+    const Record expected = rotate(job.ctx, slot_desc(job.ctx), members, uint8_t(job.slot),
+                                   uint8_t(root_index_), b.members == remaining, expected_bundle);
     for (int e = 0; e < kMaxLevels; ++e) {
-      if (rec.res[e] != expected[e]) {
+      if (rec.res[e] != expected.res[e]) {
         fail("tag %02x vector %d res[%d] = %d, expected %d", b.tag, root_index_, e, rec.res[e],
-             expected[e]);
+             expected.res[e]);
         break;
       }
     }
-    bool other_zero = rec.live && rec.ped == 0 && rec.pass_live == 0;
-    for (int e = 0; e < kMaxLevels; ++e) other_zero = other_zero && rec.path[e] == 0;
-    for (int m = 0; m < kMaxStreams; ++m) other_zero = other_zero && rec.pass_ped[m] == 0;
-    if (!other_zero) fail("root record fields other than res are not their root values");
+    if (pack(rec) != pack(expected)) fail("root record differs from the model's");
+    if (pack(b) != pack(expected_bundle)) fail("bundle sideband differs from the model's");
     if (knobs.check_timing && root_index_ > 0) {
       const int gap = int(cycle_ - last_root_cycle_);
       max_bundle_gap = std::max(max_bundle_gap, gap);

@@ -2,15 +2,16 @@ CTX_UNIT_DIR := dv/unit/ctx
 CTX_UNIT_BUILD := $(BUILD)/unit/ctx
 CTX_UNIT_RTL := rtl/hx_pkg.sv $(sort $(wildcard rtl/hx_lib/*.sv)) \
   rtl/hx_ctx.sv rtl/hx_rot_row.sv rtl/hx_rot.sv $(CTX_UNIT_DIR)/tb_ctx_rot.sv
-CTX_UNIT_CPP := $(CURDIR)/$(CTX_UNIT_DIR)/ctx_rot_main.cpp $(CURDIR)/dv/model/hx_pack.cpp
+CTX_UNIT_MODEL := $(addprefix dv/model/,hx_pack.cpp hx_ctx.cpp hx_rot.cpp)
+CTX_UNIT_CPP := $(CURDIR)/$(CTX_UNIT_DIR)/ctx_rot_main.cpp $(addprefix $(CURDIR)/,$(CTX_UNIT_MODEL))
 CTX_UNIT_SEED ?= 1
 
 .PHONY: test-ctx
 
 UNIT_TESTS += test-ctx
 
-$(CTX_UNIT_BUILD)/Vtb_ctx_rot: $(CTX_UNIT_RTL) $(CTX_UNIT_DIR)/ctx_rot_main.cpp dv/model/hx_pack.cpp \
-    dv/model/hx_model.h
+$(CTX_UNIT_BUILD)/Vtb_ctx_rot: $(CTX_UNIT_RTL) $(CTX_UNIT_DIR)/ctx_rot_main.cpp $(CTX_UNIT_MODEL) \
+    dv/model/hx_model.h dv/model/hx_arith.h
 	@mkdir -p $(CTX_UNIT_BUILD)
 	verilator --cc --exe --build --assert -Wall -O2 \
 	  -CFLAGS "-O2 -std=c++20 -I$(CURDIR)/dv/model" \
