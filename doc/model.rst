@@ -203,8 +203,5 @@ model makes.
 * ``units.rst`` gives bits [36a+35:36a+18] for r(a,b) of a BcRcol beat,
   which holds only its I part. The model follows ``tree.rst``: I in bits
   [36a+35:36a+18] and Q in [36a+53:36a+36].
-* The slot descriptor has no chapter yet. The model sets ``mod_det[i]`` to
-  the set's modulation of stream ``perm[i]`` for i < n and zero above,
-  ``sigma2`` to the clamped σ², and every other field from the job's set and
-  the context. The detection slot in ``hx_bnd_t`` is the model's own (job
-  order modulo 8) and changes no output.
+* The detection slot in ``hx_bnd_t`` is taken in turn over accepted jobs,
+  modulo 8. It changes no output.
