@@ -175,8 +175,8 @@ two points of the arithmetic.
   exceeds half a symbol spacing. Noise-free 1024-QAM vectors are detected
   wrongly, and the 4x4 256-QAM BER gap misses 0.5 dB. With the residual and
   the diagonal kept in Q8.11 and Q6.11 and the square shifted into PED units,
-  the same 4x4 256-QAM run gives a gap of 0.08 dB (a build outside the
-  repository, 10 channels a point).
+  the same ``make ber`` run gives a gap of 0.04 dB at 4x4 256-QAM and 0.00 dB
+  at 8x8 16-QAM (a modified build outside the repository, clamp unchanged).
 
 Open points
 -----------
