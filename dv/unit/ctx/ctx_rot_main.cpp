@@ -682,5 +682,8 @@ int main(int argc, char** argv) {
     return 1;
   }
   std::printf("ctx: %d of %d tests failed (seed %llu)\n", failed, ran, (unsigned long long)seed);
+#if VM_COVERAGE
+  Verilated::threadContextp()->coveragep()->write("coverage.dat");
+#endif
   return failed ? 1 : 0;
 }
