@@ -106,6 +106,31 @@ void check_order(const Run& run) {
   }
 }
 
+// Recomputes every candidate's PED from its symbols by the direct residual
+// sum, independent of the engine records
+void check_peds(const Setup& s, const Record& root, const Run& run, int members) {
+  const int levels = 2 * s.desc.streams;
+  for (const Record& r : run.records)
+    for (int m = 0; m < members; ++m) {
+      bool present = m == members - 1 ? r.live : ((r.pass_live >> m) & 1);
+      if (!present) continue;
+      uint64_t ped = 0;
+      int64_t symbol[kMaxLevels] = {};
+      for (int j = levels - 1; j >= 0; --j) {
+        int e = m * levels + levels - 1 - j;
+        int pam = pam_size(s.desc.mod_det[j / 2]);
+        int64_t z = root.res[e];
+        for (int l = j + 1; l < levels; ++l) z -= int64_t(s.cols.r[j][l]) * symbol[l];
+        symbol[j] = 2 * r.path[e] - (pam - 1);
+        int64_t zr = (z + 8) >> 4;
+        int64_t rr = std::max<int64_t>(0, (s.cols.r[j][j] + 8) >> 4);
+        int64_t d = zr - rr * symbol[j];
+        ped = std::min<uint64_t>(ped + (std::abs(d) < 4096 ? uint64_t(d * d) : kPedMax), kPedMax);
+      }
+      CHECK(ped == (m == members - 1 ? r.ped : r.pass_ped[m]));
+    }
+}
+
 void test_bundles_match_single_vectors(std::mt19937& rng) {
   Cfg cfg;
   cfg.k_policy = kKGamma;
@@ -116,6 +141,8 @@ void test_bundles_match_single_vectors(std::mt19937& rng) {
       auto vecs = random_vectors(rng, members, n + 1, 1.0);
       Run whole = detect(s, vecs);
       CHECK(int(whole.llrs.size()) == members);
+      Bundle bundle;
+      check_peds(s, rotate(s.ctx, s.desc, vecs, 0, 0, true, bundle), whole, members);
       uint64_t nodes = 0, decisions = 0;
       for (int v = 0; v < members; ++v) {
         Run one = detect(s, {vecs[v]});
@@ -158,7 +185,10 @@ void test_sic(std::mt19937& rng) {
   int longer = 0;
   for (int trial = 0; trial < 20; ++trial) {
     Setup s = make_setup(rng, 8, 8, k64Qam, 0.01, cfg);
-    Run run = detect(s, random_vectors(rng, 1, 8, 2.0));
+    auto vecs = random_vectors(rng, 1, 8, 2.0);
+    Run run = detect(s, vecs);
+    Bundle bundle;
+    check_peds(s, rotate(s.ctx, s.desc, vecs, 0, 0, true, bundle), run, 1);
     check_order(run);
     check_signs(s, run);
     longer += run.records.size() > 1;
