@@ -247,14 +247,21 @@ cycle     work
           of the mn · CUBE product, Newton subtraction)
 7–8       A[p][j] · y products
 9         rounding shift and saturation, row k of R written
-10–11     outer products conj(rr[k][i]) · rr[k][j]
-12        complex sums and rounding
-13        Schur subtraction, A written
+10        outer products of the diagonal and of off-diagonal entries
+          0 to 13 (hx_off_index order) start
+11        outer products of off-diagonal entries 14 to 27 start on the same
+          multipliers
+12        complex sums and rounding of the first pass
+13        Schur subtraction of the diagonal and the first pass, sums of the
+          second pass
+0         Schur subtraction of the second pass (cycle 0 of the next step,
+          which reads only the diagonal)
 ========  ==================================================================
 
 Column k of Q1 starts on cycle 2 of step k. It forms one term
-q[l] · rr[l][p] per cycle for eight cycles (terms with l ≥ k are skipped) and
-adds each one two cycles later, then rounds, scales by y and rounds again, and
+q[l] · rr[l][p] per cycle for seven cycles (terms with l ≥ k are skipped),
+combines its real and imaginary products a cycle later and accumulates it the
+cycle after, then rounds, scales by y and rounds again, and
 is written on cycle 2 of the next step, in time for its own term there. The
 result is registered in the cycle after the last column is written, when the
 output register is empty or being read, and the factor stage takes its next
@@ -306,8 +313,8 @@ Limitations
 * Synthesis timing at 400 MHz has not been run on this unit. The variable
   rounding shifts (a barrel shift, a rounding add and a saturation compare in
   one stage) are the stages most likely to need a split.
-* The unit holds 196 two-stage multipliers (128 of them in the Schur outer
-  products, 17 on the pivot row, 48 in the Q1 columns and three in the
+* The unit holds 140 two-stage multipliers (72 in the Schur outer products
+  of hx_qr_schur, 17 on the pivot row, 48 in the Q1 columns and three in the
   reciprocal square roots) and 144 16x16 products in the Gram array.
 
 Verification

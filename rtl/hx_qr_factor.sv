@@ -29,8 +29,7 @@ module hx_qr_factor
   localparam int unsigned StepCycles = 14;
   localparam int unsigned PivotWidth = 31;
   localparam int unsigned RowProdWidth = AWidth + RootWidth + 1;
-  localparam int unsigned OuterWidth = 2 * RowWidth;
-  localparam int unsigned UpdateWidth = OuterWidth + 1 - 14;
+  localparam int unsigned UpdateWidth = 2 * RowWidth + 1 - 14;
   localparam int unsigned ShiftWidth = 5;
 
   // Cycles of a pivot step
@@ -39,7 +38,6 @@ module hx_qr_factor
   localparam logic [3:0] CycProduct = 4'd7;
   localparam logic [3:0] CycRow = 4'd9;
   localparam logic [3:0] CycOuter = 4'd10;
-  localparam logic [3:0] CycSum = 4'd12;
   localparam logic [3:0] CycUpdate = 4'd13;
   // Cycle of the last step from which a channel taken by the Gram stage reaches the factor
   // stage no earlier than it goes idle.
@@ -356,9 +354,32 @@ module hx_qr_factor
   end
 
   // SCHUR UPDATE
-  logic outer_cycle;
+  // The first half of the off-diagonal terms lands with the diagonal on cycle 13, and the
+  // second half on cycle 0 of the next step, before the pivot row is selected on cycle 1.
+  logic [MaxStreams-1:0][UpdateWidth-1:0] diag_update;
+  logic [OffDiag-1:0][UpdateWidth-1:0] off_update_re;
+  logic [OffDiag-1:0][UpdateWidth-1:0] off_update_im;
+  logic first_done;
+  logic second_done;
+  logic first_update;
+  logic second_update;
 
-  assign outer_cycle = step_active && (cycle_q == CycOuter);
+  hx_qr_schur u_schur (
+      .clk          (clk),
+      .rst_ni       (rst_ni),
+      .first_i      (step_active && (cycle_q == CycOuter)),
+      .second_i     (step_active && (cycle_q == CycOuter + 4'd1)),
+      .x_re_i       (x_re_q),
+      .x_im_i       (x_im_q),
+      .first_done_o (first_done),
+      .second_done_o(second_done),
+      .diag_o       (diag_update),
+      .off_re_o     (off_update_re),
+      .off_im_o     (off_update_im)
+  );
+
+  assign first_update  = step_active && (cycle_q == CycUpdate);
+  assign second_update = step_active && (cycle_q == '0) && (step_q != '0);
 
   function automatic a_word_t start_value(input logic [GExactWidth-1:0] gram_value,
                                           input logic [Sigma2Width-1:0] add_value);
@@ -370,97 +391,25 @@ module hx_qr_factor
   for (genvar i = 0; i < MaxStreams; i++) begin : g_row
     for (genvar j = 0; j < MaxStreams; j++) begin : g_col
       if (j >= i) begin : g_upper
-        logic signed [OuterWidth-1:0] outer_rr;
-        logic signed [OuterWidth-1:0] outer_ii;
-        logic signed [OuterWidth-1:0] outer_ri;
-        logic signed [OuterWidth-1:0] outer_ir;
-        logic signed [UpdateWidth-1:0] update_re_q;
-        logic signed [UpdateWidth-1:0] update_im_q;
-        logic signed [OuterWidth:0] sum_re;
-        logic signed [OuterWidth:0] sum_im;
+        logic signed [UpdateWidth-1:0] update_re;
+        logic signed [UpdateWidth-1:0] update_im;
         logic signed [UpdateWidth:0] diff_re;
         logic signed [UpdateWidth:0] diff_im;
-        logic both_remaining;
+        logic update;
 
-        logic unused_rr_valid;
-        logic unused_ii_valid;
-
-        hx_qr_mul #(
-            .AWidth(RowWidth),
-            .BWidth(RowWidth)
-        ) u_rr_mul (
-            .clk    (clk),
-            .rst_ni (rst_ni),
-            .valid_i(outer_cycle),
-            .a_i    (x_re_q[i]),
-            .b_i    (x_re_q[j]),
-            .valid_o(unused_rr_valid),
-            .prod_o (outer_rr)
-        );
-
-        hx_qr_mul #(
-            .AWidth(RowWidth),
-            .BWidth(RowWidth)
-        ) u_ii_mul (
-            .clk    (clk),
-            .rst_ni (rst_ni),
-            .valid_i(outer_cycle),
-            .a_i    (x_im_q[i]),
-            .b_i    (x_im_q[j]),
-            .valid_o(unused_ii_valid),
-            .prod_o (outer_ii)
-        );
-
-        // The imaginary part of a diagonal term is zero, so only off-diagonal entries form it.
-        if (j > i) begin : g_cross
-          logic unused_ri_valid;
-          logic unused_ir_valid;
-
-          hx_qr_mul #(
-              .AWidth(RowWidth),
-              .BWidth(RowWidth)
-          ) u_ri_mul (
-              .clk    (clk),
-              .rst_ni (rst_ni),
-              .valid_i(outer_cycle),
-              .a_i    (x_re_q[i]),
-              .b_i    (x_im_q[j]),
-              .valid_o(unused_ri_valid),
-              .prod_o (outer_ri)
-          );
-
-          hx_qr_mul #(
-              .AWidth(RowWidth),
-              .BWidth(RowWidth)
-          ) u_ir_mul (
-              .clk    (clk),
-              .rst_ni (rst_ni),
-              .valid_i(outer_cycle),
-              .a_i    (x_im_q[i]),
-              .b_i    (x_re_q[j]),
-              .valid_o(unused_ir_valid),
-              .prod_o (outer_ir)
-          );
-        end else begin : g_no_cross
-          assign outer_ri = '0;
-          assign outer_ir = '0;
+        if (i == j) begin : g_diag
+          assign update_re = diag_update[i];
+          assign update_im = '0;
+          assign update = first_update;
+        end else begin : g_off
+          localparam int unsigned Index = hx_off_index(i, j);
+          assign update_re = off_update_re[Index];
+          assign update_im = off_update_im[Index];
+          assign update = (Index < OffDiag / 2) ? first_update : second_update;
         end
 
-        assign sum_re = (OuterWidth + 1)'(outer_rr) + (OuterWidth + 1)'(outer_ii)
-            + (OuterWidth + 1)'(2 ** 13);
-        assign sum_im = (OuterWidth + 1)'(outer_ri) - (OuterWidth + 1)'(outer_ir)
-            + (OuterWidth + 1)'(2 ** 13);
-
-        always_ff @(posedge clk) begin
-          if (step_active && (cycle_q == CycSum)) begin
-            update_re_q <= UpdateWidth'(sum_re >>> 14);
-            update_im_q <= UpdateWidth'(sum_im >>> 14);
-          end
-        end
-
-        assign diff_re = (UpdateWidth + 1)'(a_re_q[i][j]) - (UpdateWidth + 1)'(update_re_q);
-        assign diff_im = (UpdateWidth + 1)'(a_im_q[i][j]) - (UpdateWidth + 1)'(update_im_q);
-        assign both_remaining = remaining_q[i] && remaining_q[j];
+        assign diff_re = (UpdateWidth + 1)'(a_re_q[i][j]) - (UpdateWidth + 1)'(update_re);
+        assign diff_im = (UpdateWidth + 1)'(a_im_q[i][j]) - (UpdateWidth + 1)'(update_im);
 
         always_ff @(posedge clk) begin
           if (load) begin
@@ -471,7 +420,7 @@ module hx_qr_factor
               a_re_q[i][j] <= '0;
               a_im_q[i][j] <= '0;
             end
-          end else if (step_active && (cycle_q == CycUpdate) && both_remaining) begin
+          end else if (update && remaining_q[i] && remaining_q[j]) begin
             a_re_q[i][j] <= saturate_a(diff_re);
             a_im_q[i][j] <= saturate_a(diff_im);
           end
@@ -558,6 +507,14 @@ module hx_qr_factor
       res_o
   ))
   else $error("hx_qr_factor: result changed while held");
+
+  a_schur_first_aligned :
+  assert property (@(posedge clk) disable iff (!rst_ni) first_update |-> first_done)
+  else $error("hx_qr_factor: Schur terms of the first pass are late");
+
+  a_schur_second_aligned :
+  assert property (@(posedge clk) disable iff (!rst_ni) second_update |-> second_done)
+  else $error("hx_qr_factor: Schur terms of the second pass are late");
 
   a_pivot_remaining :
   assert property (@(posedge clk) disable iff (!rst_ni) select_cycle |-> remaining_q[pivot])

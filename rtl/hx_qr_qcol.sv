@@ -29,7 +29,7 @@ module hx_qr_qcol
   localparam int unsigned AccWidth = 48;
   localparam int unsigned ResidualWidth = 24;
   localparam int unsigned ScaledWidth = ResidualWidth + RootWidth + 1;
-  localparam int unsigned LastTerm = MaxStreams - 1;
+  localparam int unsigned LastTerm = MaxStreams - 2;  // the last column needs seven terms
 
   // Cycles of a column
   localparam logic [3:0] CntResidual = 4'd10;
@@ -163,13 +163,32 @@ module hx_qr_qcol
     logic signed [AccWidth-1:0] acc_re_q;
     logic signed [AccWidth-1:0] acc_im_q;
 
+    logic signed [TermWidth:0] term_re_q;
+    logic signed [TermWidth:0] term_im_q;
+    logic term_ready_q;
+
+    always_ff @(posedge clk) begin
+      if (term_done) begin
+        term_re_q <= (TermWidth + 1)'(prod_rr) - (TermWidth + 1)'(prod_ii);
+        term_im_q <= (TermWidth + 1)'(prod_ri) + (TermWidth + 1)'(prod_ir);
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_ni) begin
+      if (!rst_ni) begin
+        term_ready_q <= 1'b0;
+      end else begin
+        term_ready_q <= term_done;
+      end
+    end
+
     always_ff @(posedge clk) begin
       if (active_q && (count_q == '0)) begin
         acc_re_q <= AccWidth'(h_q[pivot_q][a].i) <<< 21;
         acc_im_q <= AccWidth'(h_q[pivot_q][a].q) <<< 21;
-      end else if (term_done) begin
-        acc_re_q <= acc_re_q - AccWidth'(prod_rr) + AccWidth'(prod_ii);
-        acc_im_q <= acc_im_q - AccWidth'(prod_ri) - AccWidth'(prod_ir);
+      end else if (term_ready_q) begin
+        acc_re_q <= acc_re_q - AccWidth'(term_re_q);
+        acc_im_q <= acc_im_q - AccWidth'(term_im_q);
       end
     end
 

@@ -1,7 +1,7 @@
 QR_DIR := dv/unit/qr
 QR_BUILD := build/unit/qr
 QR_RTL := $(addprefix $(CURDIR)/rtl/,hx_pkg.sv hx_qr_tables.sv hx_qr_mul.sv hx_qr_rsqrt.sv hx_qr_gram.sv \
-  hx_qr_qcol.sv hx_qr_out.sv hx_qr_factor.sv hx_qr.sv)
+  hx_qr_qcol.sv hx_qr_schur.sv hx_qr_out.sv hx_qr_factor.sv hx_qr.sv)
 QR_CPP := $(addprefix $(CURDIR)/,$(QR_DIR)/tb_qr.cpp $(QR_DIR)/qr_ref.cpp dv/model/hx_pack.cpp)
 QR_SEEDS ?= 1 2
 
