@@ -116,7 +116,8 @@ tree_test                 bundles against single vectors, K cap, SIC lists,
                           hard decision, ascending PEDs out of the tree
 model_check.py            full-K decisions against exhaustive ML on 2x2 QPSK
                           and 16-QAM, QR order and accuracy against
-                          double-precision sorted MMSE QR, κ on 1,000 8x8
+                          double-precision sorted MMSE QR on Rayleigh and
+                          Kronecker-correlated channels, κ on 1,000 8x8
                           channels
 ========================  ======================================================
 
@@ -143,6 +144,7 @@ Measured results
 figure                                        target           measured        make target
 ============================================  ===============  ==============  ===============
 κ within a factor of two of SVD, 10,000 8x8   95%              99.76%          ``kappa``
+κ, 1,000 8x8 correlated (ρ = 0.7)             (none)           98.8%           ``kappa``
 2x2 QPSK full K against ML, 3,200 vectors     equal            0 beyond        ``model-check``
                                                                0.25σ², 11
                                                                near ties
@@ -150,7 +152,7 @@ figure                                        target           measured        m
                                                                0.25σ², worst
                                                                1.38σ²
 QR R, worst error against floating point      (none stated)    3.5e-4          ``model-check``
-QR Q1^H, worst error against floating point   (none stated)    1.2e-4          ``model-check``
+QR Q1^H, worst error against floating point   (none stated)    1.4e-4          ``model-check``
 8x8 16-QAM, K = 10, gap at BER 10^-2          0.5 dB           0.01 dB         ``ber``
 4x4 256-QAM, K = 10, gap at BER 10^-2         0.5 dB           2.05 dB         ``ber``
 noise-free 1024-QAM vectors, 60               all correct      14 wrong        ``model-check``

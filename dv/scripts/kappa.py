@@ -21,6 +21,9 @@ def main():
     print(f"estimate / SVD: median {np.median(ratio):.3f}, 5th percentile "
           f"{np.percentile(ratio, 5):.3f}, 95th percentile {np.percentile(ratio, 95):.3f}")
     print(f"saturated at the maximum code: {np.sum(est >= 255.99)}")
+    corr_within, _, _ = model_check.kappa_ratio(rng, 1000, rho=0.7)
+    print(f"correlated channels (exponential rho 0.7 at both ends), 1,000: "
+          f"{100 * corr_within:.2f}% within a factor of two")
     ok = within >= 0.95
     print(f"{'PASS' if ok else 'FAIL'}: kappa within a factor of two of SVD on "
           f"{100 * within:.2f}% of channels (target 95%)")

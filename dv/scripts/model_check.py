@@ -62,14 +62,18 @@ def ml_equality(rng, mod, channels, vectors, snr_db):
 
 def qr_accuracy(rng, channels):
     """Model R and Q1^H against double-precision sorted MMSE QR of the same
-    quantized inputs, on channels whose pivot choices are not near ties."""
+    quantized inputs, on Rayleigh and Kronecker-correlated channels whose
+    pivot choices are not near ties."""
     worst_r = worst_q = 0.0
     order_wrong = compared = 0
     for n in range(1, 9):
-        for _ in range(channels):
+        for trial in range(channels):
             m = int(rng.integers(n, 9))
             sigma2 = 10 ** rng.uniform(-2.5, 0)
-            h = fl.rayleigh(rng, m, n)
+            if trial % 2:
+                h = fl.kronecker(rng, m, n, rho_rx=0.7, rho_tx=0.5)
+            else:
+                h = fl.rayleigh(rng, m, n)
             hq, _ = quantized(h, np.zeros((1, m)))
             sq = hx_cli.sigma2_code(sigma2) / 2**18
             perm, r, q1 = fl.sorted_mmse_qr(hq, sq)
@@ -106,12 +110,13 @@ def near_tie(h, sigma2, margin=0.02):
     return False
 
 
-def kappa_ratio(rng, channels):
-    """Fraction of random 8x8 channels whose model kappa is within a factor
-    of two of the SVD value."""
+def kappa_ratio(rng, channels, rho=None):
+    """Fraction of random 8x8 channels (Rayleigh, or Kronecker-correlated with
+    exponential rho) whose model kappa is within a factor of two of the SVD
+    value."""
     jobs, exact = [], []
     for _ in range(channels):
-        h = fl.rayleigh(rng, 8, 8)
+        h = fl.rayleigh(rng, 8, 8) if rho is None else fl.kronecker(rng, 8, 8, rho, rho)
         hq, _ = quantized(h, np.zeros((1, 8)))
         jobs.append(hx_cli.job_text(hq, None, 0.1, [1] * 8, command="cond"))
         exact.append(fl.condition_number(hq))
