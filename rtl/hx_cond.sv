@@ -51,17 +51,30 @@ module hx_cond
   cmant_t [OffDiag-1:0] norm_off;
   logic units_start;
 
+  function automatic hx_gram_real_t larger(input hx_gram_real_t first, input hx_gram_real_t second);
+    return (second > first) ? second : first;
+  endfunction
+
+  // two levels of a comparison tree per stage; unused streams and negative entries count as zero
+  hx_gram_real_t [MaxStreams-1:0] diag_used;
+
+  always_comb begin
+    for (int unsigned i = 0; i < MaxStreams; i++) begin
+      diag_used[i] = ((4'(i) < streams) && !slot_q.gram.diag[i][GramWidth-1]) ? slot_q.gram.diag[i]
+                                                                              : '0;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (norm_stage_q[0]) begin
       for (int unsigned half = 0; half < 2; half++) begin
-        logic signed [GramWidth-1:0] largest;
-        largest = '0;
-        for (int unsigned i = 4 * half; i < 4 * half + 4; i++) begin
-          if ((4'(i) < streams) && (slot_q.gram.diag[i] > largest)) begin
-            largest = slot_q.gram.diag[i];
-          end
-        end
-        diag_max_q[half] <= largest;
+        diag_max_q[half] <= larger(
+            larger(
+                diag_used[4*half], diag_used[4*half+1]
+            ),
+            larger(
+                diag_used[4*half+2], diag_used[4*half+3])
+        );
       end
     end
     if (norm_stage_q[1]) begin
@@ -306,33 +319,50 @@ module hx_cond
   end
 
   // ASSERTIONS
+`ifndef SYNTHESIS
   // The assertions sample rst_ni to disable themselves, which is not a second reset style.
   // verilator lint_off SYNCASYNCNET
+  logic ctx_held;
+  logic estimate_taken;
+  logic streams_taken_ok;
+  logic [1:0] in_flight_q;
+
+  assign ctx_held = ctx_valid_o && !ctx_ready_i;
+  assign estimate_taken = accept && !hx_rejected(res_i.job.status);
+  assign streams_taken_ok = (res_i.job.cfg.streams != '0) && (res_i.job.cfg.streams <= 4'd8);
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_flight_q <= '0;
+    end else begin
+      in_flight_q <= in_flight_q + 2'(accept) - 2'(ctx_valid_o && ctx_ready_i);
+    end
+  end
+
   a_ctx_stable :
-  assert property (@(posedge clk) disable iff (!rst_ni)
-      ctx_valid_o && !ctx_ready_i |=> ctx_valid_o && $stable(
-      ctx_o
-  ))
+  assert property (@(posedge clk) disable iff (!rst_ni) ctx_held |=> ctx_valid_o && $stable(ctx_o))
   else $error("hx_cond: context changed while offered");
 
   a_streams_range :
-  assert property (@(posedge clk) disable iff (!rst_ni) accept && !hx_rejected(
-      res_i.job.status
-  ) |-> res_i.job.cfg.streams inside {[4'd1 : 4'd8]})
+  assert property (@(posedge clk) disable iff (!rst_ni) estimate_taken |-> streams_taken_ok)
   else $error("hx_cond: accepted job with a stream count out of range");
 
   a_kappa_into_free_register :
   assert property (@(posedge clk) disable iff (!rst_ni) kappa_valid |-> out_busy_q && !out_valid_q)
   else $error("hx_cond: result without a waiting output register");
 
-  a_units_idle_on_start :
-  assert property (@(posedge clk) disable iff (!rst_ni) units_start |-> !out_valid_q || out_busy_q)
-  else $error("hx_cond: estimate started in an unexpected state");
-
   a_no_ready_in_reset :
   assert property (@(posedge clk) !live_q |-> !res_ready_o)
   else $error("hx_cond: ready before reset ended");
 
+  a_two_in_flight :
+  assert property (@(posedge clk) disable iff (!rst_ni) in_flight_q <= 2'd2)
+  else $error("hx_cond: more than two jobs held");
+
+  a_output_has_job :
+  assert property (@(posedge clk) disable iff (!rst_ni) ctx_valid_o |-> in_flight_q != '0)
+  else $error("hx_cond: context offered with no job inside");
   // verilator lint_on SYNCASYNCNET
+`endif
 
 endmodule

@@ -412,6 +412,7 @@ module hx_cond_chol
   end
 
   // ASSERTIONS
+`ifndef SYNTHESIS
   // The assertions sample rst_ni to disable themselves, which is not a second reset style.
   // verilator lint_off SYNCASYNCNET
   a_start_idle :
@@ -436,5 +437,6 @@ module hx_cond_chol
   else $error("hx_cond_chol: non-positive diagonal in R0");
 
   // verilator lint_on SYNCASYNCNET
+`endif
 
 endmodule

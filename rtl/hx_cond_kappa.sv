@@ -51,18 +51,28 @@ module hx_cond_kappa
   exp_t top_x1_q, top_y1_q;
   exp_t top_x, top_y;
 
-  always_comb begin
-    top_x = ex_i[0];
-    top_y = ey_i[0];
-    for (int unsigned k = 1; k < MaxStreams; k++) begin
-      if ((4'(k) < streams_i) && (ex_i[k] > top_x)) begin
-        top_x = ex_i[k];
-      end
-      if ((4'(k) < streams_i) && (ey_i[k] > top_y)) begin
-        top_y = ey_i[k];
-      end
+  function automatic exp_t larger(input exp_t first, input exp_t second);
+    return (second > first) ? second : first;
+  endfunction
+
+  // exponents of unused streams are replaced by that of stream 0, which is always used
+  function automatic exp_t largest(input exp_t [MaxStreams-1:0] exponents,
+                                   input logic [3:0] streams);
+    exp_t [MaxStreams-1:0] used;
+    for (int unsigned k = 0; k < MaxStreams; k++) begin
+      used[k] = (4'(k) < streams) ? exponents[k] : exponents[0];
     end
-  end
+    return larger(
+        larger(
+            larger(used[0], used[1]), larger(used[2], used[3])
+        ),
+        larger(
+            larger(used[4], used[5]), larger(used[6], used[7]))
+    );
+  endfunction
+
+  assign top_x = largest(ex_i, streams_i);
+  assign top_y = largest(ey_i, streams_i);
 
   always_ff @(posedge clk) begin
     if (start_i) begin
@@ -141,7 +151,7 @@ module hx_cond_kappa
 
   // NORMALISE
   mant_t ma5_q, mc5_q, mx5_q, my5_q;
-  exp_t e_sum5_q;
+  exp_t e_base5_q, ea5_q, ec5_q, enx5_q, eny5_q;
   logic degenerate5_q;
   exp_t ea, ec, enx, eny;
 
@@ -158,7 +168,11 @@ module hx_cond_kappa
       mc5_q <= norm_mant(wide_t'({1'b0, cr4_q}), ec);
       mx5_q <= norm_mant(wide_t'({1'b0, nx4_q}), enx);
       my5_q <= norm_mant(wide_t'({1'b0, ny4_q}), eny);
-      e_sum5_q <= e_base4_q + ea + eny - ec - enx;
+      e_base5_q <= e_base4_q;
+      ea5_q <= ea;
+      ec5_q <= ec;
+      enx5_q <= enx;
+      eny5_q <= eny;
       degenerate5_q <= (ar4_q <= 0) || (cr4_q == '0) || (nx4_q == '0) || (ny4_q == '0);
     end
   end
@@ -177,7 +191,7 @@ module hx_cond_kappa
     if (valid_q[4]) begin
       p6_q <= OpWidth'(p_full >> 16);
       q6_q <= OpWidth'(q_full >> 16);
-      e6_q <= e_sum5_q;
+      e6_q <= e_base5_q + ea5_q + eny5_q - ec5_q - enx5_q;
       degenerate6_q <= degenerate5_q;
     end
   end
@@ -295,6 +309,7 @@ module hx_cond_kappa
   assign valid_o = valid_q[Stages-1];
 
   // ASSERTIONS
+`ifndef SYNTHESIS
   // The assertions sample rst_ni to disable themselves, which is not a second reset style.
   // verilator lint_off SYNCASYNCNET
   a_root_aligned :
@@ -306,5 +321,6 @@ module hx_cond_kappa
   else $error("hx_cond_kappa: singular channel without the maximum code");
 
   // verilator lint_on SYNCASYNCNET
+`endif
 
 endmodule

@@ -208,7 +208,7 @@ module hx_cond_power
 
   // RAYLEIGH QUOTIENT
   prod_t [MaxStreams-1:0][3:0] ray_q;  // v9.re*v10.re, v9.im*v10.im, v9.re^2, v9.im^2
-  sum_t [1:0][1:0] ray_part_q;
+  sum_t [MaxStreams/2-1:0][1:0] ray_part_q;
   logic [2:0] ray_stage_q;
 
   always_ff @(posedge clk) begin
@@ -224,23 +224,19 @@ module hx_cond_power
 
   always_ff @(posedge clk) begin
     if (ray_stage_q[1]) begin
-      for (int unsigned half = 0; half < 2; half++) begin
-        ray_part_q[half][0] <= sum_t'(ray_q[4*half][0]) + sum_t'(ray_q[4*half][1])
-                             + sum_t'(ray_q[4*half+1][0]) + sum_t'(ray_q[4*half+1][1])
-                             + sum_t'(ray_q[4*half+2][0]) + sum_t'(ray_q[4*half+2][1])
-                             + sum_t'(ray_q[4*half+3][0]) + sum_t'(ray_q[4*half+3][1]);
-        ray_part_q[half][1] <= sum_t'(ray_q[4*half][2]) + sum_t'(ray_q[4*half][3])
-                             + sum_t'(ray_q[4*half+1][2]) + sum_t'(ray_q[4*half+1][3])
-                             + sum_t'(ray_q[4*half+2][2]) + sum_t'(ray_q[4*half+2][3])
-                             + sum_t'(ray_q[4*half+3][2]) + sum_t'(ray_q[4*half+3][3]);
+      for (int unsigned pair = 0; pair < MaxStreams / 2; pair++) begin
+        ray_part_q[pair][0] <= sum_t'(ray_q[2*pair][0]) + sum_t'(ray_q[2*pair][1])
+                             + sum_t'(ray_q[2*pair+1][0]) + sum_t'(ray_q[2*pair+1][1]);
+        ray_part_q[pair][1] <= sum_t'(ray_q[2*pair][2]) + sum_t'(ray_q[2*pair][3])
+                             + sum_t'(ray_q[2*pair+1][2]) + sum_t'(ray_q[2*pair+1][3]);
       end
     end
   end
 
   always_ff @(posedge clk) begin
     if (ray_stage_q[2]) begin
-      ar_o <= ray_part_q[0][0] + ray_part_q[1][0];
-      cr_o <= ray_part_q[0][1] + ray_part_q[1][1];
+      ar_o <= ray_part_q[0][0] + ray_part_q[1][0] + ray_part_q[2][0] + ray_part_q[3][0];
+      cr_o <= ray_part_q[0][1] + ray_part_q[1][1] + ray_part_q[2][1] + ray_part_q[3][1];
     end
   end
 
@@ -308,6 +304,7 @@ module hx_cond_power
   end
 
   // ASSERTIONS
+`ifndef SYNTHESIS
   // The assertions sample rst_ni to disable themselves, which is not a second reset style.
   // verilator lint_off SYNCASYNCNET
   a_start_idle :
@@ -319,5 +316,6 @@ module hx_cond_power
   else $error("hx_cond_power: stream count out of range");
 
   // verilator lint_on SYNCASYNCNET
+`endif
 
 endmodule

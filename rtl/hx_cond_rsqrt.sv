@@ -107,6 +107,7 @@ module hx_cond_rsqrt
   assign valid_o = valid_q[3];
 
   // ASSERTIONS
+`ifndef SYNTHESIS
   // The assertions sample rst_ni to disable themselves, which is not a second reset style.
   // verilator lint_off SYNCASYNCNET
   a_positive :
@@ -122,5 +123,6 @@ module hx_cond_rsqrt
   else $error("hx_cond_rsqrt: Newton difference negative");
 
   // verilator lint_on SYNCASYNCNET
+`endif
 
 endmodule
