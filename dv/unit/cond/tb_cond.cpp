@@ -24,7 +24,8 @@ enum class Shape { kRayleigh, kCorrelated, kZeroColumn, kTwinColumns, kTiny, kLa
 
 struct Job {
   hx::QrRes res;
-  hx::Ctx expected;
+  hx::Ctx expected;  // the model's
+  hx::Ctx reference;  // the testbench's own reading of doc/cond.rst
   double true_kappa = 0.0;  // SVD of the quantised H, 0 for a rejected job
 };
 
@@ -149,23 +150,26 @@ void print_ctx_diff(const hx::Ctx& got, const hx::Ctx& want) {
 class Bench {
  public:
   explicit Bench(uint64_t seed) : rng_(seed) {
+    // a falling edge on rst_ni, so the asynchronous reset acts before the first clock
     top_.clk = 0;
-    top_.rst_ni = 0;
+    top_.rst_ni = 1;
     top_.res_valid_i = 0;
     top_.ctx_ready_i = 0;
+    top_.eval();
+    top_.rst_ni = 0;
     top_.eval();
   }
 
   ~Bench() { top_.final(); }
 
-  void reset(int cycles) {
+  bool reset(int cycles) {
     top_.rst_ni = 0;
-    for (int i = 0; i < cycles; ++i) {
-      tick_checked_reset();
-    }
+    bool ok = true;
+    for (int i = 0; i < cycles; ++i) ok = tick_checked_reset() && ok;
     top_.rst_ni = 1;
     pending_.clear();
     expected_.clear();
+    return ok;
   }
 
   // One clock cycle; returns false on a failure.
@@ -191,6 +195,12 @@ class Bench {
         ok = false;
       } else {
         const Job& want = expected_.front();
+        if (!(want.reference == want.expected)) {
+          std::printf("FAIL: job %ld (streams %d), the model and the testbench reference disagree\n",
+                      delivered_count_, want.res.job.cfg.streams);
+          print_ctx_diff(want.reference, want.expected);
+          ok = false;
+        }
         if (!(got == want.expected)) {
           std::printf("FAIL: job %ld (streams %d) mismatch at cycle %ld\n", delivered_count_,
                       want.res.job.cfg.streams, cycle_);
@@ -294,7 +304,8 @@ class Bench {
 };
 
 Job finish(Job job) {
-  job.expected = cond_ref::cond(job.res);
+  job.expected = hx::cond(job.res);
+  job.reference = cond_ref::cond(job.res);
   return job;
 }
 
@@ -341,7 +352,6 @@ int main(int argc, char** argv) {
   }
 
   Bench bench(options.seed);
-  bench.reset(4);
   bool ok = true;
   int failures = 0;
   auto check = [&](bool result, const char* name) {
@@ -349,6 +359,7 @@ int main(int argc, char** argv) {
     if (!result) ++failures;
     ok = ok && result;
   };
+  check(bench.reset(4), "ports quiet during reset");
 
   // directed: singular, rejected, every size
   {
@@ -359,6 +370,23 @@ int main(int argc, char** argv) {
       bench.push(finish(make_job(bench.rng(), streams, 8, Shape::kRayleigh, true)));
     }
     check(bench.run(quiet), "directed sizes, zero columns and rejected jobs");
+  }
+
+  // threshold at, just below and just above the estimate
+  {
+    Options quiet;
+    for (int i = 0; i < 4; ++i) {
+      Job base = make_job(bench.rng(), 8 - i, 8, Shape::kCorrelated, false);
+      uint16_t kappa = hx::cond(base.res).kappa;
+      for (int offset : {-1, 0, 1}) {
+        Job job = base;
+        job.res.job.cfg.kappa_th = uint16_t(std::clamp(int(kappa) + offset, 0, 0xFFFF));
+        job.res.job.cfg.k_low = 3;
+        job.res.job.cfg.k_high = 14;
+        bench.push(finish(job));
+      }
+    }
+    check(bench.run(quiet), "kappa threshold edges");
   }
 
   // random mix with backpressure on both sides
