@@ -201,23 +201,49 @@ mod code  Es      C      C / 2¹⁶
 Pipeline
 --------
 
-The estimator holds two jobs: one being estimated and one being finished.
+The estimator holds two jobs, one in the estimate stage and one in the
+finishing stage, and each stage takes one job at a time. Every pipeline
+stage holds one multiplier of at most 18x18 bits, or two adds.
 
-- A job is taken when the estimate stage is empty. The Gram matrix is
-  normalised into both copies of A, and the column scaling runs over the
-  job's R one column a cycle.
-- The power unit computes z one row a cycle for n > 4 and two rows a cycle
-  for n ≤ 4, on 32 multipliers. Each iteration ends with the OR of the
-  magnitudes, the leading-one search and the shift, so an iteration takes
-  n + 5 cycles, or ⌈n/2⌉ + 5.
-- The Cholesky unit takes one step per pivot. Only the next pivot's row of
-  the trailing update lies on the step-to-step path, so the other rows are
-  updated behind it. The forward solve follows each step a few cycles
-  behind on its own lanes, and the backward solve uses the same lanes
-  once the last pivot is known.
-- When both units have finished, the job moves to the finish pipeline
-  (block sums, normalisations, the final reciprocal square root, κ and
-  chan_k) once the output register is free. ctx_o is driven from that
-  register.
+- A job is taken when the estimate stage is empty. Two cycles find dmax
+  and gs, and a third writes A into the power unit and the Cholesky unit,
+  which start together. The column scaling runs beside them over the job's
+  R, one column a cycle, on 15 multipliers.
+- The power unit forms z one row a cycle for n > 4, and one pair of rows a
+  cycle for n ≤ 4, on 32 multipliers. A row takes a multiply stage and two
+  adder stages, the OR of the magnitudes is collected as rows are written,
+  and one cycle finds the exponent and shifts the whole vector. An
+  iteration therefore takes n + 3 cycles, or ⌈n/2⌉ + 3, and the Rayleigh
+  sums take three more after the tenth.
+- The Cholesky unit takes eight cycles a pivot: the reciprocal square root
+  (four stages), the row of R0 (two), and the trailing row k+1 (two). The
+  other trailing rows are issued one a cycle behind row k+1, so they are
+  written before the next step reads them. The forward solve of step k
+  runs in the same eight cycles on eight complex lanes. The backward solve
+  then takes four cycles a row on the same lanes.
+- When both units have finished and the output register is free, the job
+  moves to the finishing pipeline (14 cycles), which forms the block sums,
+  the normalisations, the final reciprocal square root, kappa and chan_k.
+  ctx_o is driven from the output register until it is taken.
 
-A pipeline stage holds one multiplier of at most 18x18 bits, or two adds.
+A rejected job skips both units and the column scaling. res_ready_o is low
+while rst_ni is low and in the first cycle after it rises.
+
+Results
+-------
+
+Measured by the unit testbench (``make test-cond``) with no backpressure.
+Latency runs from the cycle res_i is taken to the cycle ctx_o is first
+offered. Interval is the largest spacing of back-to-back jobs.
+
+=======  ========  =========  ===========
+streams  latency   interval   budget
+=======  ========  =========  ===========
+8        132       118        160
+4        72        58         80
+2        62        48         80
+=======  ========  =========  ===========
+
+Against the SVD of the quantised channel, the estimate was within a factor
+of two on 499 of 500 random 8x8 Rayleigh channels in the unit test
+(seed 1), and on 9,974 of 10,000 in ``make kappa-rtl`` (seed 2).
