@@ -88,11 +88,14 @@ module hx_llr
     masked = index & ~(5'h1F << bits);
     gray   = masked ^ (masked >> 1);
     label  = '0;
-    for (int unsigned t = 0; t < 5; t++) begin
-      if (t < 32'(bits)) begin
-        label[t] = gray[32'(bits)-1-t];
-      end
-    end
+    case (bits)
+      3'd1: label[0:0] = gray[0:0];
+      3'd2: label[1:0] = {gray[0], gray[1]};
+      3'd3: label[2:0] = {gray[0], gray[1], gray[2]};
+      3'd4: label[3:0] = {gray[0], gray[1], gray[2], gray[3]};
+      3'd5: label[4:0] = {gray[0], gray[1], gray[2], gray[3], gray[4]};
+      default: label = '0;
+    endcase
     return label;
   endfunction
 
@@ -141,7 +144,6 @@ module hx_llr
   meta_t meta_d;
 
   always_comb begin
-    logic [Pairs-1:0] pair_on;
     logic [2:0] bits;
     logic [4:0] label_i;
     logic [4:0] label_q;
@@ -164,8 +166,10 @@ module hx_llr
     member_plane_d = '0;
     weight_d = '0;
 
+    // Pairs of members past the bundle's count are left in, because those
+    // members never have a candidate. This keeps the member count off the
+    // weight adders.
     for (int unsigned pair = 0; pair < Pairs; pair++) begin
-      pair_on[pair] = pair_valid[pair] && ({1'b0, pair_member[pair]} < leaf_bnd_i.members);
       bits = hx_mod_bits(pair_mod[pair]);
 
       // the odd position of a pair is the I axis, the even one the Q axis
@@ -174,7 +178,7 @@ module hx_llr
       block = (10'(label_q) << bits) | 10'(label_i);
       mask = ~(10'h3FF << {bits, 1'b0});
 
-      if (pair_on[pair]) begin
+      if (pair_valid[pair]) begin
         masked   = block & mask;
         labels_d = labels_d | (plane_t'(masked) << pair_dest[pair]);
         used_d   = used_d | (plane_t'(mask) << pair_dest[pair]);
@@ -188,7 +192,7 @@ module hx_llr
       term_i = TermTable[pair_mod[pair]][leaf_rec_i.path[2*pair+1]];
       term_q = TermTable[pair_mod[pair]][leaf_rec_i.path[2*pair]];
       for (int unsigned member = 0; member < Members; member++) begin
-        if (pair_on[pair] && (32'(pair_member[pair]) == member)) begin
+        if (pair_valid[pair] && (32'(pair_member[pair]) == member)) begin
           weight_d[member] = weight_d[member] + weight_t'(term_i) + weight_t'(term_q);
         end
       end

@@ -165,7 +165,14 @@ module hx_out
       keep = ~(keep_t'('1) << bytes_left);
     end
 
-    vector_data = head.llr[beat*BeatBytes+:BeatBytes];
+    case (beat)
+      3'd0: vector_data = head.llr[0*BeatBytes+:BeatBytes];
+      3'd1: vector_data = head.llr[1*BeatBytes+:BeatBytes];
+      3'd2: vector_data = head.llr[2*BeatBytes+:BeatBytes];
+      3'd3: vector_data = head.llr[3*BeatBytes+:BeatBytes];
+      3'd4: vector_data = head.llr[4*BeatBytes+:BeatBytes];
+      default: vector_data = '0;
+    endcase
     for (int unsigned lane = 0; lane < BeatBytes; lane++) begin
       if (!keep[lane]) begin
         vector_data[lane*8+:8] = '0;
