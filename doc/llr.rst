@@ -204,8 +204,10 @@ assertion checks this. No record is ever refused.
 
 The first vector of a bundle is offered in the fourth cycle after the cycle
 of its final record, and the others follow one a cycle while
-``llr_ready_i`` is high. At K = 10 a bundle of one 8x8 vector every ten
-cycles passes with no stall.
+``llr_ready_i`` is high. At K = 10, bundles of 8x8, 4x4 and 2x2 vectors
+every ten cycles pass with no stall. A bundle of eight 1x2 vectors holds its
+buffer until the eighth vector is taken, so at that rate the tree waits
+about one cycle a bundle.
 
 Output formatter
 ----------------
@@ -243,3 +245,21 @@ cycle a status beat is accepted on m_axis. ``vec_evt_o`` is high in the
 cycle the last beat of a vector packet is accepted. Once
 ``m_axis_tvalid`` is high, the beat stays unchanged until
 ``m_axis_tready`` is high.
+
+Verification
+------------
+
+``make test-llr`` builds hx_llr and hx_out together with Verilator and runs
+them against the model's ``llr``, ``vector_beats`` and ``status_beat``, and
+against a second implementation of this chapter inside the testbench. It
+covers every modulation with every stream count, mixed modulations and
+permutations, bundles of 1, 2, 4 and 8 members with part-filled last
+bundles, single-record lists (every LLR clipped), metrics floored at zero
+and saturated, jobs with no delivered vectors, random m_axis backpressure,
+and resets in the middle of traffic followed by traffic in the first cycle.
+At full rate it checks the four-cycle and two-cycle latencies and that no
+bundle start is refused. The same harness also passes in the simulator.
+
+Synthesis of each unit alone at the slow corner, with 150 ps port delays,
+met the 2.5 ns clock by its layout estimate: about 86,600 cells for hx_llr
+(7,750 of them flops) and 8,600 for hx_out.

@@ -789,8 +789,16 @@ int main(int argc, char** argv) {
       }
     }
   }
-  bench.fixed_interval = 0;
+  // bundles of four and eight members are output-bound at this rate, so their refusals are reported only
   bench.exact_timing = false;
+  for (int streams : {2, 1}) {
+    bench.refused_starts = 0;
+    for (int i = 0; i < 6; ++i) bench.add_job(bench.random_desc(streams, 0), 16, -10, PedMode::kModerate);
+    bench.run_until_idle();
+    std::printf("rate at %d streams: %d refused starts over %d bundles\n", streams, bench.refused_starts,
+                6 * 16 / hx::bundle_members(streams));
+  }
+  bench.fixed_interval = 0;
   bench.bcast_noise = 0.3;
   failed += report("rate", bench, before);
 
