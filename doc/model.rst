@@ -125,9 +125,9 @@ An ML decision counts as equal when the model picks the ML symbol vector, or
 one whose ML metric ‖y − Hs‖² exceeds the minimum by at most 0.25σ². The
 model's metric resolution is σ²/32 at the reset LLR scale, and the tree
 rounds distances to 2^-7, so exact ties below that cannot be resolved.
-``qr.rst`` gives no error bound. We check R within 2^-9 and Q1^H within
-2^-11 of floating point, on channels where no two pivot candidates lie
-within 2% of each other.
+We hold R to 2^-9 and HP − Q1 R to 2^-8, the limits of ``qr.rst``, and
+Q1^H to 2^-11, tighter than its 2^-10. Only channels where no two pivot
+candidates lie within 2% of each other are compared.
 
 ``make kappa`` runs the κ estimate over 10,000 random 8x8 Rayleigh channels
 against the SVD value. ``make ber`` measures uncoded BER of the fixed-point
@@ -151,8 +151,9 @@ figure                                        target           measured        m
 2x2 16-QAM full K against ML, 3,200 vectors   equal            121 beyond      ``model-check``
                                                                0.25σ², worst
                                                                1.38σ²
-QR R, worst error against floating point      (none stated)    3.5e-4          ``model-check``
-QR Q1^H, worst error against floating point   (none stated)    1.4e-4          ``model-check``
+QR R, worst error against floating point      2^-9             3.5e-4          ``model-check``
+QR Q1^H, worst error against floating point   2^-11            1.4e-4          ``model-check``
+QR, worst entry of HP − Q1 R                  2^-8             5.1e-4          ``model-check``
 8x8 16-QAM, K = 10, gap at BER 10^-2          0.5 dB           0.01 dB         ``ber``
 4x4 256-QAM, K = 10, gap at BER 10^-2         0.5 dB           2.05 dB         ``ber``
 noise-free 1024-QAM vectors, 60               all correct      14 wrong        ``model-check``

@@ -53,7 +53,7 @@ std::vector<Candidate> candidates(const SlotDesc& desc, const std::vector<Record
       int bits = mod_bits(mod);
       int pam = pam_size(mod);
       for (int axis = 0; axis < 2; ++axis) {
-        int u = rec.path[m * levels + levels - 1 - (2 * i + axis)];
+        int u = rec.path[m * levels + levels - 1 - (2 * i + axis)] & (pam - 1);
         int64_t s = 2 * u - (pam - 1);
         w_sum += s * s * kInvEnergy[mod];
         int gray = u ^ (u >> 1);

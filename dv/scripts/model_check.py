@@ -64,7 +64,7 @@ def qr_accuracy(rng, channels):
     """Model R and Q1^H against double-precision sorted MMSE QR of the same
     quantized inputs, on Rayleigh and Kronecker-correlated channels whose
     pivot choices are not near ties."""
-    worst_r = worst_q = 0.0
+    worst_r = worst_q = worst_hq = 0.0
     order_wrong = compared = 0
     for n in range(1, 9):
         for trial in range(channels):
@@ -85,11 +85,14 @@ def qr_accuracy(rng, channels):
                     continue
                 worst_r = max(worst_r, np.max(np.abs(job["r"] - np.triu(r))))
                 worst_q = max(worst_q, np.max(np.abs(job["qh"] - q1.conj().T)))
+                product = job["qh"].conj().T @ job["r"]
+                worst_hq = max(worst_hq, np.max(np.abs(hq[:, job["perm"]] - product)))
     check(order_wrong == 0, f"QR order equals floating point on {compared} channels "
           f"({order_wrong} differ)")
-    # qr.rst rounds R to 2^-11 and Q1^H to 2^-14 after 2^-16 internal steps
+    # qr.rst states 2^-9 for R, 2^-10 for Q1^H and 2^-8 for HP - Q1 R; Q1^H is held to 2^-11
     check(worst_r <= 2.0**-9, f"QR R within 2^-9 of floating point (worst {worst_r:.2e})")
     check(worst_q <= 2.0**-11, f"QR Q1^H within 2^-11 of floating point (worst {worst_q:.2e})")
+    check(worst_hq <= 2.0**-8, f"QR HP - Q1 R within 2^-8 (worst {worst_hq:.2e})")
 
 
 def near_tie(h, sigma2, margin=0.02):
