@@ -537,6 +537,11 @@ module hx_llr
       leaf_valid_i |-> leaf_bnd_i.members >= 4'd1 && leaf_bnd_i.members <= 4'(Members))
   else $error("hx_llr: member count out of range");
 
+  a_bundle_fits :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      leaf_valid_i |-> 32'(leaf_bnd_i.members) * 32'(leaf_bnd_i.levels) <= MaxLevels)
+  else $error("hx_llr: bundle needs more engine positions than exist");
+
   a_first_record_full :
   assert property (@(posedge clk) disable iff (!rst_ni)
       leaf_valid_i && leaf_first_i |-> present_d == Members'((1 << leaf_bnd_i.members) - 1))

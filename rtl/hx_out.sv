@@ -265,6 +265,11 @@ module hx_out
       |-> started_q + 7'd1 == eoj_i.delivered)
   else $error("hx_out: job_end on a vector that is not the job's last");
 
+  a_closed_job_complete :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      eoj_valid_i && closed_q && !in_packet_q |-> started_q == eoj_i.delivered)
+  else $error("hx_out: job closed by job_end before its delivered count");
+
   a_quiet_in_reset :
   assert property (@(posedge clk) !rst_ni |-> !m_axis_tvalid && !llr_ready_o && !eoj_ready_o)
   else $error("hx_out: a port is live in reset");
