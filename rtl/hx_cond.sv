@@ -175,9 +175,12 @@ module hx_cond
         im = '0;
         if (3'(row) == scale_col_q[2:0]) begin
           re = slot_q.r.diag[row];
-        end else if (3'(row) < scale_col_q[2:0]) begin
-          re = slot_q.r.off[hx_off_index(row, 32'(scale_col_q[2:0]))].i;
-          im = slot_q.r.off[hx_off_index(row, 32'(scale_col_q[2:0]))].q;
+        end
+        for (int unsigned col = row + 1; col < MaxStreams; col++) begin
+          if (3'(col) == scale_col_q[2:0]) begin
+            re = slot_q.r.off[hx_off_index(row, col)].i;
+            im = slot_q.r.off[hx_off_index(row, col)].q;
+          end
         end
         scale_re_q[row] <= re * $signed({1'b0, factor});
         scale_im_q[row] <= im * $signed({1'b0, factor});
