@@ -1,0 +1,470 @@
+// Job front end: packet parser, header checks, channel buffer and end-of-job queue.
+module hx_front
+  import hx_pkg::*;
+#(
+    parameter int unsigned EojDepth = 32
+) (
+    input  logic                   clk,
+    input  logic                   rst_ni,
+    input  logic     [InWidth-1:0] s_axis_tdata,
+    input  logic                   s_axis_tvalid,
+    output logic                   s_axis_tready,
+    input  logic                   s_axis_tlast,
+    input  logic                   in_en_i,
+    input  hx_cfg_t  [NumSets-1:0] sets_i,
+    output logic                   take_valid_o,
+    output hx_set_t                take_set_o,
+    output logic                   chan_valid_o,
+    input  logic                   chan_ready_i,
+    output hx_chan_t               chan_o,
+    output logic                   vec_valid_o,
+    input  logic                   vec_ready_i,
+    output hx_vec_t                vec_o,
+    output logic                   eoj_valid_o,
+    input  logic                   eoj_ready_i,
+    output hx_eoj_t                eoj_o,
+    output logic                   hdr_evt_o
+);
+
+  localparam int unsigned NumBanks = 2;
+  localparam int unsigned EojCreditWidth = $clog2(EojDepth + 1);
+  localparam int unsigned BankCreditWidth = $clog2(NumBanks + 1);
+  localparam int unsigned MaxField = 8;
+
+  typedef enum logic [2:0] {
+    PkHeader,
+    PkChannel,
+    PkNoise,
+    PkVector,
+    PkDrop
+  } parse_e;
+
+  // header beat fields kept for the acceptance cycle
+  typedef struct packed {
+    hx_set_t set;
+    hx_count_t count;
+    hx_group_t group;
+    logic reserved;  // a reserved bit is set
+    logic last;  // TLAST came on the header
+  } header_t;
+
+  typedef hx_cplx16_t [MaxStreams-1:0][MaxAntennas-1:0] hx_hmat_t;
+
+  // BEAT ACCEPTANCE
+  parse_e state_q;
+  logic   alive_q;
+  logic   bank_room;
+  logic   eoj_room;
+  logic   vec_room;
+  logic   beat;
+  logic   beat_last;
+
+  always_comb begin
+    unique case (state_q)
+      PkHeader: s_axis_tready = alive_q && in_en_i && bank_room && eoj_room;
+      PkVector: s_axis_tready = alive_q && vec_room;
+      default:  s_axis_tready = alive_q;
+    endcase
+  end
+
+  assign beat = s_axis_tvalid && s_axis_tready;
+  assign beat_last = beat && s_axis_tlast;
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      alive_q <= 1'b0;
+    end else begin
+      alive_q <= 1'b1;
+    end
+  end
+
+  // HEADER CAPTURE
+  header_t header_q;
+  logic header_pending_q;
+  logic header_beat;
+
+  assign header_beat = beat && (state_q == PkHeader);
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      header_q <= '0;
+      header_pending_q <= 1'b0;
+    end else begin
+      header_pending_q <= header_beat;
+      if (header_beat) begin
+        header_q.set <= s_axis_tdata[2:0];
+        header_q.count <= s_axis_tdata[14:8];
+        header_q.group <= s_axis_tdata[31:16];
+        header_q.reserved <= (|s_axis_tdata[7:3]) || s_axis_tdata[15] || (|s_axis_tdata[255:32]);
+        header_q.last <= s_axis_tlast;
+      end
+    end
+  end
+
+  // HEADER CHECKS
+  // The named set is checked in the cycle after the header beat, against the
+  // set as it stands then. That is the cycle the reference is taken, so a
+  // commit in the same cycle is refused and the job keeps the old fields.
+  hx_cfg_t named;
+  logic shape_bad;
+  hx_status_e header_status;
+  hx_job_t header_job;
+  hx_tag_t tag_q;
+
+  function automatic logic k_bad(input hx_k_t k);
+    return (k == '0) || (k > hx_k_t'(MaxK));
+  endfunction
+
+  always_comb begin
+    named = sets_i[header_q.set];
+
+    shape_bad = (named.streams == '0) || (named.streams > 4'(MaxField))
+        || (named.antennas < named.streams) || (named.antennas > 4'(MaxField))
+        || k_bad(named.k_fixed) || k_bad(named.k_low) || k_bad(named.k_high) ||
+        k_bad(named.k_gamma_low) || k_bad(named.k_gamma_mid) || k_bad(named.k_gamma_high);
+    for (int s = 0; s < MaxStreams; s++) begin
+      if ((4'(s) < named.streams) && (named.mod[s] > Mod1024)) begin
+        shape_bad = 1'b1;
+      end
+    end
+
+    if (!named.enable) begin
+      header_status = StDisabled;
+    end else if ((header_q.count == '0) || (header_q.count > hx_count_t'(MaxVectors))) begin
+      header_status = StCount;
+    end else if (header_q.reserved) begin
+      header_status = StReserved;
+    end else if (shape_bad) begin
+      header_status = StShape;
+    end else if (header_q.last) begin
+      header_status = StShort;
+    end else begin
+      header_status = StOk;
+    end
+
+    header_job = '0;
+    header_job.tag = tag_q;
+    header_job.set = header_q.set;
+    header_job.group = header_q.group;
+    header_job.declared = header_q.count;
+    header_job.status = header_status;
+    header_job.holds_ref = (header_status == StOk);
+    if (header_status == StOk) begin
+      header_job.cfg = named;
+    end
+  end
+
+  assign take_valid_o = header_pending_q && (header_status == StOk);
+  assign take_set_o = header_q.set;
+  assign hdr_evt_o = header_pending_q;
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tag_q <= '0;
+    end else if (header_pending_q) begin
+      tag_q <= tag_q + 1'b1;
+    end
+  end
+
+  // CURRENT JOB
+  hx_job_t job_q;
+  hx_job_t job_now;
+  hx_job_t job_next;
+  logic rejected_now;
+  logic [2:0] column_q;
+  hx_count_t vcount_q;
+  logic overlong_q;
+  logic last_column;
+  logic last_declared;
+  hx_sigma2_t noise;
+
+  assign job_now = header_pending_q ? header_job : job_q;
+  assign rejected_now = hx_rejected(job_now.status);
+  assign last_column = ({1'b0, column_q} == (job_now.cfg.streams - 4'd1));
+  assign last_declared = ((vcount_q + 1'b1) == job_now.declared);
+  assign noise = s_axis_tdata[Sigma2Width-1:0];
+
+  always_comb begin
+    job_next = job_now;
+    if (beat_last && (state_q == PkChannel) && !rejected_now) begin
+      job_next.status = StShort;
+    end
+    if (beat && (state_q == PkNoise)) begin
+      if (s_axis_tlast) begin
+        job_next.status = StShort;
+      end else if (noise < Sigma2Min) begin
+        job_next.sigma2 = Sigma2Min;
+        job_next.sigma2_clamped = 1'b1;
+      end else begin
+        job_next.sigma2 = noise;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      job_q <= '0;
+    end else begin
+      job_q <= job_next;
+    end
+  end
+
+  // PARSER
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= PkHeader;
+      column_q <= '0;
+      vcount_q <= '0;
+      overlong_q <= 1'b0;
+    end else if (beat) begin
+      unique case (state_q)
+        PkHeader: begin
+          column_q <= '0;
+          vcount_q <= '0;
+          overlong_q <= 1'b0;
+          state_q <= s_axis_tlast ? PkHeader : PkChannel;
+        end
+        PkChannel: begin
+          if (s_axis_tlast) begin
+            state_q <= PkHeader;
+          end else if (rejected_now) begin
+            state_q <= PkDrop;
+          end else if (last_column) begin
+            state_q <= PkNoise;
+          end else begin
+            column_q <= column_q + 1'b1;
+          end
+        end
+        PkNoise: begin
+          state_q <= s_axis_tlast ? PkHeader : PkVector;
+        end
+        PkVector: begin
+          vcount_q <= vcount_q + 1'b1;
+          if (s_axis_tlast) begin
+            state_q <= PkHeader;
+          end else if (last_declared) begin
+            state_q <= PkDrop;
+            overlong_q <= 1'b1;
+          end
+        end
+        PkDrop: begin
+          if (s_axis_tlast) begin
+            state_q <= PkHeader;
+          end
+        end
+        default: state_q <= PkHeader;
+      endcase
+    end
+  end
+
+  // CHANNEL BUFFER
+  hx_hmat_t [NumBanks-1:0] bank_h_q;
+  hx_job_t [NumBanks-1:0] bank_job_q;
+  logic [NumBanks-1:0] bank_full_q;
+  logic [BankCreditWidth-1:0] bank_credit_q;
+  logic fill_bank_q;  // bank the next header claims
+  logic cur_bank_q;  // bank of the packet being parsed
+  logic out_bank_q;  // bank offered to QR
+  logic column_write;
+  logic complete;
+  logic chan_take;
+
+  assign bank_room = (bank_credit_q != '0);
+  assign column_write = beat && (state_q == PkChannel) && !rejected_now;
+  assign complete = (header_pending_q && hx_rejected(
+      header_status
+  )) || (column_write && s_axis_tlast) || (beat && (state_q == PkNoise));
+  assign chan_take = chan_valid_o && chan_ready_i;
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bank_full_q <= '0;
+      bank_credit_q <= BankCreditWidth'(NumBanks);
+      fill_bank_q <= 1'b0;
+      cur_bank_q <= 1'b0;
+      out_bank_q <= 1'b0;
+    end else begin
+      if (header_beat) begin
+        fill_bank_q <= !fill_bank_q;
+        cur_bank_q  <= fill_bank_q;
+      end
+      bank_credit_q <= bank_credit_q - BankCreditWidth'(header_beat) + BankCreditWidth'(chan_take);
+      if (complete) begin
+        bank_full_q[cur_bank_q] <= 1'b1;
+      end
+      if (chan_take) begin
+        bank_full_q[out_bank_q] <= 1'b0;
+        out_bank_q <= !out_bank_q;
+      end
+    end
+  end
+
+  // channel data and descriptors need no reset, because a bank is offered only once complete
+  always_ff @(posedge clk) begin
+    if (column_write) begin
+      bank_h_q[cur_bank_q][column_q] <= s_axis_tdata;
+    end
+    if (complete) begin
+      bank_job_q[cur_bank_q] <= job_next;
+    end
+  end
+
+  // Columns past the stream count, antennas past the antenna count and every
+  // column of a rejected job leave as zero.
+  hx_job_t out_job;
+
+  assign out_job = bank_job_q[out_bank_q];
+  assign chan_valid_o = bank_full_q[out_bank_q];
+
+  always_comb begin
+    chan_o.job = out_job;
+    for (int c = 0; c < MaxStreams; c++) begin
+      for (int a = 0; a < MaxAntennas; a++) begin
+        if (!hx_rejected(
+                out_job.status
+            ) && (4'(c) < out_job.cfg.streams) && (4'(a) < out_job.cfg.antennas)) begin
+          chan_o.h[c][a] = bank_h_q[out_bank_q][c][a];
+        end else begin
+          chan_o.h[c][a] = '0;
+        end
+      end
+    end
+  end
+
+  // RAW VECTOR BUFFER
+  hx_vec_t vec_in;
+  logic vec_write;
+
+  assign vec_write = beat && (state_q == PkVector);
+
+  always_comb begin
+    vec_in.tag = job_now.tag;
+    vec_in.job_end = s_axis_tlast || last_declared;
+    for (int a = 0; a < MaxAntennas; a++) begin
+      vec_in.y[a] = (4'(a) < job_now.cfg.antennas) ? s_axis_tdata[32*a+:32] : '0;
+    end
+  end
+
+  hx_front_rawbuf u_rawbuf (
+      .clk       (clk),
+      .rst_ni    (rst_ni),
+      .wr_valid_i(vec_write),
+      .wr_ready_o(vec_room),
+      .wr_data_i (vec_in),
+      .rd_valid_o(vec_valid_o),
+      .rd_ready_i(vec_ready_i),
+      .rd_data_o (vec_o)
+  );
+
+  // END-OF-JOB QUEUE
+  // The record is pushed the cycle after the packet's last beat. By then a
+  // header-only packet has passed its checks, and the next header, if any,
+  // is still waiting for its own.
+  logic end_q;
+  hx_status_e end_status_q;
+  hx_count_t end_delivered_q;
+  logic [EojCreditWidth-1:0] eoj_credit_q;
+  hx_eoj_t eoj_in;
+  logic eoj_full;
+  logic eoj_empty;
+  logic eoj_take;
+  logic [EojCreditWidth-1:0] eoj_count;
+
+  assign eoj_room = (eoj_credit_q != '0);
+  assign eoj_take = eoj_valid_o && eoj_ready_i;
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      end_q <= 1'b0;
+      end_status_q <= StOk;
+      end_delivered_q <= '0;
+      eoj_credit_q <= EojCreditWidth'(EojDepth);
+    end else begin
+      end_q <= beat_last;
+      if (beat_last) begin
+        end_status_q <= StOk;
+        end_delivered_q <= '0;
+        if (state_q == PkVector) begin
+          end_status_q <= last_declared ? StOk : StTruncated;
+          end_delivered_q <= vcount_q + 1'b1;
+        end else if ((state_q == PkDrop) && overlong_q) begin
+          end_status_q <= StOverlong;
+          end_delivered_q <= vcount_q;
+        end
+      end
+      eoj_credit_q <= eoj_credit_q - EojCreditWidth'(header_beat) + EojCreditWidth'(eoj_take);
+    end
+  end
+
+  always_comb begin
+    eoj_in.tag = job_now.tag;
+    eoj_in.set = job_now.set;
+    eoj_in.group = job_now.group;
+    eoj_in.status = hx_rejected(job_now.status) ? job_now.status : end_status_q;
+    eoj_in.declared = job_now.declared;
+    eoj_in.delivered = end_delivered_q;
+    eoj_in.holds_ref = job_now.holds_ref;
+    eoj_in.sigma2_clamped = job_now.sigma2_clamped;
+  end
+
+  hx_fifo #(
+      .T(hx_eoj_t),
+      .Depth(EojDepth)
+  ) u_eoj (
+      .clk   (clk),
+      .rst_ni(rst_ni),
+      .push  (end_q),
+      .wdata (eoj_in),
+      .full  (eoj_full),
+      .pop   (eoj_take),
+      .rdata (eoj_o),
+      .empty (eoj_empty),
+      .count (eoj_count)
+  );
+
+  assign eoj_valid_o = !eoj_empty;
+
+  // ASSERTIONS
+  a_ready_after_reset :
+  assert property (@(posedge clk) !alive_q |-> !s_axis_tready)
+  else $error("hx_front: s_axis_tready high before reset ended");
+
+  a_chan_held :
+  assert property (@(posedge clk) disable iff (!rst_ni) chan_valid_o && !chan_ready_i |=> chan_valid_o && $stable(
+      chan_o
+  ))
+  else $error("hx_front: channel dropped or changed before it was taken");
+
+  a_vec_held :
+  assert property (@(posedge clk) disable iff (!rst_ni) vec_valid_o && !vec_ready_i |=> vec_valid_o && $stable(
+      vec_o
+  ))
+  else $error("hx_front: vector dropped or changed before it was taken");
+
+  a_eoj_held :
+  assert property (@(posedge clk) disable iff (!rst_ni) eoj_valid_o && !eoj_ready_i |=> eoj_valid_o && $stable(
+      eoj_o
+  ))
+  else $error("hx_front: end-of-job record dropped or changed before it was taken");
+
+  a_bank_credit :
+  assert property (@(posedge clk) disable iff (!rst_ni) bank_credit_q <= BankCreditWidth'(NumBanks))
+  else $error("hx_front: channel bank credit out of range");
+
+  a_complete_free_bank :
+  assert property (@(posedge clk) disable iff (!rst_ni) complete |-> !bank_full_q[cur_bank_q])
+  else $error("hx_front: completed a bank that was still full");
+
+  a_eoj_credit :
+  assert property (@(posedge clk) disable iff (!rst_ni) 32'(eoj_credit_q) + 32'(eoj_count) <= EojDepth)
+  else $error("hx_front: end-of-job credit out of range");
+
+  a_eoj_room :
+  assert property (@(posedge clk) disable iff (!rst_ni) end_q |-> !eoj_full)
+  else $error("hx_front: end-of-job queue overrun");
+
+  a_take_once :
+  assert property (@(posedge clk) disable iff (!rst_ni) take_valid_o |-> hdr_evt_o)
+  else $error("hx_front: reference taken without a header");
+
+endmodule
