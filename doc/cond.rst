@@ -32,7 +32,7 @@ ctx_ready_i  in     logic            context taken when both are high
 ctx_o        out    hx_ctx_t         context, one per job in order
 ===========  =====  ===============  ========================================
 
-Jobs leave in the order they arrive. res_ready_o is low while rst_ni is low.
+Jobs leave in the order they arrive.
 
 Outputs
 -------
@@ -234,16 +234,18 @@ Results
 
 Measured by the unit testbench (``make test-cond``) with no backpressure.
 Latency runs from the cycle res_i is taken to the cycle ctx_o is first
-offered. Interval is the largest spacing of back-to-back jobs.
+offered, and the interval is the largest spacing of back-to-back jobs. Both
+budgets are 160 cycles at 8x8, and the interval budget is 80 cycles for
+four streams or fewer.
 
-=======  ========  =========  ===========
-streams  latency   interval   budget
-=======  ========  =========  ===========
-8        132       118        160
-4        72        58         80
-2        62        48         80
-=======  ========  =========  ===========
+=======  ===============  ================
+streams  latency, cycles  interval, cycles
+=======  ===============  ================
+8        132              118
+4        72               58
+2        62               48
+=======  ===============  ================
 
 Against the SVD of the quantised channel, the estimate was within a factor
-of two on 499 of 500 random 8x8 Rayleigh channels in the unit test
+of two on 500 of 500 random 8x8 Rayleigh channels in the unit test
 (seed 1), and on 9,974 of 10,000 in ``make kappa-rtl`` (seed 2).
