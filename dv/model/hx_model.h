@@ -68,6 +68,8 @@ constexpr int kBndBits = 27;
 constexpr int kLlrVecBits = 662;
 constexpr int kStatBits = 25;
 constexpr int kErrBits = 31;
+constexpr int kCfgReqBits = 44;
+constexpr int kCfgRspBits = 41;
 
 constexpr int words_for(int bits) { return (bits + 31) / 32; }
 
@@ -270,6 +272,24 @@ struct Err {
 inline bool operator==(const Cplx& a, const Cplx& b) { return a.i == b.i && a.q == b.q; }
 inline bool operator!=(const Cplx& a, const Cplx& b) { return !(a == b); }
 
+// Register block to configuration sets
+struct CfgReq {
+  bool stg_write = false;
+  bool commit = false;
+  uint8_t word = 0;
+  uint32_t wdata = 0;
+  bool rd_set = false;
+  uint8_t rd_index = 0;
+  uint8_t rd_word = 0;
+};
+
+// Configuration sets to register block
+struct CfgRsp {
+  uint32_t rdata = 0;
+  bool refused = false;
+  uint8_t locked = 0;
+};
+
 // BIT FIELDS
 // Words are little-endian 32-bit words, as Verilator holds a packed value
 // (VlWide for more than 64 bits, m_storage order). Bit 0 is the LSB of word 0.
@@ -299,6 +319,8 @@ Words pack(const Bundle&);
 Words pack(const LlrVec&);
 Words pack(const Stat&);
 Words pack(const Err&);
+Words pack(const CfgReq&);
+Words pack(const CfgRsp&);
 
 void unpack(const uint32_t* words, Cfg&);
 void unpack(const uint32_t* words, Job&);
@@ -318,6 +340,8 @@ void unpack(const uint32_t* words, Bundle&);
 void unpack(const uint32_t* words, LlrVec&);
 void unpack(const uint32_t* words, Stat&);
 void unpack(const uint32_t* words, Err&);
+void unpack(const uint32_t* words, CfgReq&);
+void unpack(const uint32_t* words, CfgRsp&);
 
 // Equality of the packed form
 #define HX_EQUALITY(T)                \
@@ -341,6 +365,8 @@ HX_EQUALITY(Bundle)
 HX_EQUALITY(LlrVec)
 HX_EQUALITY(Stat)
 HX_EQUALITY(Err)
+HX_EQUALITY(CfgReq)
+HX_EQUALITY(CfgRsp)
 #undef HX_EQUALITY
 
 template <class T>

@@ -303,6 +303,24 @@ void visit(V& v, S& e) {
   v.u(e.group, 16);
 }
 
+template <class V, class S, EnableFor<S, CfgReq> = 0>
+void visit(V& v, S& r) {
+  v.u(r.stg_write, 1);
+  v.u(r.commit, 1);
+  v.u(r.word, 3);
+  v.u(r.wdata, 32);
+  v.u(r.rd_set, 1);
+  v.u(r.rd_index, 3);
+  v.u(r.rd_word, 3);
+}
+
+template <class V, class S, EnableFor<S, CfgRsp> = 0>
+void visit(V& v, S& r) {
+  v.u(r.rdata, 32);
+  v.u(r.refused, 1);
+  v.u(r.locked, kNumSets);
+}
+
 template <class T>
 int width_of() {
   Sizer sizer;
@@ -358,6 +376,8 @@ HX_PACK(Bundle)
 HX_PACK(LlrVec)
 HX_PACK(Stat)
 HX_PACK(Err)
+HX_PACK(CfgReq)
+HX_PACK(CfgRsp)
 
 #undef HX_PACK
 

@@ -20,7 +20,9 @@ module hx_pack_probe
     input  hx_llr_vec_t          llr_vec_i,
     input  hx_stat_t             stat_i,
     input  hx_err_t              err_i,
-    output logic          [31:0] bits_o     [18],
+    input  hx_cfg_req_t          cfg_req_i,
+    input  hx_cfg_rsp_t          cfg_rsp_i,
+    output logic          [31:0] bits_o     [20],
     output logic          [63:0] probe_o    [32]
 );
 
@@ -43,6 +45,8 @@ module hx_pack_probe
   assign bits_o[15] = $bits(hx_llr_vec_t);
   assign bits_o[16] = $bits(hx_stat_t);
   assign bits_o[17] = $bits(hx_err_t);
+  assign bits_o[18] = $bits(hx_cfg_req_t);
+  assign bits_o[19] = $bits(hx_cfg_rsp_t);
 
   // NAMED FIELDS
   assign probe_o[0] = 64'({cfg_i.mod[5], cfg_i.kappa_th, cfg_i.llr_clip});
@@ -69,7 +73,12 @@ module hx_pack_probe
   assign probe_o[21] = 64'({llr_vec_i.llr[41], stat_i.nodes, stat_i.k_sum});
   assign probe_o[22] = 64'({err_i.status, err_i.tag, err_i.set, err_i.group});
   assign probe_o[23] = 64'({job_i.cfg.mod[0], job_i.holds_ref, job_i.declared});
-  for (genvar i = 24; i < 32; i++) begin : gen_unused
+  assign probe_o[24] = 64'({cfg_req_i.commit, cfg_req_i.wdata, cfg_req_i.rd_word});
+  assign probe_o[25] = 64'({
+    cfg_req_i.stg_write, cfg_req_i.word, cfg_req_i.rd_set, cfg_req_i.rd_index
+  });
+  assign probe_o[26] = 64'({cfg_rsp_i.rdata, cfg_rsp_i.refused, cfg_rsp_i.locked});
+  for (genvar i = 27; i < 32; i++) begin : gen_unused
     assign probe_o[i] = '0;
   end
 

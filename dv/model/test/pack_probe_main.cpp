@@ -45,10 +45,9 @@ void expect(const char* what, uint64_t got, uint64_t want) {
 int main() {
   Vhx_pack_probe probe;
   std::mt19937 rng(7);
-  const int widths[18] = {kCfgBits,      kJobBits,   kEojBits,  kChanBits,     kRMatBits,
-                          kGramBits,     kQrResBits, kCtxBits,  kSlotDescBits, kBcastBits,
-                          kDoneBits,     kDispatchBits, kVecBits, kRecBits,    kBndBits,
-                          kLlrVecBits,   kStatBits,  kErrBits};
+  const int widths[20] = {kCfgBits,  kJobBits,      kEojBits, kChanBits,   kRMatBits,     kGramBits,   kQrResBits,
+                          kCtxBits,  kSlotDescBits, kBcastBits, kDoneBits, kDispatchBits, kVecBits,    kRecBits,
+                          kBndBits,  kLlrVecBits,   kStatBits, kErrBits,   kCfgReqBits,   kCfgRspBits};
 
   for (int trial = 0; trial < 200; ++trial) {
     auto cfg = random_struct<Cfg>(rng);
@@ -67,6 +66,8 @@ int main() {
     auto lv = random_struct<LlrVec>(rng);
     auto st = random_struct<Stat>(rng);
     auto err = random_struct<Err>(rng);
+    auto req = random_struct<CfgReq>(rng);
+    auto rsp = random_struct<CfgRsp>(rng);
 
     drive(probe.cfg_i, pack(cfg));
     drive(probe.job_i, pack(job));
@@ -84,12 +85,14 @@ int main() {
     drive(probe.llr_vec_i, pack(lv));
     drive(probe.stat_i, pack(st));
     drive(probe.err_i, pack(err));
+    drive(probe.cfg_req_i, pack(req));
+    drive(probe.cfg_rsp_i, pack(rsp));
     probe.eval();
 
     if (trial == 0)
-      for (int i = 0; i < 18; ++i) expect("width", probe.bits_o[i], widths[i]);
+      for (int i = 0; i < 20; ++i) expect("width", probe.bits_o[i], widths[i]);
 
-    uint64_t want[24] = {
+    uint64_t want[27] = {
         Cat()(cfg.mod[5], 3)(cfg.kappa_th, 16)(cfg.llr_clip, 7).value,
         Cat()(cfg.enable, 1)(cfg.k_gamma_mid, 5)(cfg.ltv, 24).value,
         Cat()(job.tag, 8)(job.sigma2, 24)(job.cfg.htv, 24).value,
@@ -114,8 +117,11 @@ int main() {
         Cat()(lv.llr[41], 8)(st.nodes, 10)(st.k_sum, 9).value,
         Cat()(err.status, 4)(err.tag, 8)(err.set, 3)(err.group, 16).value,
         Cat()(job.cfg.mod[0], 3)(job.holds_ref, 1)(job.declared, 7).value,
+        Cat()(req.commit, 1)(req.wdata, 32)(req.rd_word, 3).value,
+        Cat()(req.stg_write, 1)(req.word, 3)(req.rd_set, 1)(req.rd_index, 3).value,
+        Cat()(rsp.rdata, 32)(rsp.refused, 1)(rsp.locked, 8).value,
     };
-    for (int i = 0; i < 24; ++i) {
+    for (int i = 0; i < 27; ++i) {
       char name[32];
       std::snprintf(name, sizeof name, "probe %d", i);
       expect(name, probe.probe_o[i], want[i]);

@@ -54,6 +54,8 @@ int main() {
   round_trip<LlrVec>("hx_llr_vec_t", kLlrVecBits, rng);
   round_trip<Stat>("hx_stat_t", kStatBits, rng);
   round_trip<Err>("hx_err_t", kErrBits, rng);
+  round_trip<CfgReq>("hx_cfg_req_t", kCfgReqBits, rng);
+  round_trip<CfgRsp>("hx_cfg_rsp_t", kCfgRspBits, rng);
 
   Cfg reset;
   Words w = pack(reset);
