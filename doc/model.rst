@@ -114,7 +114,9 @@ detector_test             reset values, register access rules, staging and
 tree_test                 bundles against single vectors, K cap, SIC lists,
                           PED saturation, zero columns, LLR signs against the
                           hard decision, ascending PEDs out of the tree
-model_check.py            full-K decisions against exhaustive ML on 2x2 QPSK
+model_check.py            the double-precision K-best at full K against
+                          exhaustive ML, full-K decisions against exhaustive
+                          ML on 2x2 QPSK
                           and 16-QAM, QR order and accuracy against
                           double-precision sorted MMSE QR on Rayleigh and
                           Kronecker-correlated channels, κ on 1,000 8x8
@@ -146,14 +148,14 @@ figure                                        target           measured        m
 κ within a factor of two of SVD, 10,000 8x8   95%              99.76%          ``kappa``
 κ, 1,000 8x8 correlated (ρ = 0.7)             (none)           98.8%           ``kappa``
 2x2 QPSK full K against ML, 3,200 vectors     equal            0 beyond        ``model-check``
-                                                               0.25σ², 11
+                                                               0.25σ², 12
                                                                near ties
-2x2 16-QAM full K against ML, 3,200 vectors   equal            121 beyond      ``model-check``
+2x2 16-QAM full K against ML, 3,200 vectors   equal            141 beyond      ``model-check``
                                                                0.25σ², worst
-                                                               1.38σ²
+                                                               2.02σ²
 QR R, worst error against floating point      2^-9             3.5e-4          ``model-check``
-QR Q1^H, worst error against floating point   2^-11            1.4e-4          ``model-check``
-QR, worst entry of HP − Q1 R                  2^-8             5.1e-4          ``model-check``
+QR Q1^H, worst error against floating point   2^-11            2.4e-4          ``model-check``
+QR, worst entry of HP − Q1 R                  2^-8             4.8e-4          ``model-check``
 8x8 16-QAM, K = 10, gap at BER 10^-2          0.5 dB           0.01 dB         ``ber``
 4x4 256-QAM, K = 10, gap at BER 10^-2         0.5 dB           2.05 dB         ``ber``
 noise-free 1024-QAM vectors, 60               all correct      14 wrong        ``model-check``
@@ -166,12 +168,15 @@ The model follows the documents as written, and three of its checks fail on
 two points of the arithmetic.
 
 * The LLR metric of ``llr.rst`` clamps z at zero. The corrected metric
-  PED − σ²‖s_unit‖² equals ‖y − Hs‖² minus the energy of y outside the
-  range of [H; σI], so it is negative for good candidates whenever that
-  energy is larger than their distance. The clamp then gives several
+  PED − σ²‖s_unit‖² equals ‖y − Hs‖² minus the energy of [y; 0] outside
+  the column space of [H; σI], so it is negative for good candidates
+  whenever that energy is larger than their distance. The clamp then gives several
   candidates z = 0, and the lowest record index wins the hard decision. On
-  2x2 16-QAM at 14 dB, 212 of 3,200 decisions differ from ML (121 by more
-  than 0.25σ²). With z kept signed, 46 differ and none by more than 0.15σ².
+  2x2 16-QAM at 14 dB, 247 of 3,200 decisions differ from ML (141 by more
+  than 0.25σ²). With z kept signed, 57 differ and one by more than 0.25σ²
+  (0.29σ²). Note that 16 survivors cannot hold all 256 leaves of 2x2 16-QAM,
+  so a few misses remain at any precision (the double-precision K-best at
+  K = 16 differs from ML on 13 of 12,800 vectors at this SNR).
 * ``tree.rst`` rounds the level residual and R(j,j) to 2^-7 before the
   distance. After column scaling a 1024-QAM diagonal is about 80 codes in
   Q6.11, five after that rounding, so the distance error at the outer symbols

@@ -60,6 +60,21 @@ def ml_equality(rng, mod, channels, vectors, snr_db):
           f"differ, {beyond} by more than {ML_TOLERANCE} sigma^2 (worst {worst:.3f} sigma^2)")
 
 
+def reference_self_check(rng, channels, vectors):
+    """The double-precision K-best at full K, with the bias correction, must
+    equal exhaustive ML, so that the BER reference is the intended detector."""
+    mods = [1, 1]
+    differ = 0
+    for _ in range(channels):
+        h = fl.rayleigh(rng, 2, 2)
+        idx = fl.random_symbols(rng, mods, vectors)
+        y = fl.symbols_unit(mods, idx) @ h.T + fl.awgn(rng, (vectors, 2), 0.05)
+        full = fl.float_kbest_detect(h, y, 0.05, mods, 256)
+        differ += int(np.sum(np.any(full != fl.exhaustive_ml(h, y, mods), axis=(1, 2))))
+    check(differ == 0, f"double-precision K-best at full K equals exhaustive ML on 2x2 16-QAM "
+          f"({differ} of {channels * vectors} differ)")
+
+
 def qr_accuracy(rng, channels):
     """Model R and Q1^H against double-precision sorted MMSE QR of the same
     quantized inputs, on Rayleigh and Kronecker-correlated channels whose
@@ -136,6 +151,7 @@ def main():
     args = parser.parse_args()
     rng = np.random.default_rng(args.seed)
 
+    reference_self_check(rng, channels=20, vectors=64)
     ml_equality(rng, 0, channels=50, vectors=64, snr_db=6)
     ml_equality(rng, 1, channels=50, vectors=64, snr_db=14)
     qr_accuracy(rng, channels=20)
