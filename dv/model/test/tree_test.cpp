@@ -232,6 +232,34 @@ void test_zero_column(std::mt19937& rng) {
   CHECK(q.perm[0] == 2);
 }
 
+// One 16-QAM stream on one antenna of gain g, noise free: both levels see
+// gamma = 0.4 g^2, so g = 1, 2 and 4 land in the low, middle and high bands
+void test_gamma_bands() {
+  const int gains[3] = {1, 2, 4};
+  const uint64_t k_sums[3] = {4 + 10, 4 + 5, 2 + 2};
+  for (int g = 0; g < 3; ++g) {
+    Channel chan;
+    chan.job.cfg.enable = true;
+    chan.job.cfg.streams = 1;
+    chan.job.cfg.antennas = 1;
+    chan.job.cfg.mod.fill(k16Qam);
+    chan.job.cfg.k_policy = kKGamma;
+    chan.job.sigma2 = 16;
+    chan.h[0][0] = Cplx{2048 * gains[g], 0};
+    Setup s;
+    s.ctx = cond(qr(chan));
+    s.desc = slot_desc(s.ctx);
+    s.cols = r_columns(s.desc, s.ctx.r);
+    Vec v;
+    int level = int(std::lround(2048 * gains[g] / std::sqrt(10.0)));
+    v.y[0] = Cplx{level, -3 * level};
+    Run run = detect(s, {v});
+    CHECK(run.stats.decisions == 2);
+    CHECK(run.stats.k_sum == k_sums[g]);
+    CHECK(run.decisions[0].index[0] == 2 && run.decisions[0].index[1] == 0);
+  }
+}
+
 }  // namespace
 
 int main() {
@@ -241,6 +269,7 @@ int main() {
   test_sic(rng);
   test_saturation(rng);
   test_zero_column(rng);
+  test_gamma_bands();
   std::printf("%s: tree and LLR model checks\n", failures ? "FAIL" : "PASS");
   return failures ? 1 : 0;
 }
