@@ -310,9 +310,11 @@ bit only. Their floating-point error was not measured.
 Limitations
 -----------
 
-* Synthesis timing at 400 MHz has not been run on this unit. The variable
-  rounding shifts (a barrel shift, a rounding add and a saturation compare in
-  one stage) are the stages most likely to need a split.
+* Synthesis of hx_qr alone at the slow corner (ASAP7 RVT, 2500 ps, the
+  block's port constraints) estimates the clock met with 14 ps of slack, on
+  the Q1 term combination. It gives 439,261 cells, 50,957 of them registers,
+  and an area of 54,356 in the library's units. Place and route has not been
+  run.
 * The unit holds 140 two-stage multipliers (72 in the Schur outer products
   of hx_qr_schur, 17 on the pivot row, 48 in the Q1 columns and three in the
   reciprocal square roots) and 144 16x16 products in the Gram array.
@@ -321,11 +323,13 @@ Verification
 ------------
 
 ``make test-qr`` builds the unit testbench in ``dv/unit/qr`` with Verilator
-and compares every result field bit for bit with an independent C++
-implementation of this chapter, over random Rayleigh and correlated channels
-for every n from 1 to 8 and m from n to 8, a zero column, σ² at the minimum
-code, full-scale inputs and rejected jobs in between, with random backpressure
-on both sides. It also checks the ordering against a floating-point sorted
+and compares every result field bit for bit with the reference model's QR in
+``dv/model``. The testbench's own implementation of this chapter is compared
+with the model on the same channels. The channels are random Rayleigh and
+correlated channels for every n from 1 to 8 and m from n to 8, a zero
+column, σ² at the minimum code and at zero, full-scale and rank-one inputs,
+and rejected jobs in between, with random backpressure on both sides. The
+testbench also checks the ordering against a floating-point sorted
 MMSE QR on channels whose two least residual norms differ by more than 5% at
 every step, measures latency and interval, and resets the unit with channels
 in flight before offering a channel in the first cycle after the reset.

@@ -253,12 +253,22 @@ class Bench {
   void record_latency(const Item& item) { latencies_.push_back(cycle_ - item.accept_cycle); }
 
   // CHECKS
+  // The reference model's QR is the expected value. The bench's own implementation of the
+  // same chapter is checked beside it, so that a disagreement between the two is seen.
   void check(const Item& item, const hx::QrRes& got) {
-    const hx::QrRes want = qr_ref::fixed(item.channel);
+    const hx::QrRes want = hx::qr(item.channel);
+    const hx::QrRes own = qr_ref::fixed(item.channel);
     ++checked_;
     if (!(got == want)) {
       ++mismatches_;
       if (mismatches_ <= 5) report_diff(item, got, want);
+    }
+    if (!(own == want)) {
+      ++own_mismatches_;
+      if (own_mismatches_ <= 2) {
+        std::printf("the bench's own reference differs from the model:\n");
+        report_diff(item, own, want);
+      }
     }
     if (item.float_check && !hx::rejected(item.channel.job.status)) check_float(item, got);
     ++kind_count_[static_cast<int>(item.kind)];
@@ -344,8 +354,10 @@ class Bench {
   }
 
   bool summary() const {
-    std::printf("qr: %llu results checked bit for bit, %llu mismatches\n", (unsigned long long)checked_,
-                (unsigned long long)mismatches_);
+    std::printf("qr: %llu results checked bit for bit against the model, %llu mismatches\n",
+                (unsigned long long)checked_, (unsigned long long)mismatches_);
+    std::printf("qr: the bench's own reference differs from the model on %llu channels\n",
+                (unsigned long long)own_mismatches_);
     for (int k = 0; k < 7; ++k) {
       std::printf("qr:   %-12s %llu\n", kind_name(static_cast<Kind>(k)), (unsigned long long)kind_count_[k]);
     }
@@ -356,7 +368,7 @@ class Bench {
                 "(limit %.3g), max |HP - Q1 R| %.3g (limit %.3g)\n",
                 (unsigned long long)float_checked_, r_error_, kMaxRError, q_error_, kMaxQError, rec_error_,
                 kMaxRecError);
-    bool ok = mismatches_ == 0 && order_errors_ == 0 && float_checked_ > 0;
+    bool ok = mismatches_ == 0 && own_mismatches_ == 0 && order_errors_ == 0 && float_checked_ > 0;
     ok = ok && r_error_ <= kMaxRError && q_error_ <= kMaxQError && rec_error_ <= kMaxRecError;
     return ok;
   }
@@ -408,6 +420,7 @@ class Bench {
   std::vector<uint64_t> intervals_;
   uint64_t checked_ = 0;
   uint64_t mismatches_ = 0;
+  uint64_t own_mismatches_ = 0;
   uint64_t order_checked_ = 0;
   uint64_t order_errors_ = 0;
   uint64_t near_ties_ = 0;

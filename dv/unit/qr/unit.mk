@@ -2,14 +2,15 @@ QR_DIR := dv/unit/qr
 QR_BUILD := build/unit/qr
 QR_RTL := $(addprefix $(CURDIR)/rtl/,hx_pkg.sv hx_qr_tables.sv hx_qr_mul.sv hx_qr_rsqrt.sv hx_qr_gram.sv \
   hx_qr_qcol.sv hx_qr_schur.sv hx_qr_out.sv hx_qr_factor.sv hx_qr.sv)
-QR_CPP := $(addprefix $(CURDIR)/,$(QR_DIR)/tb_qr.cpp $(QR_DIR)/qr_ref.cpp dv/model/hx_pack.cpp)
+QR_CPP := $(addprefix $(CURDIR)/,$(QR_DIR)/tb_qr.cpp $(QR_DIR)/qr_ref.cpp $(wildcard dv/model/hx_*.cpp))
 QR_SEEDS ?= 1 2
 
 .PHONY: test-qr lint-qr
 
 UNIT_TESTS += test-qr
 
-$(QR_BUILD)/Vhx_qr: $(QR_RTL) $(QR_CPP) $(QR_DIR)/qr_ref.h $(QR_DIR)/lint.vlt dv/model/hx_model.h dv/tb/tb_rng.h
+$(QR_BUILD)/Vhx_qr: $(QR_RTL) $(QR_CPP) $(QR_DIR)/qr_ref.h $(QR_DIR)/lint.vlt $(wildcard dv/model/hx_*.h) \
+    dv/tb/tb_rng.h
 	@mkdir -p $(QR_BUILD)
 	verilator --cc --exe --build --assert -Wall -O2 -CFLAGS "-O2 -std=c++20 \
 	  -I$(CURDIR)/dv/model -I$(CURDIR)/dv/tb -I$(CURDIR)/$(QR_DIR)" \
