@@ -456,7 +456,8 @@ class Detector {
   ApbResult apb_write(uint32_t addr, uint32_t data, uint8_t strb = 0xF);
   ApbResult apb_read(uint32_t addr);
 
-  // s_axis; a beat is offered only while in_ready() holds
+  // s_axis; in_ready() is low only where CTRL.IN_EN holds back a header,
+  // since buffer backpressure is not modelled
   bool in_ready() const;
   void in_beat(const uint32_t words[8], bool last);
 
@@ -471,8 +472,8 @@ class Detector {
 
   // Marks a clock edge. Events between two calls are taken as one cycle in
   // the order input beat, APB access, output beat, which decides the case of
-  // CNT_CLR meeting a counter increment.
-  // Without calls every event is taken as a cycle of its own.
+  // CNT_CLR meeting a counter increment. Without calls every event is taken
+  // as a cycle of its own.
   void next_cycle() {
     cycle_marks_ = true;
     cleared_this_cycle_ = false;
