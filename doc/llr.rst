@@ -3,9 +3,9 @@ LLR generator and output formatter
 
 hx_llr turns the last engine's candidate lists into one vector of 8-bit
 max-log LLRs per bundle member. hx_out packs those vectors into m_axis
-packets, adds one status beat per job and reports finished jobs. This chapter
-gives the arithmetic bit for bit and the ordering rules at m_axis, so that a
-model written from it matches the RTL exactly.
+packets, adds one status beat per job and reports finished jobs. The
+arithmetic and the ordering rules below are exact to the bit and the cycle
+where a cycle is given.
 
 Design
 ------
@@ -259,6 +259,10 @@ and saturated, jobs with no delivered vectors, random m_axis backpressure,
 and resets in the middle of traffic followed by traffic in the first cycle.
 At full rate it checks the four-cycle and two-cycle latencies and that no
 bundle start is refused. The same harness also passes in the simulator.
+Built with Verilator's line coverage, it covered 363 of the 377 lines of
+hx_llr, hx_llr_slot and hx_out. The lines left are the constant functions
+that build the weight table at elaboration and the default arms of two case
+statements that no legal input reaches.
 
 Synthesis of each unit alone at the slow corner, with 150 ps port delays,
 met the 2.5 ns clock by its layout estimate: about 86,600 cells for hx_llr

@@ -12,6 +12,9 @@
 #include "hx_model.h"
 #include "tb_rng.h"
 #include "verilated.h"
+#if VM_COVERAGE
+#include "verilated_cov.h"
+#endif
 
 namespace {
 
@@ -165,6 +168,13 @@ class Bench {
   ~Bench() { dut_->final(); }
 
   int errors() const { return errors_; }
+
+  // coverage builds leave coverage.dat in the working folder
+  void write_coverage() {
+#if VM_COVERAGE
+    context_->coveragep()->write("coverage.dat");
+#endif
+  }
 
   void fail(const std::string& message) {
     ++errors_;
@@ -817,6 +827,7 @@ int main(int argc, char** argv) {
   std::printf("vectors %d, status beats %d, LLR latency %d to %d, first-beat latency max %d, model disagreements %d\n",
               bench.vectors_checked, bench.statuses_checked, bench.llr_latency_min, bench.llr_latency_max,
               bench.out_latency_max, bench.model_disagreements);
+  bench.write_coverage();
   if (failed || bench.errors()) {
     std::printf("test-llr: FAIL (%d errors)\n", bench.errors());
     return 1;
