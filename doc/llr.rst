@@ -260,7 +260,7 @@ and resets in the middle of traffic followed by traffic in the first cycle.
 At full rate it checks the four-cycle and two-cycle latencies and that no
 bundle start is refused. The same harness also passes in the simulator.
 Built with Verilator's line coverage, it covered 363 of the 377 lines of
-hx_llr, hx_llr_slot and hx_out. The lines left are the constant functions
+hx_llr, hx_llr_slot, hx_out, the FIFO wrapper and the testbench top. The lines left are the constant functions
 that build the weight table at elaboration and the default arms of two case
 statements that no legal input reaches.
 
