@@ -258,11 +258,13 @@ bundles, single-record lists (every LLR clipped), metrics floored at zero
 and saturated, jobs with no delivered vectors, random m_axis backpressure,
 and resets in the middle of traffic followed by traffic in the first cycle.
 At full rate it checks the four-cycle and two-cycle latencies and that no
-bundle start is refused. The same harness also passes in the simulator.
+bundle start is refused at 8x8, 4x4 and 2x2. The same harness also passes
+in the simulator.
 Built with Verilator's line coverage, it covered 363 of the 377 lines of
-hx_llr, hx_llr_slot, hx_out, the FIFO wrapper and the testbench top. The lines left are the constant functions
-that build the weight table at elaboration and the default arms of two case
-statements that no legal input reaches.
+hx_llr, hx_llr_slot, hx_out, the FIFO wrapper and the testbench top. The
+lines left are the constant functions that build the weight table at
+elaboration and the default arms of two case statements that no legal input
+reaches.
 
 Synthesis of each unit alone at the slow corner, with 150 ps port delays,
 met the 2.5 ns clock by its layout estimate: about 86,600 cells for hx_llr
