@@ -785,7 +785,7 @@ int main(int argc, char** argv) {
   bench.bcast_noise = 0.0;
   bench.fixed_interval = 10;
   bench.exact_timing = true;
-  for (int streams : {8, 4}) {
+  for (int streams : {8, 4, 2}) {
     for (int mod : {4, 1}) {
       bench.refused_starts = 0;
       for (int i = 0; i < 6; ++i) {
@@ -799,9 +799,9 @@ int main(int argc, char** argv) {
       }
     }
   }
-  // bundles of four and eight members are output-bound at this rate, so their refusals are reported only
+  // a bundle of eight members holds its buffer for eight cycles, so its refusals are reported only
   bench.exact_timing = false;
-  for (int streams : {2, 1}) {
+  for (int streams : {1}) {
     bench.refused_starts = 0;
     for (int i = 0; i < 6; ++i) bench.add_job(bench.random_desc(streams, 0), 16, -10, PedMode::kModerate);
     bench.run_until_idle();
