@@ -60,7 +60,10 @@ root_bnd_o        out  hx_bnd_t        bundle sideband
 
 All three handshakes are plain valid/ready. The offering side holds its item
 stable from the cycle valid rises until the transfer, and valid never
-depends on ready. While rst_ni is low and in the first cycle after it rises,
+depends on ready. vec_ready_o depends on root_ready_i in the same cycle (a
+buffer can be refilled in the cycle its bundle is taken), and
+dispatch_ready_o depends on vec_valid_i and vec_i.job_end (the next job is
+taken in the cycle the last vector is popped). While rst_ni is low and in the first cycle after it rises,
 dispatch_ready_o, vec_ready_o and root_valid_o are low.
 
 Slot capture
@@ -98,7 +101,8 @@ n         B      rows per bundle
 5 to 8    1      n
 ========  =====  =============
 
-A bundle is started in a free buffer by the first vector popped for it. The
+A bundle is started by the first vector popped for it, in a free buffer
+or in one whose bundle the tree takes in the same cycle. The
 bundle closes when any of these holds:
 
 * it has B members;
@@ -165,7 +169,9 @@ Timing
 
 The issue stage takes one row a cycle with no gap between vectors or
 bundles of one job, so a bundle of R rows takes R cycles and the next can
-start in the following cycle. An 8x8 vector or a full bundle is issued in at
+start in the following cycle. Bundles of a single row are the exception.
+Both buffers are then inside the three-stage pipeline, so such bundles
+leave at most one every two cycles. An 8x8 vector or a full bundle is issued in at
 most 8 cycles. A job change costs no cycle when the next job has been
 dispatched by the time the current job's last row is issued, because the
 new slot's top row is read in that cycle.

@@ -175,7 +175,8 @@ module hx_rot
   members_t members_after;
 
   assign limit = bundle_limit(job_streams_q);
-  assign can_open = buf_state_q[fill_q] == BufFree;
+  // A buffer is reused in the cycle the tree takes its bundle, so short bundles leave no gap.
+  assign can_open = buf_state_q[fill_q] == BufFree || (accept && out_q == fill_q);
   assign can_extend = buf_state_q[fill_q] == BufFilling && buf_bnd_q[fill_q].members < limit;
   assign vec_ready_o = active_q && job_valid_q && !continuing && (can_open || can_extend);
   assign opening = pop && can_open;
@@ -280,6 +281,9 @@ module hx_rot
       out_q       <= 1'b0;
     end else begin
       for (int b = 0; b < 2; b++) begin
+        if (accept && out_q == 1'(b)) begin
+          buf_state_q[b] <= BufFree;
+        end
         if (pop && fill_q == 1'(b)) begin
           if (opening) begin
             buf_state_q[b]           <= BufFilling;
@@ -293,9 +297,6 @@ module hx_rot
         end
         if ((close_full || close_idle) && fill_q == 1'(b)) begin
           buf_state_q[b] <= BufClosed;
-        end
-        if (accept && out_q == 1'(b)) begin
-          buf_state_q[b] <= BufFree;
         end
         buf_rows_q[b] <= buf_rows_q[b]
             + ((pop && fill_q == 1'(b)) ? row_count_t'(job_streams_q) : '0)

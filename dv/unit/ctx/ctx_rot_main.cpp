@@ -47,6 +47,8 @@ struct JobSpec {
   bool dispatched = false;
   bool detected = false;  // last bundle taken
   bool ctx_taken = false;
+  uint64_t load_end_cycle = 0;
+  uint64_t end_pop_cycle = 0;  // cycle its last vector was popped
 };
 
 struct Knobs {
@@ -332,8 +334,7 @@ class Bench {
     if (vec_fire) {
       auto [id, index] = vec_queue_.front();
       pop_cycle_.push_back(cycle_);
-      (void)id;
-      (void)index;
+      if (jobs_[id].vecs[index].job_end) jobs_[id].end_pop_cycle = cycle_;
       vec_queue_.pop_front();
       vec_offer_ = false;
     }
@@ -401,6 +402,7 @@ class Bench {
            jobs_[load_job_].ctx.job.tag, beat.kind, beat.index);
     if (++load_beat_ == kBeats) {
       jobs_[load_job_].loaded = true;
+      jobs_[load_job_].load_end_cycle = cycle_;
       // Loads are timed only where the next one could start at once: its context is in and a
       // slot is free.
       if (load_pending_) max_load_cycles = std::max(max_load_cycles, int(cycle_ - last_load_end_));
@@ -437,6 +439,12 @@ class Bench {
     const int latency = int(cycle_ - pop_cycle_[b.members - 1]);
     max_latency = std::max(max_latency, latency);
     if (latency > kRotLatency) fail("8x8 root record %d cycles after its vector", latency);
+  }
+
+  bool switch_in_time(const JobSpec& job) const {
+    if (root_job_ == 0) return false;
+    const JobSpec& previous = jobs_[accepted_[root_job_ - 1]];
+    return job.loaded && job.load_end_cycle < previous.end_pop_cycle;
   }
 
   void check_root() {
@@ -484,10 +492,15 @@ class Bench {
     }
     if (pack(rec) != pack(expected)) fail("root record differs from the model's");
     if (pack(b) != pack(expected_bundle)) fail("bundle sideband differs from the model's");
-    if (knobs.check_timing && root_index_ > 0) {
+    // With vectors always offered and the tree always ready, bundles follow each other by
+    // their row count (two cycles for one row), across a job change too when the next job was
+    // loaded in time.
+    if (knobs.check_timing && (root_index_ > 0 || switch_in_time(job))) {
       const int gap = int(cycle_ - last_root_cycle_);
+      const int rows = b.members * n;
       max_bundle_gap = std::max(max_bundle_gap, gap);
-      if (gap > kBundleCycles) fail("bundles %d cycles apart within one job", gap);
+      if (gap > std::min(std::max(rows, 2), kBundleCycles))
+        fail("bundle of %d rows %d cycles after the one before", rows, gap);
     }
     last_root_cycle_ = cycle_;
     for (int m = 0; m < b.members && !pop_cycle_.empty(); ++m) pop_cycle_.pop_front();
