@@ -149,7 +149,7 @@ void print_ctx_diff(const hx::Ctx& got, const hx::Ctx& want) {
 
 class Bench {
  public:
-  explicit Bench(uint64_t seed) : rng_(seed) {
+  explicit Bench(uint64_t seed) : rng_(seed), handshake_rng_(seed ^ 0x5A5A5A5Aull) {
     // a falling edge on rst_ni, so the asynchronous reset acts before the first clock
     top_.clk = 0;
     top_.rst_ni = 1;
@@ -176,12 +176,12 @@ class Bench {
   bool tick(const Options& options) {
     bool ok = true;
     top_.res_valid_i = 0;
-    if (!pending_.empty() && rng_.chance(options.accept_rate)) {
+    if (!pending_.empty() && handshake_rng_.chance(options.accept_rate)) {
       top_.res_valid_i = 1;
       hx::Words words = hx::pack(pending_.front().res);
       for (size_t w = 0; w < words.size(); ++w) top_.res_i[w] = words[w];
     }
-    top_.ctx_ready_i = rng_.chance(options.ready_rate) ? 1 : 0;
+    top_.ctx_ready_i = handshake_rng_.chance(options.ready_rate) ? 1 : 0;
     top_.eval();
 
     bool accepted = top_.res_valid_i && top_.res_ready_o;
@@ -290,7 +290,8 @@ class Bench {
   }
 
   Vhx_cond top_;
-  tb::Rng rng_;
+  tb::Rng rng_;  // stimulus
+  tb::Rng handshake_rng_;  // valid and ready patterns, apart so timing never changes the stimulus
   std::deque<Job> pending_;
   std::deque<Job> expected_;
   std::deque<long> accept_cycle_;
