@@ -1,0 +1,716 @@
+// Distributed K-best level engine for one engine position of the tree.
+module hx_lvl
+  import hx_pkg::*;
+  import hx_lvl_pkg::*;
+#(
+    parameter int unsigned Position = 0
+) (
+    input  logic            clk,
+    input  logic            rst_ni,
+    input  logic            test_en_i,
+    input  hx_bcast_t       bcast_i,
+    // records from the previous engine
+    input  logic            in_valid_i,
+    input  logic            in_first_i,
+    input  logic            in_last_i,
+    input  hx_rec_t         in_rec_i,
+    input  hx_bnd_t         in_bnd_i,
+    input  hx_resv_t        in_res_i,          // residuals of the record two cycles earlier
+    input  logic            in_next_valid_i,   // a record arrives in the next cycle
+    input  logic            in_next_last_i,
+    output hx_free_t        in_free_o,
+    // records to the next engine
+    output logic            out_valid_o,
+    output logic            out_first_o,
+    output logic            out_last_o,
+    output hx_rec_t         out_rec_o,
+    output hx_bnd_t         out_bnd_o,
+    output hx_resv_t        out_res_o,         // residuals of the record two cycles earlier
+    output logic            out_next_valid_o,
+    output logic            out_next_last_o,
+    input  hx_free_t        out_free_i,
+    // statistics
+    output logic      [1:0] stat_nodes_o,
+    output logic            stat_decision_o,
+    output hx_cnt_t         stat_k_o
+);
+
+  localparam int unsigned NextPosition = Position + 1;
+  localparam int unsigned ParentWidth = 1 + PedWidth + MaxLevels * SymWidth + MaxLevels * ResWidth;
+  localparam int unsigned PassWidth = MaxStreams + MaxStreams * PedWidth + MaxLevels * SymWidth;
+
+  typedef struct packed {
+    logic live;
+    hx_ped_t ped;
+    hx_sym_t [MaxLevels-1:0] path;
+    hx_resv_t res;
+  } parent_t;
+
+  typedef struct packed {
+    logic [MaxStreams-1:0] pass_live;
+    hx_ped_t [MaxStreams-1:0] pass_ped;
+    hx_sym_t [MaxLevels-1:0] path;
+  } pass_t;
+
+  // bundle facts kept per bank from its first record
+  typedef struct packed {
+    hx_slot_t slot;
+    hx_bnd_t bnd;
+    logic through;  // pass-through bundle
+    hx_cnt_t count;  // records loaded, the passenger count
+    hx_cnt_t kin;  // parents loaded
+  } bank_info_t;
+
+  // SLOT PARAMETERS
+  hx_slot_t emit_slot;
+  hx_slot_t update_slot;
+  hx_lvl_slot_t load_param;
+  hx_lvl_slot_t emit_param;
+  // Each read port of the slot table serves one stage, which uses part of the record.
+  // verilator lint_off UNUSEDSIGNAL
+  hx_lvl_slot_t update_param;
+  // verilator lint_on UNUSEDSIGNAL
+
+  hx_lvl_param #(
+      .Position(Position)
+  ) u_param (
+      .clk          (clk),
+      .rst_ni       (rst_ni),
+      .bcast_i      (bcast_i),
+      .load_slot_i  (in_bnd_i.slot),
+      .load_o       (load_param),
+      .emit_slot_i  (emit_slot),
+      .emit_o       (emit_param),
+      .update_slot_i(update_slot),
+      .update_o     (update_param)
+  );
+
+  // ARRIVAL
+  logic arrive_bank_q;
+  logic in_bundle_q;
+  hx_sidx_t in_index_q;
+  hx_sidx_t in_index;
+  logic in_through;
+  logic in_parent;
+
+  assign in_index = in_first_i ? '0 : in_index_q;
+  assign in_through = {1'b0, load_param.member} >= in_bnd_i.members;
+  assign in_parent = in_valid_i && !in_through
+                     && (load_param.first ? (in_index == '0) : in_rec_i.live);
+
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      arrive_bank_q <= 1'b0;
+      in_bundle_q   <= 1'b0;
+      in_index_q    <= '0;
+    end else if (in_valid_i) begin
+      in_index_q  <= in_index + 1'b1;
+      in_bundle_q <= !in_last_i;
+      if (in_last_i) begin
+        arrive_bank_q <= !arrive_bank_q;
+      end
+    end
+  end
+
+  // FIRST-CHILD PIPELINE
+  hx_slot_load_t fc_load;
+  hx_res_t load_next;
+
+  hx_lvl_fc u_fc (
+      .clk    (clk),
+      .rst_ni (rst_ni),
+      .valid_i(in_parent),
+      .res_i  (in_rec_i.res[Position]),
+      .ped_i  (load_param.first ? '0 : in_rec_i.ped),
+      .param_i(load_param),
+      .next_i (load_next),
+      .load_o (fc_load)
+  );
+
+  typedef struct packed {
+    logic first;
+    logic last;
+    logic parent;
+    logic through;
+    logic fold;  // member's first engine folds the previous member into passengers
+    logic has_next;  // the member has a level below this one
+    logic [2:0] member;
+    hx_sidx_t index;
+    logic bank;
+    hx_slot_t slot;
+    hx_bnd_t bnd;
+    hx_rec_t rec;
+  } stage_t;
+
+  stage_t stage1_d;
+  stage_t stage1_q;
+  // The last position has no level below it and ignores has_next.
+  // verilator lint_off UNUSEDSIGNAL
+  stage_t stage2_q;
+  // verilator lint_on UNUSEDSIGNAL
+  logic   stage1_valid_q;
+  logic   stage2_valid_q;
+
+  always_comb begin
+    stage1_d.first    = in_first_i;
+    stage1_d.last     = in_last_i;
+    stage1_d.parent   = in_parent;
+    stage1_d.through  = in_through;
+    stage1_d.fold     = load_param.first && (load_param.member != '0) && !in_through;
+    stage1_d.has_next = load_param.level != '0;
+    stage1_d.member   = load_param.member;
+    stage1_d.index    = in_index;
+    stage1_d.bank     = arrive_bank_q;
+    stage1_d.slot     = in_bnd_i.slot;
+    stage1_d.bnd      = in_bnd_i;
+    stage1_d.rec      = in_rec_i;
+  end
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage1_valid_q <= 1'b0;
+      stage2_valid_q <= 1'b0;
+    end else begin
+      stage1_valid_q <= in_valid_i;
+      stage2_valid_q <= stage1_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (in_valid_i) begin
+      stage1_q <= stage1_d;
+    end
+    if (stage1_valid_q) begin
+      stage2_q <= stage1_q;
+    end
+  end
+
+  // the next-level residual arrives with the deeper ones
+  if (NextPosition < MaxLevels) begin : g_next
+    assign load_next = stage2_q.has_next ? in_res_i[NextPosition] : '0;
+  end else begin : g_no_next
+    assign load_next = '0;
+  end
+
+  // BANK LOADING
+  logic load_valid;
+  logic load_bank;
+  logic [1:0] bank_load;
+  bank_info_t info_q[2];
+  logic [1:0] full_q;
+
+  assign load_valid = stage2_valid_q;
+  assign load_bank  = stage2_q.bank;
+  assign bank_load  = {2{stage2_valid_q && stage2_q.parent}} & {load_bank, !load_bank};
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      info_q[0] <= '0;
+      info_q[1] <= '0;
+    end else if (load_valid) begin
+      if (stage2_q.first) begin
+        info_q[load_bank].slot    <= stage2_q.slot;
+        info_q[load_bank].bnd     <= stage2_q.bnd;
+        info_q[load_bank].through <= stage2_q.through;
+        info_q[load_bank].kin     <= hx_cnt_t'(stage2_q.parent);
+      end else begin
+        info_q[load_bank].kin <= info_q[load_bank].kin + hx_cnt_t'(stage2_q.parent);
+      end
+      info_q[load_bank].count <= hx_cnt_t'(stage2_q.index) + 1'b1;
+    end
+  end
+
+  // parent and passenger arrays, both banks in one register file each
+  parent_t parent_wdata;
+  pass_t pass_wdata;
+  logic parent_we;
+
+  assign parent_we = load_valid && (stage2_q.through || stage2_q.parent);
+
+  always_comb begin
+    parent_wdata.live    = stage2_q.rec.live;
+    parent_wdata.ped     = stage2_q.rec.ped;
+    parent_wdata.path    = stage2_q.rec.path;
+    parent_wdata.res     = in_res_i;
+    pass_wdata.pass_live = stage2_q.rec.pass_live;
+    pass_wdata.pass_ped  = stage2_q.rec.pass_ped;
+    pass_wdata.path      = stage2_q.rec.path;
+    if (stage2_q.fold) begin
+      pass_wdata.pass_live[stage2_q.member-1'b1] = stage2_q.rec.live;
+      pass_wdata.pass_ped[stage2_q.member-1'b1]  = stage2_q.rec.ped;
+    end
+  end
+
+  logic parent_re;
+  logic pass_re;
+  logic [BankAddrWidth-1:0] parent_raddr;
+  logic [BankAddrWidth-1:0] pass_raddr;
+  parent_t parent_rdata;
+  pass_t pass_rdata;
+
+  hx_rf_1r1w #(
+      .Words(2 * MaxK),
+      .Width(ParentWidth)
+  ) u_parent_rf (
+      .clk  (clk),
+      .we   (parent_we),
+      .waddr({load_bank, stage2_q.index}),
+      .wdata(parent_wdata),
+      .re   (parent_re),
+      .raddr(parent_raddr),
+      .rdata(parent_rdata)
+  );
+
+  hx_rf_1r1w #(
+      .Words(2 * MaxK),
+      .Width(PassWidth)
+  ) u_pass_rf (
+      .clk  (clk),
+      .we   (load_valid),
+      .waddr({load_bank, stage2_q.index}),
+      .wdata(pass_wdata),
+      .re   (pass_re),
+      .raddr(pass_raddr),
+      .rdata(pass_rdata)
+  );
+
+  // EMISSION CONTROL
+  logic emit_bank_q;
+  logic emitting_q;
+  hx_sidx_t emit_index_q;
+  bank_info_t emit_info;
+  logic start;
+  logic active;
+  hx_sidx_t emit_index;
+  logic emit_through;
+  hx_cnt_t kout;
+  logic kout_known;
+  hx_cnt_t kout_held;
+  logic kout_held_known;
+  logic sic;
+  logic win;
+  logic second;
+  hx_cnt_t total;
+  logic emit_last;
+
+  assign emit_info = info_q[emit_bank_q];
+  assign emit_slot = emit_info.slot;
+  assign emit_through = emit_info.through;
+  assign start = !emitting_q && full_q[emit_bank_q] && (out_free_i <= StartLead);
+  assign active = start || emitting_q;
+  assign emit_index = start ? '0 : emit_index_q;
+
+  always_comb begin
+    win = 1'b0;
+    if (active && !emit_through) begin
+      if (emit_index == '0) begin
+        win = 1'b1;
+      end else if (kout_held_known) begin
+        win = hx_cnt_t'(emit_index) < kout_held;
+      end else begin
+        win = emit_index == hx_sidx_t'(1);
+      end
+    end
+  end
+
+  assign second = win && (emit_index == hx_sidx_t'(1));
+
+  always_comb begin
+    if (emit_through) begin
+      total = emit_info.count;
+    end else begin
+      total = (kout > emit_info.count) ? kout : emit_info.count;
+    end
+  end
+
+  assign emit_last = (emit_through || kout_known) && (hx_cnt_t'(emit_index) + 1'b1 == total);
+
+  // BANKS
+  hx_sidx_t bank_win_slot[2];
+  hx_cand_t bank_win_cand[2];
+  logic [1:0] bank_win_more;
+  hx_cnt_t bank_sic_count[2];
+  logic [1:0] bank_win;
+  logic [1:0] bank_clk;
+  logic win_clk;
+  hx_sidx_t win_slot;
+  hx_cand_t win_cand;
+
+  assign bank_win = {2{win}} & {emit_bank_q, !emit_bank_q};
+  assign win_slot = bank_win_slot[emit_bank_q];
+  assign win_cand = bank_win_cand[emit_bank_q];
+
+  for (genvar b = 0; b < 2; b++) begin : g_bank
+    hx_lvl_bank u_bank (
+        .clk        (bank_clk[b]),
+        .rst_ni     (rst_ni),
+        .load_i     (bank_load[b]),
+        .load_slot_i(stage2_q.index),
+        .load_data_i(fc_load),
+        .win_i      (bank_win[b]),
+        .refill_i   (!sic),
+        .step_i     (emit_param.step),
+        .rnext_i    (emit_param.rnext),
+        .pam_i      (emit_param.pam),
+        .win_slot_o (bank_win_slot[b]),
+        .win_cand_o (bank_win_cand[b]),
+        .win_more_o (bank_win_more[b]),
+        .sic_count_o(bank_sic_count[b])
+    );
+  end
+
+  // K CONTROLLER
+  logic decision;
+  hx_cnt_t decision_k;
+  logic win_en;
+
+  hx_kctl u_kctl (
+      .clk         (clk),
+      .rst_ni      (rst_ni),
+      .test_en_i   (test_en_i),
+      .start_i     (start && !emit_through),
+      .second_i    (second),
+      .param_i     (emit_param),
+      .kin_i       (emit_info.kin),
+      .sic_count_i (bank_sic_count[emit_bank_q]),
+      .win_ped_i   (win_cand.ped),
+      .kout_o      (kout),
+      .kout_known_o(kout_known),
+      .kout_q_o    (kout_held),
+      .known_q_o   (kout_held_known),
+      .sic_o       (sic),
+      .decision_o  (decision),
+      .decision_k_o(decision_k),
+      .bank_en_i   (bank_load | bank_win),
+      .bank_clk_o  (bank_clk),
+      .win_en_i    (win_en),
+      .win_clk_o   (win_clk)
+  );
+
+  assign win_en = win;
+
+  // bank state
+  logic emit_bank_d;
+  logic emitting_d;
+  hx_sidx_t emit_index_d;
+  logic [1:0] full_d;
+
+  always_comb begin
+    emit_bank_d  = emit_bank_q;
+    emitting_d   = emitting_q;
+    emit_index_d = emit_index_q;
+    full_d       = full_q;
+    if (start) begin
+      full_d[emit_bank_q] = 1'b0;
+    end
+    if (active) begin
+      emitting_d   = !emit_last;
+      emit_index_d = emit_index + 1'b1;
+      if (emit_last) begin
+        emit_bank_d = !emit_bank_q;
+      end
+    end
+    if (load_valid && stage2_q.last) begin
+      full_d[load_bank] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      emit_bank_q  <= 1'b0;
+      emitting_q   <= 1'b0;
+      emit_index_q <= '0;
+      full_q       <= '0;
+    end else begin
+      emit_bank_q  <= emit_bank_d;
+      emitting_q   <= emitting_d;
+      emit_index_q <= emit_index_d;
+      full_q       <= full_d;
+    end
+  end
+
+  // BANK-FREE COUNT TO THE PREVIOUS ENGINE
+  logic arrive_bank_d;
+  logic in_bundle_d;
+  logic target_bank;
+  hx_cnt_t total_d;
+  logic total_known_d;
+  hx_free_t free_d;
+  hx_free_t free_q;
+  hx_cnt_t remaining;
+
+  logic arrive_bank_next;
+  logic in_bundle_next;
+
+  // The count is read one cycle after it is formed, when the record that the
+  // previous engine is choosing now has arrived, so that record is counted in.
+  assign arrive_bank_d = (in_valid_i && in_last_i) ? !arrive_bank_q : arrive_bank_q;
+  assign in_bundle_d = in_valid_i ? !in_last_i : in_bundle_q;
+  assign arrive_bank_next = (in_next_valid_i && in_next_last_i) ? !arrive_bank_d : arrive_bank_d;
+  assign in_bundle_next = in_next_valid_i ? !in_next_last_i : in_bundle_d;
+  assign target_bank = in_bundle_next ? !arrive_bank_next : arrive_bank_next;
+  assign total_known_d = emit_through || kout_known;
+  assign total_d = total;
+  assign remaining = total_d - hx_cnt_t'(emit_index_d);
+
+  // a bank is taken from its first record's arrival, which one-record bundles make visible
+  logic [1:0] loading_d;
+
+  always_comb begin
+    loading_d = '0;
+    if (in_valid_i) begin
+      loading_d[arrive_bank_q] = 1'b1;
+    end
+    if (stage1_valid_q) begin
+      loading_d[stage1_q.bank] = 1'b1;
+    end
+    if (in_next_valid_i) begin
+      loading_d[arrive_bank_d] = 1'b1;
+    end
+  end
+
+  always_comb begin
+    free_d = '0;
+    if (full_d[target_bank] || loading_d[target_bank]) begin
+      free_d = FreeUnknown;
+    end else if (emitting_d && emit_bank_d == target_bank) begin
+      if (!total_known_d || remaining >= hx_cnt_t'(FreeUnknown)) begin
+        free_d = FreeUnknown;
+      end else begin
+        free_d = hx_free_t'(remaining);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      free_q <= '0;
+    end else begin
+      free_q <= free_d;
+    end
+  end
+
+  assign in_free_o    = free_q;
+
+  // READS
+  assign parent_re    = active && (emit_through || win);
+  assign parent_raddr = {emit_bank_q, emit_through ? emit_index : win_slot};
+  assign pass_re      = active;
+  assign pass_raddr   = {emit_bank_q, emit_index};
+
+  // OUTPUT STAGE
+  typedef struct packed {
+    logic valid;
+    logic first;
+    logic last;
+    logic live;
+    logic through;
+    logic passenger;  // a passenger sits at this record index
+    hx_slot_t slot;
+    hx_bnd_t bnd;
+  } out_ctl_t;
+
+  out_ctl_t out_ctl_q;
+  // The survivor is valid by construction, so its valid bit is not read.
+  // verilator lint_off UNUSEDSIGNAL
+  hx_cand_t out_cand_q;
+  // verilator lint_on UNUSEDSIGNAL
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_ctl_q <= '0;
+    end else if (active || out_ctl_q.valid) begin
+      out_ctl_q.valid     <= active;
+      out_ctl_q.first     <= emit_index == '0;
+      out_ctl_q.last      <= emit_last;
+      out_ctl_q.live      <= win;
+      out_ctl_q.through   <= emit_through;
+      out_ctl_q.passenger <= hx_cnt_t'(emit_index) < emit_info.count;
+      out_ctl_q.slot      <= emit_info.slot;
+      out_ctl_q.bnd       <= emit_info.bnd;
+    end
+  end
+
+  always_ff @(posedge win_clk) begin
+    out_cand_q <= win_cand;
+  end
+
+  assign update_slot = out_ctl_q.slot;
+
+  // head record, with the next level's residual on time
+  hx_rec_t out_rec;
+
+  always_comb begin
+    out_rec = '0;
+    if (out_ctl_q.through) begin
+      out_rec.live      = parent_rdata.live;
+      out_rec.ped       = parent_rdata.ped;
+      out_rec.path      = parent_rdata.path;
+      out_rec.pass_live = pass_rdata.pass_live;
+      out_rec.pass_ped  = pass_rdata.pass_ped;
+    end else begin
+      if (out_ctl_q.passenger) begin
+        out_rec.pass_live = pass_rdata.pass_live;
+        out_rec.pass_ped  = pass_rdata.pass_ped;
+      end
+      for (int p = 0; p < int'(MaxLevels); p++) begin
+        if (p < int'(update_param.base)) begin
+          out_rec.path[p] = out_ctl_q.passenger ? pass_rdata.path[p] : '0;
+        end else if (out_ctl_q.live) begin
+          out_rec.path[p] = (p == int'(Position)) ? out_cand_q.sym : parent_rdata.path[p];
+        end
+      end
+      if (out_ctl_q.live) begin
+        out_rec.live = 1'b1;
+        out_rec.ped  = out_cand_q.ped;
+      end
+    end
+  end
+
+  if (NextPosition < MaxLevels) begin : g_head_res
+    always_comb begin
+      out_rec_o = out_rec;
+      if (out_ctl_q.through || (out_ctl_q.live && update_param.level == '0)) begin
+        out_rec_o.res[NextPosition] = parent_rdata.res[NextPosition];
+      end else if (out_ctl_q.live) begin
+        out_rec_o.res[NextPosition] = sat_res(out_cand_q.next);
+      end
+    end
+  end else begin : g_no_head_res
+    assign out_rec_o = out_rec;
+  end
+
+  assign out_valid_o = out_ctl_q.valid;
+  assign out_first_o = out_ctl_q.first;
+  assign out_last_o = out_ctl_q.last;
+  assign out_bnd_o = out_ctl_q.bnd;
+  assign out_next_valid_o = active;
+  assign out_next_last_o = emit_last;
+
+  // DEEPER RESIDUALS
+  logic signed [SymWidth+1:0] out_value;
+  hx_next_t [MaxLevels-1:0] update_d;
+  hx_next_t [MaxLevels-1:0] update_q;
+  logic update_valid_q;
+  hx_resv_t res_q;
+
+  assign out_value = (SymWidth + 2)'({out_cand_q.sym, 1'b0})
+                     - (SymWidth + 2)'(update_param.pam - 6'd1);
+
+  always_comb begin
+    for (int p = 0; p < int'(MaxLevels); p++) begin
+      update_d[p] = '0;
+      if (out_ctl_q.through) begin
+        update_d[p] = NextWidth'(parent_rdata.res[p]);
+      end else if (out_ctl_q.live) begin
+        update_d[p] = NextWidth'(parent_rdata.res[p]);
+        if (p > int'(Position) && p - int'(Position) <= int'(update_param.level)) begin
+          update_d[p] = NextWidth'(parent_rdata.res[p])
+                        - NextWidth'(update_param.rcol[p-int'(Position)] * out_value);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      update_valid_q <= 1'b0;
+    end else begin
+      update_valid_q <= out_ctl_q.valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (out_ctl_q.valid) begin
+      update_q <= update_d;
+    end
+    if (update_valid_q) begin
+      for (int p = 0; p < int'(MaxLevels); p++) begin
+        res_q[p] <= sat_res(update_q[p]);
+      end
+    end
+  end
+
+  assign out_res_o = res_q;
+
+  // STATISTICS
+  assign stat_nodes_o = 2'(|bank_load) + 2'(win && !sic && bank_win_more[emit_bank_q]);
+  assign stat_decision_o = decision;
+  assign stat_k_o = decision_k;
+
+  // ASSERTIONS
+  hx_ped_t last_ped_q;
+  hx_cnt_t out_count_q;
+  hx_cnt_t out_live_q;
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      last_ped_q  <= '0;
+      out_count_q <= '0;
+      out_live_q  <= '0;
+    end else if (out_valid_o) begin
+      last_ped_q  <= out_rec_o.ped;
+      out_count_q <= out_last_o ? '0 : out_count_q + 1'b1;
+      out_live_q  <= out_last_o ? '0 : out_live_q + hx_cnt_t'(out_rec_o.live);
+    end
+  end
+
+  a_ped_ascending :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      out_valid_o && !out_first_o && out_rec_o.live && !out_ctl_q.through
+      |-> out_rec_o.ped >= last_ped_q)
+  else $error("hx_lvl %0d: survivors leave out of PED order", Position);
+
+  a_ped_along_path :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      out_valid_o && out_ctl_q.live && !update_param.first |-> out_rec_o.ped >= parent_rdata.ped)
+  else $error("hx_lvl %0d: PED decreased along a path", Position);
+
+  a_live_prefix :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      out_valid_o && !out_first_o && out_rec_o.live && !out_ctl_q.through
+      |-> out_live_q == out_count_q)
+  else $error("hx_lvl %0d: a live record follows a passenger-only one", Position);
+
+  a_record_count :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      active && emit_last && !emit_through
+      |-> hx_cnt_t'(emit_index) + 1'b1 == ((kout > emit_info.count) ? kout : emit_info.count)
+          && kout_known)
+  else $error("hx_lvl %0d: bundle length is not max(K_out, passengers)", Position);
+
+  a_survivor_count :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      active && !emit_through && kout_known && hx_cnt_t'(emit_index) >= kout |-> !win)
+  else $error("hx_lvl %0d: more survivors than K_out", Position);
+
+  a_no_stall :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      out_valid_o && !out_last_o |=> out_valid_o && !out_first_o)
+  else $error("hx_lvl %0d: emission stalled inside a bundle", Position);
+
+  a_bank_free_on_load :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      load_valid |-> !(active && emit_bank_q == load_bank))
+  else $error("hx_lvl %0d: bank written while it emits", Position);
+
+  a_bank_not_full_on_load :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      load_valid && stage2_q.first |-> !full_q[load_bank])
+  else $error("hx_lvl %0d: loaded bank overwritten before emission", Position);
+
+  a_k_plus_three :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      (in_valid_i && in_last_i && !in_through)
+      ##3 (!emitting_q && emit_bank_q == $past(
+      arrive_bank_q, 3
+  ) && out_free_i <= StartLead) |-> start)
+  else $error("hx_lvl %0d: first survivor later than three cycles after the last parent", Position);
+
+  a_in_consecutive :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      in_valid_i && !in_last_i |=> in_valid_i && !in_first_i)
+  else $error("hx_lvl %0d: input bundle interrupted", Position);
+
+endmodule

@@ -1,0 +1,169 @@
+// Types and helpers shared by the level engine, its K controller and the tree.
+package hx_lvl_pkg;
+
+  import hx_pkg::*;
+
+  // SIZES
+  localparam int unsigned SlotIdxWidth = $clog2(MaxK);  // parent slot and record index
+  localparam int unsigned CountWidth = $clog2(MaxK + 1);  // 0 to 16 records
+  localparam int unsigned BankAddrWidth = SlotIdxWidth + 1;
+  localparam int unsigned MaxMult = 31;  // largest odd symbol value
+  localparam int unsigned RoundWidth = 17;  // rounded residual, 7 fraction bits
+  localparam int unsigned RrWidth = 14;  // rounded diagonal, 7 fraction bits
+  localparam int unsigned MultWidth = 18;  // rr times 1 to 31
+  localparam int unsigned DistWidth = 20;  // zr - rr * s
+  localparam int unsigned SqWidth = 24;  // squared distance below 2^24
+  localparam int unsigned DiffWidth = 31;  // first difference of a side
+  localparam int unsigned NextWidth = 25;  // unsaturated next-level residual
+  localparam int unsigned RealRWidth = RWidth + 1;  // real R entry, -Im included
+  localparam int unsigned FreeWidth = 3;  // bank-free count, 7 also unknown
+  localparam int unsigned ChildWidth = 10;  // K_in times P, up to 512
+
+  localparam hx_ped_t PedMax = '1;
+  localparam logic [FreeWidth-1:0] FreeUnknown = '1;
+  localparam logic [FreeWidth-1:0] StartLead = 3'd3;  // start when next bank is free within
+  localparam logic [FreeWidth-1:0] RootLead = 3'd2;
+
+  typedef logic [SlotIdxWidth-1:0] hx_sidx_t;
+  typedef logic [CountWidth-1:0] hx_cnt_t;
+  typedef logic signed [RealRWidth-1:0] hx_rr_t;
+  typedef logic signed [NextWidth-1:0] hx_next_t;
+  typedef logic [FreeWidth-1:0] hx_free_t;
+  typedef hx_res_t [MaxLevels-1:0] hx_resv_t;
+
+  // PER-SLOT LEVEL PARAMETERS
+  typedef struct packed {
+    logic [3:0] streams;
+    logic [2:0] member;  // member whose level this position works on
+    logic [3:0] level;  // real level j, counted from the bottom
+    logic first;  // member's root level
+    logic [3:0] base;  // member's first engine position
+    logic [5:0] pam;  // PAM size P
+    logic [RrWidth-1:0] rr;  // rounded R(j,j)
+    logic [MaxMult:1][MultWidth-1:0] mult;  // rr * k
+    logic [DiffWidth-1:0] step;  // 8 rr^2
+    hx_rr_t rnext;  // R(j-1,j)
+    hx_rr_t [MaxLevels-1:1] rcol;  // R(j-d,j) for d = 1 .. j, zero beyond
+    hx_kpol_e k_policy;
+    hx_k_t k_fixed;
+    hx_k_t chan_k;
+    hx_k_t k_gamma_low;
+    hx_k_t k_gamma_mid;
+    hx_k_t k_gamma_high;
+    logic sic_en;
+    hx_ped_t ltv;
+    hx_ped_t htv;
+  } hx_lvl_slot_t;
+
+  // CONTENDERS AND SIDES
+  typedef struct packed {
+    logic valid;
+    hx_ped_t ped;
+    hx_sym_t sym;
+    hx_next_t next;  // next-level residual, unsaturated
+  } hx_cand_t;
+
+  typedef struct packed {
+    logic exists;
+    logic big;  // PED has reached saturation
+    hx_ped_t sum;  // parent PED plus squared distance
+    logic [DiffWidth-1:0] diff;  // increment to the following symbol
+    hx_sym_t sym;
+    hx_next_t next;
+  } hx_side_t;
+
+  // everything a loaded parent slot starts with
+  typedef struct packed {
+    hx_cand_t cur;
+    hx_cand_t nxt;
+    hx_side_t up;
+    hx_side_t down;
+  } hx_slot_load_t;
+
+  // HELPERS
+  // Helpers take whole contenders and sides and read only the fields they need.
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic hx_ped_t side_ped(input hx_side_t side);
+    return side.big ? PedMax : side.sum;
+  endfunction
+
+  function automatic hx_cand_t side_cand(input hx_side_t side);
+    hx_cand_t cand;
+    cand.valid = side.exists;
+    cand.ped   = side_ped(side);
+    cand.sym   = side.sym;
+    cand.next  = side.next;
+    return cand;
+  endfunction
+
+  // the up side wins only on a strictly lower PED
+  function automatic logic pick_up(input hx_side_t up, input hx_side_t down);
+    return up.exists && (!down.exists || side_ped(up) < side_ped(down));
+  endfunction
+
+  // one step outward along a side
+  function automatic hx_side_t side_step(input hx_side_t side, input logic up,
+                                         input logic [DiffWidth-1:0] step, input hx_rr_t rnext,
+                                         input logic [5:0] pam);
+    hx_side_t next;
+    logic [DiffWidth:0] sum_wide;
+    logic [DiffWidth:0] diff_wide;
+    hx_next_t twice_r;
+
+    sum_wide  = {{(DiffWidth + 1 - PedWidth) {1'b0}}, side.sum} + {1'b0, side.diff};
+    diff_wide = {1'b0, side.diff} + {1'b0, step};
+    twice_r   = NextWidth'(rnext) <<< 1;
+
+    next.big  = side.big || (sum_wide >= (DiffWidth + 1)'(PedMax));
+    next.sum  = next.big ? PedMax : sum_wide[PedWidth-1:0];
+    next.diff = diff_wide[DiffWidth] ? '1 : diff_wide[DiffWidth-1:0];
+    if (up) begin
+      next.sym = side.sym + 1'b1;
+      next.exists = side.exists && ({1'b0, side.sym} + 6'd1 < pam);
+      next.next = side.next - twice_r;
+    end else begin
+      next.sym = side.sym - 1'b1;
+      next.exists = side.exists && (side.sym != '0);
+      next.next = side.next + twice_r;
+    end
+    return next;
+  endfunction
+
+  // order of two contenders; on equal keys the caller's lower slot goes first
+  function automatic logic cand_before(input hx_cand_t first, input hx_cand_t second,
+                                       input logic first_lower);
+    if (first.valid != second.valid) begin
+      return first.valid;
+    end
+    if (first.ped != second.ped) begin
+      return first.ped < second.ped;
+    end
+    return first_lower;
+  endfunction
+
+  // verilator lint_on UNUSEDSIGNAL
+
+  localparam hx_next_t ResMaxWide = hx_next_t'(2 ** (ResWidth - 1) - 1);
+  localparam hx_next_t ResMinWide = -hx_next_t'(2 ** (ResWidth - 1));
+
+  function automatic hx_res_t sat_res(input hx_next_t value);
+    if (value > ResMaxWide) begin
+      return hx_res_t'(ResMaxWide);
+    end
+    if (value < ResMinWide) begin
+      return hx_res_t'(ResMinWide);
+    end
+    return value[ResWidth-1:0];
+  endfunction
+
+  function automatic hx_k_t clamp_k(input hx_k_t k);
+    if (k == '0) begin
+      return hx_k_t'(1);
+    end
+    if (k > hx_k_t'(MaxK)) begin
+      return hx_k_t'(MaxK);
+    end
+    return k;
+  endfunction
+
+endpackage

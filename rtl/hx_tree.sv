@@ -1,0 +1,148 @@
+// Chain of sixteen level engines from the root record to the leaf list.
+module hx_tree
+  import hx_pkg::*;
+  import hx_lvl_pkg::*;
+(
+    input  logic      clk,
+    // Concurrent assertions sample the reset for disable iff.
+    // verilator lint_off SYNCASYNCNET
+    input  logic      rst_ni,
+    // verilator lint_on SYNCASYNCNET
+    input  logic      test_en_i,
+    input  hx_bcast_t bcast_i,
+    input  logic      root_valid_i,
+    output logic      root_ready_o,
+    input  hx_rec_t   root_rec_i,
+    input  hx_bnd_t   root_bnd_i,
+    output logic      leaf_valid_o,
+    output logic      leaf_first_o,
+    output logic      leaf_last_o,
+    output hx_rec_t   leaf_rec_o,
+    output hx_bnd_t   leaf_bnd_o,
+    input  logic      leaf_room_i,
+    output hx_stat_t  stat_o
+);
+
+  localparam int unsigned Engines = MaxLevels;
+
+  // CHAIN
+  logic chain_valid[Engines+1];
+  logic chain_first[Engines+1];
+  logic chain_last[Engines+1];
+  hx_rec_t chain_rec[Engines+1];
+  hx_bnd_t chain_bnd[Engines+1];
+  hx_resv_t chain_res[Engines+1];
+  hx_free_t chain_free[Engines+1];
+  logic chain_next_valid[Engines+1];
+  logic chain_next_last[Engines+1];
+  logic [1:0] nodes[Engines];
+  logic decision[Engines];
+  hx_cnt_t decision_k[Engines];
+
+  // ROOT
+  // The root's residuals reach the first engine's bank two cycles after the
+  // record, as between engines.
+  logic root_take;
+  hx_resv_t root_res_q[2];
+
+  assign root_ready_o = chain_free[0] <= RootLead;
+  assign root_take = root_valid_i && root_ready_o;
+
+  always_ff @(posedge clk) begin
+    root_res_q[0] <= root_rec_i.res;
+    root_res_q[1] <= root_res_q[0];
+  end
+
+  assign chain_valid[0] = root_take;
+  assign chain_first[0] = 1'b1;
+  assign chain_last[0] = 1'b1;
+  assign chain_rec[0] = root_rec_i;
+  assign chain_bnd[0] = root_bnd_i;
+  assign chain_res[0] = root_res_q[1];
+  assign chain_next_valid[0] = 1'b0;
+  assign chain_next_last[0] = 1'b0;
+
+  // ENGINES
+  for (genvar e = 0; e < Engines; e++) begin : g_engine
+    hx_lvl #(
+        .Position(e)
+    ) u_lvl (
+        .clk             (clk),
+        .rst_ni          (rst_ni),
+        .test_en_i       (test_en_i),
+        .bcast_i         (bcast_i),
+        .in_valid_i      (chain_valid[e]),
+        .in_first_i      (chain_first[e]),
+        .in_last_i       (chain_last[e]),
+        .in_rec_i        (chain_rec[e]),
+        .in_bnd_i        (chain_bnd[e]),
+        .in_res_i        (chain_res[e]),
+        .in_next_valid_i (chain_next_valid[e]),
+        .in_next_last_i  (chain_next_last[e]),
+        .in_free_o       (chain_free[e]),
+        .out_valid_o     (chain_valid[e+1]),
+        .out_first_o     (chain_first[e+1]),
+        .out_last_o      (chain_last[e+1]),
+        .out_rec_o       (chain_rec[e+1]),
+        .out_bnd_o       (chain_bnd[e+1]),
+        .out_res_o       (chain_res[e+1]),
+        .out_next_valid_o(chain_next_valid[e+1]),
+        .out_next_last_o (chain_next_last[e+1]),
+        .out_free_i      (chain_free[e+1]),
+        .stat_nodes_o    (nodes[e]),
+        .stat_decision_o (decision[e]),
+        .stat_k_o        (decision_k[e])
+    );
+  end
+
+  // LEAF
+  assign chain_free[Engines] = leaf_room_i ? '0 : FreeUnknown;
+
+  always_comb begin
+    leaf_rec_o     = chain_rec[Engines];
+    leaf_rec_o.res = '0;
+  end
+
+  assign leaf_valid_o = chain_valid[Engines];
+  assign leaf_first_o = chain_first[Engines];
+  assign leaf_last_o  = chain_last[Engines];
+  assign leaf_bnd_o   = chain_bnd[Engines];
+
+  // STATISTICS
+  hx_stat_t stat_d;
+
+  always_comb begin
+    stat_d = '0;
+    for (int e = 0; e < int'(Engines); e++) begin
+      stat_d.nodes = stat_d.nodes + 10'(nodes[e]);
+      if (decision[e]) begin
+        stat_d.decisions = stat_d.decisions + 1'b1;
+        stat_d.k_sum     = stat_d.k_sum + 9'(decision_k[e]);
+      end
+    end
+    stat_d.valid = (stat_d.nodes != '0) || (stat_d.decisions != '0);
+  end
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stat_o <= '0;
+    end else begin
+      stat_o <= stat_d;
+    end
+  end
+
+  // ASSERTIONS
+  a_leaf_room :
+  assert property (@(posedge clk) disable iff (!rst_ni) leaf_valid_o && leaf_first_o |-> $past(
+      leaf_room_i
+  ))
+  else $error("hx_tree: bundle started without room at the LLR generator");
+
+  a_root_single :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      root_valid_i && !root_ready_o |=> root_valid_i && $stable(
+      root_rec_i
+  ))
+  else $error("hx_tree: root record withdrawn before it was taken");
+
+endmodule
