@@ -1,0 +1,546 @@
+// Testbench for the level engines: one engine (HX_TB_ENGINE, position HX_POSITION)
+// or the whole chain (hx_tree), checked bit for bit against tree_ref.
+#include <verilated.h>
+
+#include <algorithm>
+#include <cstdint>
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <deque>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "hx_model.h"
+#include "tree_ref.h"
+
+#ifdef HX_TB_ENGINE
+#include "Vhx_lvl.h"
+using Top = Vhx_lvl;
+#else
+#include "Vhx_tree.h"
+using Top = Vhx_tree;
+#endif
+
+namespace {
+
+constexpr int kSlots = hx::kNumSlots;
+constexpr uint64_t kStallLimit = 20000;
+
+std::mt19937_64 rng;
+
+int rand_int(int lo, int hi) { return std::uniform_int_distribution<int>(lo, hi)(rng); }
+bool chance(double p) { return std::uniform_real_distribution<double>(0, 1)(rng) < p; }
+
+template <class W>
+void to_port(W& port, const hx::Words& words) {
+  for (size_t i = 0; i < words.size(); ++i) port[i] = words[i];
+}
+
+template <class W>
+hx::Words from_port(const W& port, int bits) {
+  hx::Words words(hx::words_for(bits));
+  for (size_t i = 0; i < words.size(); ++i) words[i] = port[i];
+  return words;
+}
+
+int32_t clip(int64_t value, int bits) {
+  const int64_t hi = (int64_t{1} << (bits - 1)) - 1;
+  return static_cast<int32_t>(std::clamp(value, -hi - 1, hi));
+}
+
+// SCENARIO
+enum class Style { kNormal, kCoarse, kTiny, kHuge };
+
+struct Slot {
+  hx::SlotDesc desc;
+  hx::RMat r;
+  hx::RColumns columns;
+  Style style = Style::kNormal;
+  bool loaded = false;
+};
+
+int32_t r_value(Style style, bool diag) {
+  switch (style) {
+    case Style::kCoarse: return 16 * (diag ? rand_int(1, 24) : rand_int(-12, 12));
+    case Style::kTiny: return diag ? rand_int(0, 9) : rand_int(-40, 40);
+    case Style::kHuge: return diag ? rand_int(60000, 131071) : rand_int(-131072, 131071);
+    default: return diag ? rand_int(1000, 14000) : rand_int(-6000, 6000);
+  }
+}
+
+Slot make_slot(uint8_t tag) {
+  Slot s;
+  s.style = static_cast<Style>(rand_int(0, 9) < 6 ? 0 : rand_int(1, 3));
+  hx::SlotDesc& d = s.desc;
+  d.tag = tag;
+  d.streams = static_cast<uint8_t>(rand_int(1, 8));
+  d.antennas = 8;
+  for (int i = 0; i < hx::kMaxStreams; ++i) d.mod_det[i] = static_cast<uint8_t>(rand_int(0, 4));
+  d.k_policy = static_cast<uint8_t>(rand_int(0, 3));
+  d.k_fixed = static_cast<uint8_t>(rand_int(1, 16));
+  d.chan_k = static_cast<uint8_t>(rand_int(1, 16));
+  d.k_gamma_low = static_cast<uint8_t>(rand_int(1, 16));
+  d.k_gamma_mid = static_cast<uint8_t>(rand_int(1, 16));
+  d.k_gamma_high = static_cast<uint8_t>(rand_int(1, 16));
+  d.sic_en = chance(0.3);
+  d.ltv = static_cast<uint32_t>(rand_int(0, 40000));
+  d.htv = d.ltv + static_cast<uint32_t>(rand_int(0, 200000));
+  for (int b = 0; b < hx::kMaxStreams; ++b) {
+    s.r.diag[b] = r_value(s.style, true);
+    for (int a = 0; a < b; ++a) {
+      s.r.off[hx::off_index(a, b)] = {r_value(s.style, false), r_value(s.style, false)};
+    }
+  }
+  s.columns = lvlref::real_columns(d.streams, s.r);
+  return s;
+}
+
+std::vector<hx::Bcast> slot_beats(const Slot& s, uint8_t slot) {
+  std::vector<hx::Bcast> beats;
+  hx::Bcast desc;
+  desc.valid = true;
+  desc.slot = slot;
+  desc.kind = hx::kBcDesc;
+  const hx::Words dw = hx::pack(s.desc);
+  for (size_t i = 0; i < dw.size(); ++i) desc.payload[i] = dw[i];
+  beats.push_back(desc);
+  for (int b = 0; b < hx::kMaxStreams; ++b) {
+    hx::Bcast col;
+    col.valid = true;
+    col.slot = slot;
+    col.kind = hx::kBcRcol;
+    col.index = static_cast<uint8_t>(b);
+    col.last = b == hx::kMaxStreams - 1;
+    const uint64_t mask = (uint64_t{1} << hx::kRWidth) - 1;
+    hx::set_bits(col.payload.data(), 0, hx::kRWidth, static_cast<uint64_t>(s.r.diag[b]) & mask);
+    for (int a = 0; a < b; ++a) {
+      const hx::Cplx& c = s.r.off[hx::off_index(a, b)];
+      hx::set_bits(col.payload.data(), 36 * a + 18, hx::kRWidth, static_cast<uint64_t>(c.i) & mask);
+      hx::set_bits(col.payload.data(), 36 * a + 36, hx::kRWidth, static_cast<uint64_t>(c.q) & mask);
+    }
+    beats.push_back(col);
+  }
+  return beats;
+}
+
+struct Bundle {
+  uint8_t slot = 0;
+  hx::Bundle bnd;
+  hx::Record root;
+};
+
+Bundle make_bundle(const Slot& s, uint8_t slot, uint8_t first_index) {
+  Bundle b;
+  const int n = s.desc.streams;
+  const int levels = 2 * n;
+  const int members = rand_int(1, lvlref::bundle_members(n));
+  b.slot = slot;
+  b.bnd.slot = slot;
+  b.bnd.tag = s.desc.tag;
+  b.bnd.first_index = first_index;
+  b.bnd.members = static_cast<uint8_t>(members);
+  b.bnd.levels = static_cast<uint8_t>(levels);
+  b.bnd.job_end = chance(0.2);
+  b.root.live = true;
+  // noise scale per bundle: clean, moderate, or large enough to saturate PEDs
+  const int mode = rand_int(0, 9);
+  const int noise = mode < 4 ? 64 : (mode < 8 ? 2048 : 200000);
+  for (int e = 0; e < hx::kMaxLevels; ++e) b.root.res[e] = rand_int(-(1 << 19), (1 << 19) - 1);
+  for (int m = 0; m < members; ++m) {
+    std::array<int, hx::kMaxLevels> sym{};
+    for (int l = 0; l < levels; ++l) {
+      const int pam = hx::pam_size(s.desc.mod_det[l / 2]);
+      sym[l] = 2 * rand_int(0, pam - 1) - (pam - 1);
+    }
+    for (int j = 0; j < levels; ++j) {
+      int64_t y = 0;
+      for (int l = j; l < levels; ++l) y += int64_t{s.columns.r[j][l]} * sym[l];
+      if (s.style == Style::kCoarse) {
+        y += 16 * rand_int(-4, 4) * 8;
+      } else {
+        y += rand_int(-noise, noise);
+      }
+      b.root.res[m * levels + (levels - 1 - j)] = clip(y, hx::kResWidth);
+    }
+  }
+  return b;
+}
+
+// DUT DRIVER
+struct Bench {
+  Top* top = nullptr;
+  uint64_t cycle = 0;
+  std::deque<hx::Bcast> beats;
+
+  void set_bcast() {
+    hx::Bcast beat;
+    if (!beats.empty()) {
+      beat = beats.front();
+      beats.pop_front();
+    }
+    to_port(top->bcast_i, hx::pack(beat));
+  }
+};
+
+std::string describe(const hx::Record& r) {
+  std::string s = "live=" + std::to_string(r.live) + " ped=" + std::to_string(r.ped) + " path=";
+  for (int p = 0; p < hx::kMaxLevels; ++p) s += std::to_string(r.path[p]) + (p < 15 ? "," : "");
+  s += " pass_live=" + std::to_string(r.pass_live) + " pass_ped=";
+  for (int m = 0; m < hx::kMaxStreams; ++m) s += std::to_string(r.pass_ped[m]) + (m < 7 ? "," : "");
+  s += " res=";
+  for (int p = 0; p < hx::kMaxLevels; ++p) s += std::to_string(r.res[p]) + (p < 15 ? "," : "");
+  return s;
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  Verilated::commandArgs(argc, argv);
+  uint64_t seed = 1;
+  int bundles_per_phase = 60;
+  int phases = 6;
+  for (int i = 1; i < argc; ++i) {
+    std::string a = argv[i];
+    if (a.rfind("+seed=", 0) == 0) seed = std::stoull(a.substr(6));
+    if (a.rfind("+bundles=", 0) == 0) bundles_per_phase = std::stoi(a.substr(9));
+    if (a.rfind("+phases=", 0) == 0) phases = std::stoi(a.substr(8));
+  }
+  rng.seed(seed);
+
+  Top* top = new Top;
+  Bench bench;
+  bench.top = top;
+  top->clk = 0;
+  top->rst_ni = 0;
+  top->test_en_i = 0;
+  top->eval();
+  for (int i = 0; i < 3; ++i) {
+    top->clk = 1;
+    top->eval();
+    top->clk = 0;
+    top->eval();
+  }
+  top->rst_ni = 1;
+  top->eval();
+
+  std::array<Slot, kSlots> slots{};
+  std::deque<Bundle> pending;
+  std::deque<std::vector<hx::Record>> expected;
+  std::deque<hx::Bundle> expected_bnd;
+  lvlref::Stats want;
+  lvlref::Stats got;
+  uint64_t errors = 0;
+  uint64_t bundles_done = 0;
+  uint64_t live_records = 0;
+  uint64_t leaf_records = 0;
+  uint64_t sat_records = 0;
+
+#ifdef HX_TB_ENGINE
+  constexpr int kPos = HX_POSITION;
+  // producer state
+  std::vector<hx::Record> driving;
+  hx::Bundle driving_bnd;
+  size_t drive_index = 0;
+  bool start_next = false;
+  std::deque<hx::Record> res_delay(2);  // record whose residuals are due
+  std::deque<bool> res_delay_valid(2, false);
+  // output assembly: heads wait two cycles for their residuals
+  std::deque<std::pair<hx::Record, std::pair<bool, bool>>> head_wait;
+  std::vector<hx::Record> collecting;
+#else
+  std::vector<hx::Record> collecting;
+#endif
+
+  for (int phase = 0; phase < phases && errors == 0; ++phase) {
+    // new slot contents, loaded while the tree is idle
+    for (int s = 0; s < kSlots; ++s) {
+      slots[s] = make_slot(static_cast<uint8_t>(phase * kSlots + s));
+      for (const hx::Bcast& b : slot_beats(slots[s], static_cast<uint8_t>(s))) {
+        bench.beats.push_back(b);
+      }
+    }
+    const double room_p = phase % 3 == 0 ? 1.0 : (phase % 3 == 1 ? 0.7 : 0.3);
+    for (int i = 0; i < bundles_per_phase; ++i) {
+      const int s = rand_int(0, kSlots - 1);
+      Bundle b = make_bundle(slots[s], static_cast<uint8_t>(s), static_cast<uint8_t>(i % 64));
+      pending.push_back(b);
+      const Slot& sl = slots[s];
+#ifdef HX_TB_ENGINE
+      std::vector<hx::Record> list{b.root};
+      for (int e = 0; e < kPos; ++e) list = lvlref::engine(e, sl.desc, sl.columns, b.bnd, list, nullptr);
+      pending.back().root = b.root;
+      expected.push_back(lvlref::engine(kPos, sl.desc, sl.columns, b.bnd, list, &want));
+#else
+      expected.push_back(lvlref::tree(sl.desc, sl.columns, b.root, b.bnd, &want));
+#endif
+      expected_bnd.push_back(b.bnd);
+    }
+    // let the slot loads finish before the first root
+    uint64_t wait_load = 4;
+    uint64_t last_progress = bench.cycle;
+
+    while ((!pending.empty() || !expected.empty()) && errors == 0) {
+      bench.set_bcast();
+      const bool may_issue = wait_load == 0 && bench.beats.empty();
+      if (wait_load > 0 && bench.beats.empty()) --wait_load;
+
+#ifdef HX_TB_ENGINE
+      // producer: records on consecutive cycles, started by the free count
+      bool in_valid = false;
+      hx::Record in_rec;
+      if (drive_index < driving.size()) {
+        in_valid = true;
+        in_rec = driving[drive_index];
+      }
+      top->in_valid_i = in_valid;
+      top->in_first_i = in_valid && drive_index == 0;
+      top->in_last_i = in_valid && drive_index + 1 == driving.size();
+      hx::Record head = in_rec;
+      head.res.fill(0);
+      head.res[kPos] = in_rec.res[kPos];
+      to_port(top->in_rec_i, hx::pack(head));
+      top->in_bnd_i = static_cast<uint32_t>(hx::to_u64(hx::pack(driving_bnd)));
+      {
+        hx::Record late = res_delay.front();
+        hx::Words w = hx::pack(late);
+        // res occupies the low MaxLevels * ResWidth bits of the record
+        hx::Words rw(hx::words_for(hx::kMaxLevels * hx::kResWidth));
+        for (int p = 0; p < hx::kMaxLevels; ++p) {
+          hx::set_bits(rw.data(), p * hx::kResWidth, hx::kResWidth,
+                       static_cast<uint64_t>(late.res[p]) & ((1u << hx::kResWidth) - 1));
+        }
+        to_port(top->in_res_i, rw);
+      }
+      const int free_choice = rand_int(0, 9);
+      top->out_free_i = chance(room_p) ? 0 : (free_choice < 5 ? rand_int(0, 7) : 7);
+#else
+      bool root_valid = may_issue && !pending.empty();
+      top->root_valid_i = root_valid;
+      if (root_valid) {
+        to_port(top->root_rec_i, hx::pack(pending.front().root));
+        top->root_bnd_i = static_cast<uint32_t>(hx::to_u64(hx::pack(pending.front().bnd)));
+      }
+      top->leaf_room_i = chance(room_p);
+#endif
+      top->clk = 0;
+      top->eval();
+
+      // SAMPLE
+#ifdef HX_TB_ENGINE
+      if (in_valid) ++drive_index;
+      if (drive_index >= driving.size() && start_next) {
+        // the producer decided last cycle to start this bundle now
+      }
+      // start rule, observed before the edge, takes effect next cycle
+      if (drive_index >= driving.size() && may_issue && !pending.empty() &&
+          top->in_free_o <= 3 && chance(0.8)) {
+        driving = expected.size() >= pending.size() ? std::vector<hx::Record>{} : driving;
+        Bundle b = pending.front();
+        pending.pop_front();
+        const Slot& sl = slots[b.slot];
+        std::vector<hx::Record> list{b.root};
+        for (int e = 0; e < kPos; ++e) list = lvlref::engine(e, sl.desc, sl.columns, b.bnd, list, nullptr);
+        driving = list;
+        driving_bnd = b.bnd;
+        drive_index = 0;
+        last_progress = bench.cycle;
+      }
+      res_delay.pop_front();
+      res_delay.push_back(in_valid ? in_rec : hx::Record{});
+
+      // outputs: head now, residuals two cycles later
+      {
+        hx::Record out_res_rec;
+        hx::Words rw = from_port(top->out_res_o, hx::kMaxLevels * hx::kResWidth);
+        for (int p = 0; p < hx::kMaxLevels; ++p) {
+          out_res_rec.res[p] = static_cast<int32_t>(
+              hx::sign_extend(hx::get_bits(rw.data(), p * hx::kResWidth, hx::kResWidth), hx::kResWidth));
+        }
+        if (head_wait.size() == 2) {
+          auto [rec, flags] = head_wait.front();
+          if (flags.first) {
+            const hx::Record head_rec = rec;
+            rec.res = out_res_rec.res;
+            if (kPos + 1 < hx::kMaxLevels && head_rec.res[kPos + 1] != rec.res[kPos + 1]) {
+              std::printf("ERROR cycle %llu: head residual %d differs from late residual %d\n",
+                          static_cast<unsigned long long>(bench.cycle), head_rec.res[kPos + 1],
+                          rec.res[kPos + 1]);
+              ++errors;
+            }
+            collecting.push_back(rec);
+            if (flags.second) {
+              // bundle complete
+              goto bundle_done;
+            }
+          }
+          if (false) {
+          bundle_done:
+            if (expected.empty()) {
+              std::printf("ERROR: unexpected bundle\n");
+              ++errors;
+            } else {
+              const auto& want_list = expected.front();
+              if (want_list.size() != collecting.size()) {
+                std::printf("ERROR cycle %llu: bundle %llu has %zu records, expected %zu\n",
+                            static_cast<unsigned long long>(bench.cycle),
+                            static_cast<unsigned long long>(bundles_done), collecting.size(),
+                            want_list.size());
+                ++errors;
+              }
+              for (size_t x = 0; x < std::min(want_list.size(), collecting.size()); ++x) {
+                if (!(want_list[x] == collecting[x])) {
+                  std::printf("ERROR bundle %llu record %zu\n  got  %s\n  want %s\n",
+                              static_cast<unsigned long long>(bundles_done), x,
+                              describe(collecting[x]).c_str(), describe(want_list[x]).c_str());
+                  ++errors;
+                  break;
+                }
+              }
+              for (const auto& r : collecting) {
+                live_records += r.live;
+                sat_records += r.live && r.ped == (1u << 24) - 1;
+              }
+              leaf_records += collecting.size();
+              expected.pop_front();
+              expected_bnd.pop_front();
+              ++bundles_done;
+              last_progress = bench.cycle;
+            }
+            collecting.clear();
+          }
+          head_wait.pop_front();
+        }
+        hx::Record rec;
+        const bool valid = top->out_valid_o;
+        if (valid) {
+          rec = hx::unpack_as<hx::Record>(from_port(top->out_rec_o, hx::kRecBits));
+          if (top->out_first_o && !collecting.empty()) {
+            std::printf("ERROR: first record inside a bundle\n");
+            ++errors;
+          }
+          const hx::Bundle ob = hx::unpack_as<hx::Bundle>(hx::from_u64(top->out_bnd_o, hx::kBndBits));
+          if (!expected_bnd.empty() && !(ob == expected_bnd.front())) {
+            std::printf("ERROR: bundle sideband differs\n");
+            ++errors;
+          }
+        }
+        head_wait.push_back({rec, {valid, valid && top->out_last_o}});
+      }
+      got.nodes += top->stat_nodes_o;
+      got.decisions += top->stat_decision_o;
+      got.k_sum += top->stat_decision_o ? top->stat_k_o : 0;
+#else
+      if (root_valid && top->root_ready_o) {
+        pending.pop_front();
+        last_progress = bench.cycle;
+      }
+      if (top->leaf_valid_o) {
+        hx::Record rec = hx::unpack_as<hx::Record>(from_port(top->leaf_rec_o, hx::kRecBits));
+        if (top->leaf_first_o != collecting.empty()) {
+          std::printf("ERROR cycle %llu: first flag out of place\n",
+                      static_cast<unsigned long long>(bench.cycle));
+          ++errors;
+        }
+        const hx::Bundle ob = hx::unpack_as<hx::Bundle>(hx::from_u64(top->leaf_bnd_o, hx::kBndBits));
+        if (!expected_bnd.empty() && !(ob == expected_bnd.front())) {
+          std::printf("ERROR cycle %llu: bundle sideband differs\n",
+                      static_cast<unsigned long long>(bench.cycle));
+          ++errors;
+        }
+        collecting.push_back(rec);
+        if (top->leaf_last_o) {
+          if (expected.empty()) {
+            std::printf("ERROR: unexpected bundle\n");
+            ++errors;
+          } else {
+            const auto& want_list = expected.front();
+            if (want_list.size() != collecting.size()) {
+              std::printf("ERROR cycle %llu: bundle %llu has %zu records, expected %zu\n",
+                          static_cast<unsigned long long>(bench.cycle),
+                          static_cast<unsigned long long>(bundles_done), collecting.size(),
+                          want_list.size());
+              ++errors;
+            }
+            for (size_t x = 0; x < std::min(want_list.size(), collecting.size()); ++x) {
+              if (!(want_list[x] == collecting[x])) {
+                std::printf("ERROR bundle %llu record %zu\n  got  %s\n  want %s\n",
+                            static_cast<unsigned long long>(bundles_done), x,
+                            describe(collecting[x]).c_str(), describe(want_list[x]).c_str());
+                ++errors;
+                break;
+              }
+            }
+            for (const auto& r : collecting) {
+              live_records += r.live;
+              sat_records += r.live && r.ped == (1u << 24) - 1;
+            }
+            leaf_records += collecting.size();
+            expected.pop_front();
+            expected_bnd.pop_front();
+            ++bundles_done;
+            last_progress = bench.cycle;
+          }
+          collecting.clear();
+        }
+      }
+      if (top->stat_o & 1u << 24) {
+        const uint32_t stat = top->stat_o;
+        got.nodes += (stat >> 14) & 0x3ff;
+        got.decisions += (stat >> 9) & 0x1f;
+        got.k_sum += stat & 0x1ff;
+      }
+#endif
+      top->clk = 1;
+      top->eval();
+      ++bench.cycle;
+      if (bench.cycle - last_progress > kStallLimit) {
+        std::printf("ERROR: no progress for %llu cycles, %zu bundles outstanding\n",
+                    static_cast<unsigned long long>(kStallLimit), expected.size());
+        ++errors;
+      }
+      if (Verilated::gotFinish()) {
+        std::printf("ERROR: simulation stopped by an assertion\n");
+        ++errors;
+      }
+    }
+  }
+
+  // drain the statistics pipeline
+  for (int i = 0; i < 8 && errors == 0; ++i) {
+    top->clk = 0;
+    top->eval();
+#ifndef HX_TB_ENGINE
+    if (top->stat_o & 1u << 24) {
+      const uint32_t stat = top->stat_o;
+      got.nodes += (stat >> 14) & 0x3ff;
+      got.decisions += (stat >> 9) & 0x1f;
+      got.k_sum += stat & 0x1ff;
+    }
+#endif
+    top->clk = 1;
+    top->eval();
+  }
+  if (errors == 0 && (got.nodes != want.nodes || got.decisions != want.decisions ||
+                      got.k_sum != want.k_sum)) {
+    std::printf("ERROR: statistics nodes %llu/%llu decisions %llu/%llu k_sum %llu/%llu\n",
+                static_cast<unsigned long long>(got.nodes),
+                static_cast<unsigned long long>(want.nodes),
+                static_cast<unsigned long long>(got.decisions),
+                static_cast<unsigned long long>(want.decisions),
+                static_cast<unsigned long long>(got.k_sum),
+                static_cast<unsigned long long>(want.k_sum));
+    ++errors;
+  }
+  std::printf("%s: seed %llu, %llu bundles, %llu records (%llu live, %llu saturated), %llu cycles\n",
+              errors ? "FAIL" : "PASS", static_cast<unsigned long long>(seed),
+              static_cast<unsigned long long>(bundles_done),
+              static_cast<unsigned long long>(leaf_records),
+              static_cast<unsigned long long>(live_records),
+              static_cast<unsigned long long>(sat_records),
+              static_cast<unsigned long long>(bench.cycle));
+  top->final();
+  delete top;
+  return errors ? 1 : 0;
+}

@@ -1,0 +1,41 @@
+#pragma once
+
+#include <cstdint>
+#include <vector>
+
+#include "hx_model.h"
+
+// Reference of doc/tree.rst, written from the document alone: every child of a
+// level is listed and sorted, with no enumerator or comparison matrix.
+namespace lvlref {
+
+struct Geometry {
+  int levels = 0;  // L = 2 n
+  int member = 0;
+  int level = 0;  // real level j, counted from the bottom
+  int base = 0;   // member's first engine position
+  bool first = false;
+};
+
+struct Stats {
+  uint64_t nodes = 0;
+  uint64_t decisions = 0;
+  uint64_t k_sum = 0;
+};
+
+Geometry geometry(int position, int streams);
+
+// Real R of one member from the scaled complex R: r[a][b] = R(a, b).
+hx::RColumns real_columns(int streams, const hx::RMat& r);
+
+int bundle_members(int streams);
+
+std::vector<hx::Record> engine(int position, const hx::SlotDesc& desc,
+                               const hx::RColumns& columns, const hx::Bundle& bundle,
+                               const std::vector<hx::Record>& in, Stats* stats);
+
+// All sixteen engines; leaf records carry res = 0.
+std::vector<hx::Record> tree(const hx::SlotDesc& desc, const hx::RColumns& columns,
+                             const hx::Record& root, const hx::Bundle& bundle, Stats* stats);
+
+}  // namespace lvlref
