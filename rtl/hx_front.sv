@@ -39,6 +39,16 @@ module hx_front
     PkDrop
   } parse_e;
 
+  // header beat layout
+  typedef struct packed {
+    logic [InWidth-1:32] reserved_high;
+    hx_group_t group;
+    logic reserved_15;
+    hx_count_t count;
+    logic [7:3] reserved_low;
+    hx_set_t set;
+  } header_beat_t;
+
   // header beat fields kept for the acceptance cycle
   typedef struct packed {
     hx_set_t set;
@@ -48,7 +58,8 @@ module hx_front
     logic last;  // TLAST came on the header
   } header_t;
 
-  typedef hx_cplx16_t [MaxStreams-1:0][MaxAntennas-1:0] hx_hmat_t;
+  typedef hx_cplx16_t [MaxAntennas-1:0] samples_t;
+  typedef samples_t [MaxStreams-1:0] hmat_t;
 
   // BEAT ACCEPTANCE
   parse_e state_q;
@@ -69,6 +80,12 @@ module hx_front
 
   assign beat = s_axis_tvalid && s_axis_tready;
   assign beat_last = beat && s_axis_tlast;
+
+  header_beat_t beat_header;
+  samples_t beat_samples;
+
+  assign beat_header  = s_axis_tdata;
+  assign beat_samples = s_axis_tdata;
 
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -92,10 +109,11 @@ module hx_front
     end else begin
       header_pending_q <= header_beat;
       if (header_beat) begin
-        header_q.set <= s_axis_tdata[2:0];
-        header_q.count <= s_axis_tdata[14:8];
-        header_q.group <= s_axis_tdata[31:16];
-        header_q.reserved <= (|s_axis_tdata[7:3]) || s_axis_tdata[15] || (|s_axis_tdata[255:32]);
+        header_q.set <= beat_header.set;
+        header_q.count <= beat_header.count;
+        header_q.group <= beat_header.group;
+        header_q.reserved <= (|beat_header.reserved_low) || beat_header.reserved_15
+            || (|beat_header.reserved_high);
         header_q.last <= s_axis_tlast;
       end
     end
@@ -258,7 +276,7 @@ module hx_front
   end
 
   // CHANNEL BUFFER
-  hx_hmat_t [NumBanks-1:0] bank_h_q;
+  hmat_t [NumBanks-1:0] bank_h_q;
   hx_job_t [NumBanks-1:0] bank_job_q;
   logic [NumBanks-1:0] bank_full_q;
   logic [BankCreditWidth-1:0] bank_credit_q;
@@ -302,7 +320,7 @@ module hx_front
   // channel data and descriptors need no reset, because a bank is offered only once complete
   always_ff @(posedge clk) begin
     if (column_write) begin
-      bank_h_q[cur_bank_q][column_q] <= s_axis_tdata;
+      bank_h_q[cur_bank_q][column_q] <= beat_samples;
     end
     if (complete) begin
       bank_job_q[cur_bank_q] <= job_next;
@@ -341,7 +359,7 @@ module hx_front
     vec_in.tag = job_now.tag;
     vec_in.job_end = s_axis_tlast || last_declared;
     for (int a = 0; a < MaxAntennas; a++) begin
-      vec_in.y[a] = (4'(a) < job_now.cfg.antennas) ? s_axis_tdata[32*a+:32] : '0;
+      vec_in.y[a] = (4'(a) < job_now.cfg.antennas) ? beat_samples[a] : '0;
     end
   end
 
