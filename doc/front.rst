@@ -1,0 +1,216 @@
+Front end, configuration sets and registers
+===========================================
+
+hx_front turns the s_axis packets into three in-order streams: one channel
+per job for QR, one raw vector per accepted vector beat for rotation, and one
+end-of-job record per job for the output formatter. hx_cfg holds the eight
+configuration sets, the staging registers and a reference count per set.
+hx_regs is the APB4 slave and holds control, status, counters, the error log
+and the interrupt. Packet formats, the register map and the outcome of
+requests that meet are fixed by ``interface.rst``. This note gives the design
+and the readings we took where that document leaves a choice.
+
+Front end
+---------
+
+The parser takes one beat a cycle and tracks its place in the packet (header,
+channel column, noise, vector, drop). It is split in two files:
+
+* ``hx_front`` holds the parser, the header checks, the tag counter, the
+  channel buffer and the end-of-job queue;
+* ``hx_front_rawbuf`` holds the raw vector buffer and its read-side prefetch.
+
+Header acceptance
+~~~~~~~~~~~~~~~~~
+
+The header beat is registered when it is taken, and the header is accepted in
+the next cycle. In that cycle we check the named set as it stands, raise
+``hdr_evt_o``, assign the tag, copy the set into the job descriptor and, when
+no rule fails, raise ``take_valid_o``. The checks therefore start from flops,
+and the reference is taken in the same cycle the fields are copied, which is
+what the commit rules need. A beat that arrives in the acceptance cycle is
+the first channel beat, or is dropped if the header has just been rejected.
+
+Header rules are checked in code order and the lowest failing code is kept:
+
+====  ===========  =========================================================
+code  name         rule
+====  ===========  =========================================================
+3     DISABLED     the set's enable bit is clear
+4     COUNT        the count field is 0 or above 64
+5     RESERVED     any of bits 7:3, bit 15 or bits 255:32 is set
+6     SHAPE        streams 0 or above 8, antennas below streams or above 8,
+                   a modulation code above 4 on a stream below the stream
+                   count, or any of the six K fields 0 or above 16
+7     SHORT        TLAST on the header beat
+====  ===========  =========================================================
+
+Tags count accepted headers modulo 256, rejected ones included, from 0 after
+reset.
+
+Channel buffer
+~~~~~~~~~~~~~~
+
+Two banks in flops each hold eight columns of eight antennas and a job
+descriptor. A header beat is taken only while a bank is free, and the header
+claims it. A bank is offered to QR once it is complete:
+
+* at acceptance, for a header that is rejected;
+* on the noise beat, with σ² clamped to code 16 and the clamp flag set when
+  the code is below 16;
+* on a channel or noise beat that carries TLAST, with the status changed to
+  SHORT.
+
+Banks are offered in the order they were claimed. ``chan_o`` drives zero for
+columns at and above the stream count, antennas at and above the antenna
+count, and every column of a rejected job, so QR never sees stale data.
+
+Raw vector buffer
+~~~~~~~~~~~~~~~~~
+
+The buffer holds 512 vectors on two 256x256 one-port macros (``hx_sram_sp``),
+entry e in bank e mod 2 at word e/2. The tag and job-end flag of each entry
+sit beside the macro in a 256x9 register file per bank (``hx_rf_1r1w``).
+Antennas at and above the set's antenna count are written as zero.
+
+Reads are issued from registered state only: a read starts whenever the
+buffer is not empty and the three-entry output FIFO, counting the read in
+flight, has room. A write that falls in the bank being read waits a cycle
+with s_axis_tready low, so the read always wins. Because neither decision
+looks at ``vec_ready_i``, s_axis_tready never depends on it in the same
+cycle. The output FIFO keeps ``vec_valid_o`` and ``vec_o`` on flops (a 3:1
+select), and with a consumer that takes every cycle the buffer delivers one
+vector a cycle.
+
+A vector carries job_end when it is the last one the job delivers: the
+declared last vector, or the vector that carries an early TLAST.
+
+End-of-job queue
+~~~~~~~~~~~~~~~~
+
+The record is pushed in the cycle after the packet's last beat. The queue is
+32 records deep. A header beat is taken only while a record slot is free
+counting the packets that are still open, so the push never finds the queue
+full.
+
+==================================  ========  =========  =========  =========
+case                                status    delivered  holds_ref  clamped
+==================================  ========  =========  =========  =========
+declared count delivered            OK        declared   1          as set
+TLAST before the declared count     TRUNCATED received   1          as set
+beats after the declared count      OVERLONG  declared   1          as set
+header rejected (codes 3 to 7)      code      0          0          0
+TLAST on a channel or noise beat    SHORT     0          1          0
+==================================  ========  =========  =========  =========
+
+Tag, set, group and declared count are always the header's.
+
+s_axis_tready
+~~~~~~~~~~~~~
+
+s_axis_tready is low in these cases only:
+
+* while reset is asserted and in the first cycle after it ends (a flop
+  cleared by reset);
+* on a header beat while ``in_en_i`` is low, both channel banks are taken or
+  the end-of-job queue has no free slot;
+* on a kept vector beat while the raw vector buffer is full or the beat
+  falls in the bank being read.
+
+Channel, noise and dropped beats are never held.
+
+Configuration sets
+------------------
+
+hx_cfg keeps the staging set and the eight live sets in flops, all reset to
+the values of ``interface.rst``. A staging write replaces one staging word. A
+commit copies the whole staging set into the live set in one cycle.
+
+Each set has an 8-bit reference count. It rises on ``take_valid_i`` and falls
+on a done pulse whose record has ``holds_ref`` set. A commit is refused when
+the count before this cycle's change is not zero, or when a header that takes
+the set is accepted in the same cycle. The refusal is returned at once on
+``cfg_rsp_o.refused``, so the register block can return pslverr in the same
+access phase.
+
+hx_regs and hx_cfg are joined by two structs from ``hx_pkg``:
+
+============  ===========  ==================================================
+struct        direction    fields
+============  ===========  ==================================================
+hx_cfg_req_t  regs to cfg  staging write and word index, commit, write data,
+                           read select (staging or set number) and word index
+hx_cfg_rsp_t  cfg to regs  read word, refused, locked bit per set
+============  ===========  ==================================================
+
+Registers
+---------
+
+hx_regs completes every access in its access phase with no wait states,
+except that pready is held low for the first cycle after the internal reset
+ends. Write side effects take place only in a completing access phase that
+returns no error.
+
+* STATUS.BUSY is set while any job is in flight, from its header's
+  acceptance to its done pulse, and bits 15:8 count those jobs.
+* Reading CNT_NODES_LO or CNT_KSUM_LO copies bits 63:32 of the counter as
+  they stood before this cycle's increment into the register read at
+  CNT_NODES_HI or CNT_KSUM_HI. CNT_CLR also clears the copies.
+* A done pulse with a status other than OK raises ERR and counts in
+  CNT_ERRORS. It is pushed into the error log when the log has room or a pop
+  happens in the same cycle, and otherwise it is dropped and raises LOG_OVF.
+* ERRLOG_POP reads zero when the log is empty, and the read then pops nothing.
+* irq is a flop that follows (IRQ_STATUS & IRQ_ENABLE) as they will stand
+  after the current cycle, so it changes on the same edge as the registers.
+
+Readings of the specification
+-----------------------------
+
+Where ``interface.rst`` leaves a choice, we took these readings:
+
+* A header with TLAST that passes the field rules is rejected with SHORT and
+  takes no reference. A job whose header was accepted and whose TLAST comes on
+  a channel or noise beat is also SHORT, but it keeps the reference taken at
+  acceptance until its done pulse, with ``holds_ref`` set.
+* Only a header that takes a reference blocks a same-cycle commit. A rejected
+  header names a set but never holds it, so the commit proceeds.
+* The six K fields are all checked for SHAPE, whatever the K policy.
+* The descriptor of a rejected job has a zero configuration, σ² and H, since
+  the header does not supply them.
+* COMMIT uses bits 2:0 of the written value and ignores the rest. A COMMIT
+  write with a partial pstrb is a strobe error, changes nothing and is not a
+  refusal.
+* COMMIT, being write-only, reads zero without an error.
+* ERR is raised for every status beat other than OK, including one whose log
+  push is dropped.
+* One APB access is handled a cycle, so a REFUSED write-1 can never meet a
+  refusal of the same set.
+
+Verification
+------------
+
+The testbench in ``dv/unit/front`` drives hx_front, hx_cfg and hx_regs
+together, built with Verilator (``--binary --timing --assert``), with fixed
+seeds. ``make test-front`` builds and runs it. Its expected values come from a
+job model in the testbench written from ``interface.rst``, which predicts every
+channel, vector and end-of-job record from the packet and the set. Done pulses
+stand in for the output formatter and are played back from the end-of-job
+records. The bench covers:
+
+* every register's reset value, read-only and write-only behaviour, partial
+  strobes, unmapped addresses and field widths;
+* every header code, code priority, TLAST on the header, on each channel
+  beat and on the noise beat, truncated and overlong jobs, and σ² codes 0, 1,
+  15, 16, 17 and the maximum;
+* both channel banks full with a third header held;
+* a full raw vector buffer that drains at one vector a cycle, and streaming
+  through bank conflicts at full input rate;
+* commit refusal, the commit meeting the last release, the commit meeting a
+  header on the same set, and a rejected header that takes no reference;
+* error log reads meeting a push when empty and when full, overflow, and the
+  interrupt sources;
+* counter reads meeting an increment, CNT_CLR meeting an increment, the
+  64-bit counters across bit 32, and W1C meeting a new event;
+* CTRL.IN_EN low in mid-packet;
+* 400 random jobs with random errors and backpressure on every sink;
+* reset in mid-packet and an access in the first cycle after each reset.
