@@ -6,7 +6,10 @@ module hx_lvl
     parameter int unsigned Position = 0
 ) (
     input  logic            clk,
+    // Concurrent assertions sample the reset for disable iff.
+    // verilator lint_off SYNCASYNCNET
     input  logic            rst_ni,
+    // verilator lint_on SYNCASYNCNET
     input  logic            test_en_i,
     input  hx_bcast_t       bcast_i,
     // records from the previous engine

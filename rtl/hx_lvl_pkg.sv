@@ -22,7 +22,6 @@ package hx_lvl_pkg;
   localparam hx_ped_t PedMax = '1;
   localparam logic [FreeWidth-1:0] FreeUnknown = '1;
   localparam logic [FreeWidth-1:0] StartLead = 3'd3;  // start when next bank is free within
-  localparam logic [FreeWidth-1:0] RootLead = 3'd2;
 
   typedef logic [SlotIdxWidth-1:0] hx_sidx_t;
   typedef logic [CountWidth-1:0] hx_cnt_t;

@@ -24,6 +24,7 @@ module hx_tree
 );
 
   localparam int unsigned Engines = MaxLevels;
+  localparam hx_free_t RootLead = 3'd2;  // a root reaches the bank two cycles after it is taken
 
   // CHAIN
   logic chain_valid[Engines+1];

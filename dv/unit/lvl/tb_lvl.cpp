@@ -237,20 +237,56 @@ int main(int argc, char** argv) {
   uint64_t leaf_records = 0;
   uint64_t sat_records = 0;
 
+  std::vector<hx::Record> collecting;
+  auto check_bundle = [&]() {
+    if (expected.empty()) {
+      std::printf("ERROR cycle %llu: unexpected bundle\n", static_cast<unsigned long long>(bench.cycle));
+      ++errors;
+      collecting.clear();
+      return;
+    }
+    const auto& want_list = expected.front();
+    if (want_list.size() != collecting.size()) {
+      std::printf("ERROR cycle %llu: bundle %llu has %zu records, expected %zu\n",
+                  static_cast<unsigned long long>(bench.cycle),
+                  static_cast<unsigned long long>(bundles_done), collecting.size(), want_list.size());
+      ++errors;
+    }
+    for (size_t x = 0; x < std::min(want_list.size(), collecting.size()); ++x) {
+      if (!(want_list[x] == collecting[x])) {
+        std::printf("ERROR bundle %llu record %zu\n  got  %s\n  want %s\n",
+                    static_cast<unsigned long long>(bundles_done), x,
+                    describe(collecting[x]).c_str(), describe(want_list[x]).c_str());
+        ++errors;
+        break;
+      }
+    }
+    for (const auto& r : collecting) {
+      live_records += r.live;
+      sat_records += r.live && r.ped == (1u << 24) - 1;
+    }
+    leaf_records += collecting.size();
+    expected.pop_front();
+    expected_bnd.pop_front();
+    ++bundles_done;
+    collecting.clear();
+  };
 #ifdef HX_TB_ENGINE
   constexpr int kPos = HX_POSITION;
-  // producer state
+  // producer: the list this engine receives, and records in flight for residuals
   std::vector<hx::Record> driving;
   hx::Bundle driving_bnd;
   size_t drive_index = 0;
-  bool start_next = false;
-  std::deque<hx::Record> res_delay(2);  // record whose residuals are due
-  std::deque<bool> res_delay_valid(2, false);
-  // output assembly: heads wait two cycles for their residuals
-  std::deque<std::pair<hx::Record, std::pair<bool, bool>>> head_wait;
-  std::vector<hx::Record> collecting;
-#else
-  std::vector<hx::Record> collecting;
+  std::deque<hx::Record> res_delay(2);
+  // heads wait two cycles for their residuals
+  struct Head {
+    bool valid = false;
+    bool last = false;
+    hx::Record rec;
+    hx::Bundle bnd;
+  };
+  std::deque<Head> head_wait(2);
+  bool out_open = false;
 #endif
 
   for (int phase = 0; phase < phases && errors == 0; ++phase) {
@@ -270,7 +306,6 @@ int main(int argc, char** argv) {
 #ifdef HX_TB_ENGINE
       std::vector<hx::Record> list{b.root};
       for (int e = 0; e < kPos; ++e) list = lvlref::engine(e, sl.desc, sl.columns, b.bnd, list, nullptr);
-      pending.back().root = b.root;
       expected.push_back(lvlref::engine(kPos, sl.desc, sl.columns, b.bnd, list, &want));
 #else
       expected.push_back(lvlref::tree(sl.desc, sl.columns, b.root, b.bnd, &want));
@@ -287,34 +322,49 @@ int main(int argc, char** argv) {
       if (wait_load > 0 && bench.beats.empty()) --wait_load;
 
 #ifdef HX_TB_ENGINE
-      // producer: records on consecutive cycles, started by the free count
-      bool in_valid = false;
-      hx::Record in_rec;
-      if (drive_index < driving.size()) {
-        in_valid = true;
-        in_rec = driving[drive_index];
+      // producer: records on consecutive cycles, a new bundle when the free count allows
+      const bool in_valid = drive_index < driving.size();
+      const hx::Record in_rec = in_valid ? driving[drive_index] : hx::Record{};
+      const bool in_last = in_valid && drive_index + 1 == driving.size();
+      const bool carry_on = in_valid && !in_last;
+      bool start = false;
+      std::vector<hx::Record> next_list;
+      hx::Bundle next_bnd;
+      if (!carry_on && may_issue && !pending.empty() && top->in_free_o <= 3 && chance(0.8)) {
+        const Bundle b = pending.front();
+        pending.pop_front();
+        const Slot& sl = slots[b.slot];
+        next_list = {b.root};
+        for (int e = 0; e < kPos; ++e) {
+          next_list = lvlref::engine(e, sl.desc, sl.columns, b.bnd, next_list, nullptr);
+        }
+        next_bnd = b.bnd;
+        if (std::getenv("TB_TRACE")) {
+          std::printf("cycle %llu start slot %d records %zu\n",
+                      static_cast<unsigned long long>(bench.cycle), b.slot, next_list.size());
+        }
+        start = true;
+        last_progress = bench.cycle;
       }
       top->in_valid_i = in_valid;
       top->in_first_i = in_valid && drive_index == 0;
-      top->in_last_i = in_valid && drive_index + 1 == driving.size();
+      top->in_last_i = in_last;
+      top->in_next_valid_i = carry_on || start;
+      top->in_next_last_i = carry_on ? drive_index + 2 == driving.size() : start && next_list.size() == 1;
       hx::Record head = in_rec;
       head.res.fill(0);
       head.res[kPos] = in_rec.res[kPos];
       to_port(top->in_rec_i, hx::pack(head));
       top->in_bnd_i = static_cast<uint32_t>(hx::to_u64(hx::pack(driving_bnd)));
       {
-        hx::Record late = res_delay.front();
-        hx::Words w = hx::pack(late);
-        // res occupies the low MaxLevels * ResWidth bits of the record
         hx::Words rw(hx::words_for(hx::kMaxLevels * hx::kResWidth));
         for (int p = 0; p < hx::kMaxLevels; ++p) {
           hx::set_bits(rw.data(), p * hx::kResWidth, hx::kResWidth,
-                       static_cast<uint64_t>(late.res[p]) & ((1u << hx::kResWidth) - 1));
+                       static_cast<uint64_t>(res_delay.front().res[p]) & ((1u << hx::kResWidth) - 1));
         }
         to_port(top->in_res_i, rw);
       }
-      const int free_choice = rand_int(0, 9);
-      top->out_free_i = chance(room_p) ? 0 : (free_choice < 5 ? rand_int(0, 7) : 7);
+      top->out_free_i = chance(room_p) ? 0 : (chance(0.5) ? rand_int(0, 7) : 7);
 #else
       bool root_valid = may_issue && !pending.empty();
       top->root_valid_i = root_valid;
@@ -330,103 +380,58 @@ int main(int argc, char** argv) {
       // SAMPLE
 #ifdef HX_TB_ENGINE
       if (in_valid) ++drive_index;
-      if (drive_index >= driving.size() && start_next) {
-        // the producer decided last cycle to start this bundle now
-      }
-      // start rule, observed before the edge, takes effect next cycle
-      if (drive_index >= driving.size() && may_issue && !pending.empty() &&
-          top->in_free_o <= 3 && chance(0.8)) {
-        driving = expected.size() >= pending.size() ? std::vector<hx::Record>{} : driving;
-        Bundle b = pending.front();
-        pending.pop_front();
-        const Slot& sl = slots[b.slot];
-        std::vector<hx::Record> list{b.root};
-        for (int e = 0; e < kPos; ++e) list = lvlref::engine(e, sl.desc, sl.columns, b.bnd, list, nullptr);
-        driving = list;
-        driving_bnd = b.bnd;
+      if (start) {
+        driving = next_list;
+        driving_bnd = next_bnd;
         drive_index = 0;
-        last_progress = bench.cycle;
       }
       res_delay.pop_front();
-      res_delay.push_back(in_valid ? in_rec : hx::Record{});
-
-      // outputs: head now, residuals two cycles later
+      res_delay.push_back(in_rec);
       {
-        hx::Record out_res_rec;
-        hx::Words rw = from_port(top->out_res_o, hx::kMaxLevels * hx::kResWidth);
-        for (int p = 0; p < hx::kMaxLevels; ++p) {
-          out_res_rec.res[p] = static_cast<int32_t>(
-              hx::sign_extend(hx::get_bits(rw.data(), p * hx::kResWidth, hx::kResWidth), hx::kResWidth));
-        }
-        if (head_wait.size() == 2) {
-          auto [rec, flags] = head_wait.front();
-          if (flags.first) {
-            const hx::Record head_rec = rec;
-            rec.res = out_res_rec.res;
-            if (kPos + 1 < hx::kMaxLevels && head_rec.res[kPos + 1] != rec.res[kPos + 1]) {
-              std::printf("ERROR cycle %llu: head residual %d differs from late residual %d\n",
-                          static_cast<unsigned long long>(bench.cycle), head_rec.res[kPos + 1],
-                          rec.res[kPos + 1]);
-              ++errors;
-            }
-            collecting.push_back(rec);
-            if (flags.second) {
-              // bundle complete
-              goto bundle_done;
-            }
+        const Head done = head_wait.front();
+        head_wait.pop_front();
+        if (done.valid) {
+          hx::Record rec = done.rec;
+          const hx::Words rw = from_port(top->out_res_o, hx::kMaxLevels * hx::kResWidth);
+          for (int p = 0; p < hx::kMaxLevels; ++p) {
+            rec.res[p] = static_cast<int32_t>(hx::sign_extend(
+                hx::get_bits(rw.data(), p * hx::kResWidth, hx::kResWidth), hx::kResWidth));
           }
-          if (false) {
-          bundle_done:
-            if (expected.empty()) {
-              std::printf("ERROR: unexpected bundle\n");
-              ++errors;
-            } else {
-              const auto& want_list = expected.front();
-              if (want_list.size() != collecting.size()) {
-                std::printf("ERROR cycle %llu: bundle %llu has %zu records, expected %zu\n",
-                            static_cast<unsigned long long>(bench.cycle),
-                            static_cast<unsigned long long>(bundles_done), collecting.size(),
-                            want_list.size());
-                ++errors;
-              }
-              for (size_t x = 0; x < std::min(want_list.size(), collecting.size()); ++x) {
-                if (!(want_list[x] == collecting[x])) {
-                  std::printf("ERROR bundle %llu record %zu\n  got  %s\n  want %s\n",
-                              static_cast<unsigned long long>(bundles_done), x,
-                              describe(collecting[x]).c_str(), describe(want_list[x]).c_str());
-                  ++errors;
-                  break;
-                }
-              }
-              for (const auto& r : collecting) {
-                live_records += r.live;
-                sat_records += r.live && r.ped == (1u << 24) - 1;
-              }
-              leaf_records += collecting.size();
-              expected.pop_front();
-              expected_bnd.pop_front();
-              ++bundles_done;
-              last_progress = bench.cycle;
-            }
-            collecting.clear();
-          }
-          head_wait.pop_front();
-        }
-        hx::Record rec;
-        const bool valid = top->out_valid_o;
-        if (valid) {
-          rec = hx::unpack_as<hx::Record>(from_port(top->out_rec_o, hx::kRecBits));
-          if (top->out_first_o && !collecting.empty()) {
-            std::printf("ERROR: first record inside a bundle\n");
+          if (kPos + 1 < hx::kMaxLevels && done.rec.res[kPos + 1] != rec.res[kPos + 1]) {
+            std::printf("ERROR cycle %llu: next-level residual %d leaves before %d\n",
+                        static_cast<unsigned long long>(bench.cycle), done.rec.res[kPos + 1],
+                        rec.res[kPos + 1]);
             ++errors;
           }
-          const hx::Bundle ob = hx::unpack_as<hx::Bundle>(hx::from_u64(top->out_bnd_o, hx::kBndBits));
-          if (!expected_bnd.empty() && !(ob == expected_bnd.front())) {
-            std::printf("ERROR: bundle sideband differs\n");
+          if (!expected_bnd.empty() && !(done.bnd == expected_bnd.front())) {
+            std::printf("ERROR cycle %llu: bundle sideband differs\n",
+                        static_cast<unsigned long long>(bench.cycle));
             ++errors;
           }
+          collecting.push_back(rec);
+          if (done.last) {
+            check_bundle();
+            last_progress = bench.cycle;
+          }
         }
-        head_wait.push_back({rec, {valid, valid && top->out_last_o}});
+        Head head_out;
+        head_out.valid = top->out_valid_o;
+        if (std::getenv("TB_TRACE") && head_out.valid) {
+          std::printf("cycle %llu out first %d last %d\n", static_cast<unsigned long long>(bench.cycle),
+                      top->out_first_o, top->out_last_o);
+        }
+        if (head_out.valid) {
+          head_out.last = top->out_last_o;
+          head_out.rec = hx::unpack_as<hx::Record>(from_port(top->out_rec_o, hx::kRecBits));
+          if (top->out_first_o == out_open) {
+            std::printf("ERROR cycle %llu: first flag out of place\n",
+                        static_cast<unsigned long long>(bench.cycle));
+            ++errors;
+          }
+          out_open = !top->out_last_o;
+          head_out.bnd = hx::unpack_as<hx::Bundle>(hx::from_u64(top->out_bnd_o, hx::kBndBits));
+        }
+        head_wait.push_back(head_out);
       }
       got.nodes += top->stat_nodes_o;
       got.decisions += top->stat_decision_o;
@@ -451,38 +456,8 @@ int main(int argc, char** argv) {
         }
         collecting.push_back(rec);
         if (top->leaf_last_o) {
-          if (expected.empty()) {
-            std::printf("ERROR: unexpected bundle\n");
-            ++errors;
-          } else {
-            const auto& want_list = expected.front();
-            if (want_list.size() != collecting.size()) {
-              std::printf("ERROR cycle %llu: bundle %llu has %zu records, expected %zu\n",
-                          static_cast<unsigned long long>(bench.cycle),
-                          static_cast<unsigned long long>(bundles_done), collecting.size(),
-                          want_list.size());
-              ++errors;
-            }
-            for (size_t x = 0; x < std::min(want_list.size(), collecting.size()); ++x) {
-              if (!(want_list[x] == collecting[x])) {
-                std::printf("ERROR bundle %llu record %zu\n  got  %s\n  want %s\n",
-                            static_cast<unsigned long long>(bundles_done), x,
-                            describe(collecting[x]).c_str(), describe(want_list[x]).c_str());
-                ++errors;
-                break;
-              }
-            }
-            for (const auto& r : collecting) {
-              live_records += r.live;
-              sat_records += r.live && r.ped == (1u << 24) - 1;
-            }
-            leaf_records += collecting.size();
-            expected.pop_front();
-            expected_bnd.pop_front();
-            ++bundles_done;
-            last_progress = bench.cycle;
-          }
-          collecting.clear();
+          check_bundle();
+          last_progress = bench.cycle;
         }
       }
       if (top->stat_o & 1u << 24) {
