@@ -93,7 +93,8 @@ is written. A rejected context is taken at once and writes nothing. Both
 push one queue entry.
 
 ctx_ready_o is low while the queue holds 64 entries or the ring holds 64
-contexts. A context is held from its first word until the done pulse of its
+contexts. Every held context has a queue entry, so the ring is only full
+when the queue is. A context is held from its first word until the done pulse of its
 job, so a referenced context is never overwritten.
 
 The loader has the macros first. In a cycle when it reads the macro the
@@ -185,4 +186,7 @@ slots still held, the dispatch order and ring index, and every root record
 and sideband bit for bit. A part-filled bundle fails the test unless the
 tree was ready with no vector offered after its last member was popped, and
 popped vectors fail it if they wait more than 12 cycles while the tree is
-ready and no vector follows. Seeds 1 to 7 pass, in about 1.5 s each.
+ready and no vector follows. Where vectors are always offered and the tree
+is always ready, each root record must follow the one before by the
+bundle's row count (two cycles for one row), also across a job change when
+the next job was loaded in time. Seeds 1 to 7 pass, in about 1.5 s each.
