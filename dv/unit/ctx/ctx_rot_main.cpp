@@ -1,4 +1,3 @@
-// Unit testbench for the context store and the rotation unit.
 #include <verilated.h>
 
 #include <algorithm>
