@@ -24,15 +24,16 @@ The unit has four parts:
 
 The rotation pipeline has three stages (hx_rot_row holds the first two).
 In the issue cycle the 32 real products of one Q1^H row and the vector are
-formed and registered. The
-second stage adds them into four partial sums for the real part and four for
-the imaginary part. The third adds the partial sums and the rounding
-constant, shifts, saturates and writes the two real levels into the bundle
-buffer. Each stage holds one multiply or two adds.
+formed and registered. The second stage adds them into four partial sums
+for the real part and four for the imaginary part. The third adds the
+partial sums and the rounding constant, shifts, saturates and writes the two
+real levels into the bundle buffer. Each stage holds one multiply or two
+adds.
 
 The first row of a vector is multiplied in the cycle the vector is popped,
 straight from ``vec_i``, and the vector is kept in a register for its other
-rows. ``vec_i`` must therefore come from a register in the raw vector buffer.
+rows. ``vec_i`` must therefore come from a register in the raw vector buffer
+(the buffer's output FIFO is in flops).
 The register file is read one cycle ahead of each issue. While no row is in
 progress it keeps reading the top row of the head job's slot, so a vector
 that arrives can start at once.
@@ -63,8 +64,9 @@ stable from the cycle valid rises until the transfer, and valid never
 depends on ready. vec_ready_o depends on root_ready_i in the same cycle (a
 buffer can be refilled in the cycle its bundle is taken), and
 dispatch_ready_o depends on vec_valid_i and vec_i.job_end (the next job is
-taken in the cycle the last vector is popped). While rst_ni is low and in the first cycle after it rises,
-dispatch_ready_o, vec_ready_o and root_valid_o are low.
+taken in the cycle the last vector is popped). While rst_ni is low and in
+the first cycle after it rises, dispatch_ready_o, vec_ready_o and
+root_valid_o are low.
 
 Slot capture
 ------------
@@ -101,9 +103,9 @@ n         B      rows per bundle
 5 to 8    1      n
 ========  =====  =============
 
-A bundle is started by the first vector popped for it, in a free buffer
-or in one whose bundle the tree takes in the same cycle. The
-bundle closes when any of these holds:
+A bundle is started by the first vector popped for it, in a free buffer or
+in one whose bundle the tree takes in the same cycle. The bundle closes when
+any of these holds:
 
 * it has B members;
 * its last member has ``job_end`` set;
@@ -167,14 +169,14 @@ job_end         the last member is the job's last vector
 Timing
 ------
 
-The issue stage takes one row a cycle with no gap between vectors or
-bundles of one job, so a bundle of R rows takes R cycles and the next can
-start in the following cycle. Bundles of a single row are the exception.
-Both buffers are then inside the three-stage pipeline, so such bundles
-leave at most one every two cycles. An 8x8 vector or a full bundle is issued in at
-most 8 cycles. A job change costs no cycle when the next job has been
-dispatched by the time the current job's last row is issued, because the
-new slot's top row is read in that cycle.
+The issue stage takes one row a cycle with no gap between vectors or bundles
+of one job, so a bundle of R rows takes R cycles and the next can start in
+the following cycle. Bundles of a single row are the exception. Both buffers
+are then inside the three-stage pipeline, so such bundles leave at most one
+every two cycles. An 8x8 vector or a full bundle is issued in at most 8
+cycles. A job change costs no cycle when the next job has been dispatched by
+the time the current job's last row is issued, because the new slot's top
+row is read in that cycle.
 
 At 8x8 the vector is popped in cycle t, its last row is issued in cycle
 t + 7 and written in cycle t + 9, and root_valid_o rises in cycle t + 10.
