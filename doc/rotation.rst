@@ -192,3 +192,11 @@ Assertions
   root_ready_i is low.
 * A bundle never has more than B members, and members·L never exceeds 16.
 * The inputs obey the same stability rule (checked on dispatch_i and vec_i).
+
+Verification
+------------
+
+Rotation is tested together with the context store by the unit testbench in
+``dv/unit/ctx`` (``make test-ctx``), which compares every root record and
+sideband with the model's ``rotate`` function and checks the bundle rules
+and timing above. Its tests are listed in ``doc/context.rst``.
