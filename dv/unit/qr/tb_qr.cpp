@@ -378,6 +378,13 @@ class Bench {
     std::exit(1);
   }
 
+  void finish() {
+    top_->final();
+#if VM_COVERAGE
+    context_->coveragep()->write("coverage.dat");
+#endif
+  }
+
   std::deque<Item>& in_flight() { return in_flight_; }
   bool offering() const { return offering_; }
   Vhx_qr& top() { return *top_; }
@@ -491,6 +498,7 @@ int main(int argc, char** argv) {
   bench.run(1.0, 0.5);
 
   ok = bench.summary() && ok;
+  bench.finish();
   std::printf("qr: %s (seed %llu)\n", ok ? "PASS" : "FAIL", (unsigned long long)seed);
   return ok ? 0 : 1;
 }
