@@ -58,6 +58,9 @@ chan_ready_o is low during reset and in the first cycle after it. res_o is
 held stable while res_valid_o is high and res_ready_i is low. A reset drops
 every channel in flight and its result.
 
+The unit expects 1 ≤ n ≤ 8 and n ≤ m ≤ 8 on every job that is not rejected,
+as the front end guarantees, and an assertion checks it.
+
 Results
 -------
 

@@ -106,6 +106,14 @@ module hx_qr
       (res_o.inv_sigma2 == '0))
   else $error("hx_qr: rejected job with a result");
 
+  a_chan_shape :
+  assert property (@(posedge clk) disable iff (!rst_ni) chan_valid_i && !hx_rejected(
+      chan_i.job.status
+  ) |-> (chan_i.job.cfg.streams >= 4'd1) && (chan_i.job.cfg.streams <= 4'(MaxStreams)) &&
+      (chan_i.job.cfg.antennas >= chan_i.job.cfg.streams) &&
+      (chan_i.job.cfg.antennas <= 4'(MaxAntennas)))
+  else $error("hx_qr: accepted job with a stream or antenna count out of range");
+
   a_chan_ready_in_reset :
   assert property (@(posedge clk) !rst_ni |-> !chan_ready_o)
   else $error("hx_qr: channel ready during reset");

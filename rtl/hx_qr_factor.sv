@@ -98,7 +98,12 @@ module hx_qr_factor
       unique case (state_q)
         FcIdle: begin
           if (load) begin
-            state_q <= hx_rejected(job_i.status) ? FcOut : FcRun;
+            // A job with no streams has no pivot step, so it goes straight to the output.
+            if (hx_rejected(job_i.status) || (job_i.cfg.streams == '0)) begin
+              state_q <= FcOut;
+            end else begin
+              state_q <= FcRun;
+            end
             cycle_q <= '0;
             step_q <= '0;
             streams_q <= job_i.cfg.streams;
