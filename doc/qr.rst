@@ -130,8 +130,8 @@ The tables are constants:
     SEED[i] = floor(2^16 / sqrt((i + 256.5) / 256) + 0.5)
     CUBE[i] = rnd(SEED[i]^3, 24)
 
-SEED is evaluated in IEEE double precision (no entry lies near a rounding
-tie). It is the seed at the middle of each interval of width 1/256 of the
+SEED is evaluated in IEEE double precision. The generator checks that no
+entry lies within 10^−6 of a rounding tie (the closest is 0.0017 away). It is the seed at the middle of each interval of width 1/256 of the
 normalised argument in [1, 4), and dd is one Newton step
 y = y0 (3 − x y0²) / 2 with y0³ taken from CUBE. The generator
 ``dv/scripts/gen_qr_tables.py`` writes both tables into
@@ -184,8 +184,9 @@ k = 0 .. n−1:
 ``rr[k][j]`` is indexed by original column. ``A[p][j]`` for j < p is the
 conjugate of the stored ``A[j][p]``, as above. On the diagonal the update is
 ``sat(A[j][j].re − rnd(rr.re² + rr.im², 14), 32)`` and the imaginary part
-stays zero. The saturation only acts when rounding has made the Schur
-complement indefinite, at full-scale nearly singular channels.
+stays zero. The saturation keeps the result defined when rounding has made
+the Schur complement indefinite, which takes a full-scale, nearly singular
+channel.
 
 Q1^H
 ~~~~
