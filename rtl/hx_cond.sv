@@ -83,27 +83,20 @@ module hx_cond
     end
   end
 
+  // gs lies in -16 to 14, so one right shift of the entry moved up by 16 places covers it
+  function automatic mant_t gram_entry(input hx_gram_real_t value, input exp_t gs);
+    return sat_mant_word((wide_t'(value) <<< 16) >>> (int'(gs) + 16));
+  endfunction
+
   always_comb begin
     for (int unsigned row = 0; row < MaxStreams; row++) begin
-      norm_diag[row] = (4'(row) < streams) ?
-          sat_mant(shift(wide_t'(slot_q.gram.diag[row]), -gram_shift_q)) : '0;
+      norm_diag[row] = (4'(row) < streams) ? gram_entry(slot_q.gram.diag[row], gram_shift_q) : '0;
       for (int unsigned col = row + 1; col < MaxStreams; col++) begin
         if (4'(col) < streams) begin
-          norm_off[hx_off_index(
-            row, col
-          )] =
-          '{
-              re:
-              sat_mant
-              (
-                shift(wide_t'(slot_q.gram.off[hx_off_index(row, col)].i), -gram_shift_q)
-              ),
-              im:
-              sat_mant
-              (
-                shift(wide_t'(slot_q.gram.off[hx_off_index(row, col)].q), -gram_shift_q)
-              )
-          };
+          norm_off[hx_off_index(row, col)].re =
+              gram_entry(slot_q.gram.off[hx_off_index(row, col)].i, gram_shift_q);
+          norm_off[hx_off_index(row, col)].im =
+              gram_entry(slot_q.gram.off[hx_off_index(row, col)].q, gram_shift_q);
         end else begin
           norm_off[hx_off_index(row, col)] = '0;
         end

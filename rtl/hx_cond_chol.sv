@@ -202,13 +202,13 @@ module hx_cond_chol
         for (int unsigned col = 0; col < MaxStreams; col++) begin
           if (3'(col) == step_q) begin
             a_q[step_q][col] <= '{
-                re: sat_mant(shift(wide_t'(row_prod_re_q[col]), -exp_t'(row_shift_q))),
+                re: sat_mant_word(wide_t'(row_prod_re_q[col]) >>> row_shift_q),
                 im: '0
             };
           end else if ((3'(col) > step_q) && (4'(col) < streams_q)) begin
             a_q[step_q][col] <= '{
-                re: sat_mant(shift(wide_t'(row_prod_re_q[col]), -exp_t'(row_shift_q))),
-                im: sat_mant(shift(wide_t'(row_prod_im_q[col]), -exp_t'(row_shift_q)))
+                re: sat_mant_word(wide_t'(row_prod_re_q[col]) >>> row_shift_q),
+                im: sat_mant_word(wide_t'(row_prod_im_q[col]) >>> row_shift_q)
             };
           end
         end
@@ -249,8 +249,8 @@ module hx_cond_chol
               re = wide_t'(sol_prod_q[lane][0]) - wide_t'(sol_prod_q[lane][1]);
               im = wide_t'(sol_prod_q[lane][2]) + wide_t'(sol_prod_q[lane][3]);
             end
-            term_re = sat_acc(shift(re, sol_shift_q));
-            term_im = sat_acc(shift(im, sol_shift_q));
+            term_re = sat_acc_word(shift_word(re, sol_shift_q));
+            term_im = sat_acc_word(shift_word(im, sol_shift_q));
             if (sol_forward_q) begin
               acc_q[lane].re <= sat_acc_word(wide_t'(acc_q[lane].re) + wide_t'(term_re));
               acc_q[lane].im <= sat_acc_word(wide_t'(acc_q[lane].im) + wide_t'(term_im));
@@ -266,8 +266,8 @@ module hx_cond_chol
       if ((state_q == StChol) && (phase_q == 3'd6) && last_step) begin
         for (int unsigned row = 0; row < MaxStreams; row++) begin
           acc_q[row] <= '{
-              re: sat_acc(shift(wide_t'(mx_q[row].re), ex_q[row])),
-              im: sat_acc(shift(wide_t'(mx_q[row].im), ex_q[row]))
+              re: sat_acc_word(shift_word(wide_t'(mx_q[row].re), ex_q[row])),
+              im: sat_acc_word(shift_word(wide_t'(mx_q[row].im), ex_q[row]))
           };
         end
       end
@@ -427,6 +427,14 @@ module hx_cond_chol
   assert property (@(posedge clk) disable iff (!rst_ni)
       upd_write_q && (state_q == StChol) |-> upd_write_row_q > step_q || phase_q < 3'd4)
   else $error("hx_cond_chol: trailing row written after its step began");
+
+  a_term_shift_range :
+  assert property (@(posedge clk) disable iff (!rst_ni) sol_valid_q |-> sol_shift_q inside {[-10'sd32 : 10'sd23]})
+  else $error("hx_cond_chol: solve term shift outside the range the shifter covers");
+
+  a_exponent_range :
+  assert property (@(posedge clk) disable iff (!rst_ni) sol_issue |-> sol_exp inside {[-10'sd16 : 10'sd39]})
+  else $error("hx_cond_chol: solve exponent outside its range");
 
   a_positive_diagonal :
   assert property (@(posedge clk) disable iff (!rst_ni) row_write |=> a_q[$past(

@@ -59,6 +59,11 @@ package hx_cond_pkg;
     return wide >>> ((amount < -127) ? 127 : -int'(amount));
   endfunction
 
+  // Exact while the shifted value fits 64 bits, which the exponent ranges of the solves ensure.
+  function automatic wide_t shift_word(input wide_t value, input exp_t amount);
+    return (amount >= 0) ? value <<< amount : value >>> -int'(amount);
+  endfunction
+
   function automatic mant_t sat_mant(input dwide_t value);
     if (value > 128'sd131071) begin
       return 18'sd131071;
@@ -95,8 +100,10 @@ package hx_cond_pkg;
     return $signed({3'b000, lead(magnitudes)}) - 10'sd16;
   endfunction
 
+  // The exponent of norm() is never below -16, so a fixed left shift and one right shift cover
+  // every case exactly for the values normalised here, which are at most 48 bits wide.
   function automatic mant_t norm_mant(input wide_t value, input exp_t exponent);
-    return mant_t'(shift(value, -exponent));
+    return mant_t'((value <<< 16) >>> (int'(exponent) + 16));
   endfunction
 
 endpackage
