@@ -70,9 +70,14 @@ int32_t r_value(Style style, bool diag) {
   }
 }
 
+// full bundles of 8 streams (or 4), fixed K = 10, 256- and 1024-QAM, no backpressure
+bool perf_mode = false;
+int perf_streams = 8;
+
 Slot make_slot(uint8_t tag) {
   Slot s;
   s.style = static_cast<Style>(rand_int(0, 9) < 6 ? 0 : rand_int(1, 3));
+  if (perf_mode) s.style = Style::kNormal;
   hx::SlotDesc& d = s.desc;
   d.tag = tag;
   d.streams = static_cast<uint8_t>(rand_int(1, 8));
@@ -87,6 +92,13 @@ Slot make_slot(uint8_t tag) {
   d.sic_en = chance(0.3);
   d.ltv = static_cast<uint32_t>(rand_int(0, 40000));
   d.htv = d.ltv + static_cast<uint32_t>(rand_int(0, 200000));
+  if (perf_mode) {
+    d.streams = static_cast<uint8_t>(perf_streams);
+    for (int i = 0; i < hx::kMaxStreams; ++i) d.mod_det[i] = static_cast<uint8_t>(rand_int(3, 4));
+    d.k_policy = hx::kKFixed;
+    d.k_fixed = 10;
+    d.sic_en = false;
+  }
   for (int b = 0; b < hx::kMaxStreams; ++b) {
     s.r.diag[b] = r_value(s.style, true);
     for (int a = 0; a < b; ++a) {
@@ -135,7 +147,7 @@ Bundle make_bundle(const Slot& s, uint8_t slot, uint8_t first_index) {
   Bundle b;
   const int n = s.desc.streams;
   const int levels = 2 * n;
-  const int members = rand_int(1, lvlref::bundle_members(n));
+  const int members = perf_mode ? lvlref::bundle_members(n) : rand_int(1, lvlref::bundle_members(n));
   b.slot = slot;
   b.bnd.slot = slot;
   b.bnd.tag = s.desc.tag;
@@ -206,6 +218,10 @@ int main(int argc, char** argv) {
     if (a.rfind("+seed=", 0) == 0) seed = std::stoull(a.substr(6));
     if (a.rfind("+bundles=", 0) == 0) bundles_per_phase = std::stoi(a.substr(9));
     if (a.rfind("+phases=", 0) == 0) phases = std::stoi(a.substr(8));
+    if (a.rfind("+perf=", 0) == 0) {
+      perf_mode = true;
+      perf_streams = std::stoi(a.substr(6));
+    }
   }
   rng.seed(seed);
 
@@ -229,6 +245,10 @@ int main(int argc, char** argv) {
   std::deque<Bundle> pending;
   std::deque<std::vector<hx::Record>> expected;
   std::deque<hx::Bundle> expected_bnd;
+  std::deque<uint64_t> taken_cycles;
+  uint64_t max_latency = 0;
+  uint64_t last_leaf_start = 0;
+  uint64_t gaps = 0;
   lvlref::Stats want;
   lvlref::Stats got;
   uint64_t errors = 0;
@@ -297,7 +317,7 @@ int main(int argc, char** argv) {
         bench.beats.push_back(b);
       }
     }
-    const double room_p = phase % 3 == 0 ? 1.0 : (phase % 3 == 1 ? 0.7 : 0.3);
+    const double room_p = perf_mode || phase % 3 == 0 ? 1.0 : (phase % 3 == 1 ? 0.7 : 0.3);
     for (int i = 0; i < bundles_per_phase; ++i) {
       const int s = rand_int(0, kSlots - 1);
       Bundle b = make_bundle(slots[s], static_cast<uint8_t>(s), static_cast<uint8_t>(i % 64));
@@ -314,6 +334,7 @@ int main(int argc, char** argv) {
     }
     // let the slot loads finish before the first root
     uint64_t wait_load = 4;
+    uint64_t phase_leaves = 0;
     uint64_t last_progress = bench.cycle;
 
     while ((!pending.empty() || !expected.empty()) && errors == 0) {
@@ -440,6 +461,19 @@ int main(int argc, char** argv) {
       if (root_valid && top->root_ready_o) {
         pending.pop_front();
         last_progress = bench.cycle;
+        taken_cycles.push_back(bench.cycle);
+      }
+      if (top->leaf_valid_o && top->leaf_first_o) {
+        const uint64_t latency = bench.cycle - taken_cycles.front();
+        taken_cycles.pop_front();
+        // the first bundle of a phase crosses an idle tree; later ones can wait for banks
+        if (phase_leaves == 0) {
+          max_latency = std::max(max_latency, latency);
+        } else if (perf_mode && bench.cycle - last_leaf_start != 10) {
+          ++gaps;
+        }
+        ++phase_leaves;
+        last_leaf_start = bench.cycle;
       }
       if (top->leaf_valid_o) {
         hx::Record rec = hx::unpack_as<hx::Record>(from_port(top->leaf_rec_o, hx::kRecBits));
@@ -507,6 +541,43 @@ int main(int argc, char** argv) {
                 static_cast<unsigned long long>(got.k_sum),
                 static_cast<unsigned long long>(want.k_sum));
     ++errors;
+  }
+#ifndef HX_TB_ENGINE
+  std::printf("  root to first leaf record across an idle tree, largest %llu cycles\n",
+              static_cast<unsigned long long>(max_latency));
+  if (perf_mode) {
+    // 4 cycles in the top engine and K + 3 for each of the 15 others
+    constexpr uint64_t kLatencyBound = 4 + 15 * (10 + 3);
+    std::printf("  bundles not 10 cycles after the previous one: %llu\n",
+                static_cast<unsigned long long>(gaps));
+    if (max_latency > kLatencyBound || gaps > 0) {
+      std::printf("ERROR: the K = 10 contract is %llu cycles and no gap\n",
+                  static_cast<unsigned long long>(kLatencyBound));
+      ++errors;
+    }
+  }
+#endif
+  const std::pair<const char*, uint64_t> covered[] = {
+      {"SIC levels", want.sic_levels},         {"gamma levels", want.gamma_levels},
+      {"capped levels", want.capped_levels},   {"tied survivors", want.tied_survivors},
+      {"passenger-only records", want.passenger_only},
+      {"pass-through levels", want.through_levels},
+      {"levels with rr = 0", want.zero_diag_levels}, {"saturated survivors", sat_records}};
+  bool through_possible = true;
+#ifdef HX_TB_ENGINE
+  // position 1, for one, is never past the last member
+  through_possible = false;
+  for (int n = 1; n <= hx::kMaxStreams; ++n) {
+    through_possible |= lvlref::geometry(kPos, n).member >= lvlref::bundle_members(n);
+  }
+#endif
+  for (const auto& [name, count] : covered) {
+    std::printf("  %-24s %llu\n", name, static_cast<unsigned long long>(count));
+    const bool exempt = count == want.through_levels && !through_possible;
+    if (count == 0 && phases * bundles_per_phase >= 300 && !perf_mode && !exempt) {
+      std::printf("ERROR: the run never exercised %s\n", name);
+      ++errors;
+    }
   }
   std::printf("%s: seed %llu, %llu bundles, %llu records (%llu live, %llu saturated), %llu cycles\n",
               errors ? "FAIL" : "PASS", static_cast<unsigned long long>(seed),

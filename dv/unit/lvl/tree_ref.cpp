@@ -75,6 +75,7 @@ std::vector<hx::Record> engine(int position, const hx::SlotDesc& desc,
                                const std::vector<hx::Record>& in, Stats* stats) {
   const Geometry g = geometry(position, desc.streams);
   if (g.member >= bundle.members) {
+    if (stats != nullptr) stats->through_levels += 1;
     return in;
   }
   const int j = g.level;
@@ -178,6 +179,10 @@ std::vector<hx::Record> engine(int position, const hx::SlotDesc& desc,
     }
     kout = std::min(request, kin * pam);
     survivors.assign(all.begin(), all.begin() + kout);
+    if (stats != nullptr) {
+      stats->gamma_levels += desc.k_policy == hx::kKGamma || desc.k_policy == hx::kKMin;
+      stats->capped_levels += kout < request;
+    }
   }
   if (stats != nullptr) {
     stats->nodes += kin;
@@ -188,6 +193,12 @@ std::vector<hx::Record> engine(int position, const hx::SlotDesc& desc,
     }
     stats->decisions += 1;
     stats->k_sum += kout;
+    stats->sic_levels += sic;
+    stats->zero_diag_levels += rr == 0;
+    stats->passenger_only += std::max(0, q - kout);
+    for (size_t x = 1; x < survivors.size(); ++x) {
+      stats->tied_survivors += survivors[x].ped == survivors[x - 1].ped;
+    }
   }
 
   // records

@@ -21,6 +21,14 @@ struct Stats {
   uint64_t nodes = 0;
   uint64_t decisions = 0;
   uint64_t k_sum = 0;
+  // what a run exercised, for the testbench's coverage check
+  uint64_t sic_levels = 0;
+  uint64_t gamma_levels = 0;
+  uint64_t capped_levels = 0;  // K_out cut to K_in * P
+  uint64_t tied_survivors = 0;  // a survivor with the PED of the one before it
+  uint64_t passenger_only = 0;  // records past K_out
+  uint64_t through_levels = 0;
+  uint64_t zero_diag_levels = 0;  // rr = 0
 };
 
 Geometry geometry(int position, int streams);
