@@ -295,18 +295,28 @@ Accuracy
 
 The testbench compares R and Q1^H with a double-precision sorted MMSE QR
 (modified Gram-Schmidt with least-norm pivoting) of the same quantised
-inputs. The accuracy set holds Rayleigh channels and Kronecker channels with
-exponential correlation ρ from 0.3 to 0.9 at both ends, unit average entry
-power, n from 1 to 8, m from n to 8, and σ² log-uniform in [2^−8, 1]. Over
-339 channels in each of seeds 1 and 2 of ``make test-qr`` we measured:
+inputs. Two sets of channels are measured, both with n from 1 to 8 and m
+from n to 8 and unit average entry power:
+
+* the accuracy set, Rayleigh channels and Kronecker channels with
+  exponential correlation ρ from 0.3 to 0.9 at both ends, with σ²
+  log-uniform in [2^−8, 1], held to the limits below;
+* the low-noise set, Rayleigh channels with σ² log-uniform in
+  [2^−14, 2^−8], measured only.
+
+We ran the testbench with seeds 1 to 10 (3,390 channels in the accuracy set
+and 720 in the low-noise set). The largest errors over all ten runs were:
 
 ==========================  ============  ============  =====================
-quantity                    seed 1        seed 2        limit in the bench
+quantity                    accuracy set  low-noise     limit (accuracy set)
 ==========================  ============  ============  =====================
-max abs error of R          0.000401      0.000362      2^−9 (4 LSB)
-max abs error of Q1^H       0.000206      0.000184      2^−10 (16 LSB)
-max abs entry of HP − Q1 R  0.000491      0.000493      2^−8
+max abs error of R          0.000655      0.000436      2^−9 (4 LSB)
+max abs error of Q1^H       0.000594      0.000674      2^−10 (16 LSB)
+max abs entry of HP − Q1 R  0.000535      0.000558      2^−8
 ==========================  ============  ============  =====================
+
+Output rounding alone gives up to 0.000345 on a complex R entry (half an
+LSB of Q6.11 on each part).
 
 Full-scale, rank-one, zero-column and minimum-σ² channels are checked bit for
 bit only. Their floating-point error was not measured.

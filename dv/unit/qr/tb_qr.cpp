@@ -18,7 +18,17 @@
 namespace {
 
 // CHANNEL CLASSES
-enum class Kind { kRayleigh, kCorrelated, kZeroColumn, kMinSigma, kFullScale, kRankOne, kRejected };
+enum class Kind {
+  kRayleigh,
+  kCorrelated,
+  kZeroColumn,
+  kMinSigma,
+  kFullScale,
+  kRankOne,
+  kRejected,
+  kLowNoise
+};
+constexpr int kKinds = 8;
 
 const char* kind_name(Kind kind) {
   switch (kind) {
@@ -29,6 +39,7 @@ const char* kind_name(Kind kind) {
     case Kind::kFullScale: return "full-scale";
     case Kind::kRankOne: return "rank-one";
     case Kind::kRejected: return "rejected";
+    case Kind::kLowNoise: return "low-noise";
   }
   return "?";
 }
@@ -52,6 +63,13 @@ int16_t to_code(double value) {
   const double scaled = std::nearbyint(value * 2048.0);
   return static_cast<int16_t>(std::clamp(scaled, -32768.0, 32767.0));
 }
+
+struct Errors {
+  uint64_t channels = 0;
+  double r = 0.0;
+  double q = 0.0;
+  double rec = 0.0;
+};
 
 class Bench {
  public:
@@ -145,6 +163,13 @@ class Bench {
         }
         ch.job.sigma2 = hx::kSigma2Min;
         break;
+      case Kind::kLowNoise: {
+        rayleigh(1.0);
+        // sigma2 log-uniform in [2^-14, 2^-8]
+        const double low = std::pow(2.0, -8.0 - 6.0 * rng_.uniform());
+        ch.job.sigma2 = static_cast<uint32_t>(std::nearbyint(low * (1 << 18)));
+        break;
+      }
       case Kind::kRejected:
         ch.job.status = static_cast<uint8_t>(rng_.range(hx::kStDisabled, hx::kStShort));
         ch.job.holds_ref = false;
@@ -157,7 +182,7 @@ class Bench {
     Item item;
     item.channel = make_channel(kind, n, m);
     item.kind = kind;
-    item.float_check = kind == Kind::kRayleigh || kind == Kind::kCorrelated;
+    item.float_check = kind == Kind::kRayleigh || kind == Kind::kCorrelated || kind == Kind::kLowNoise;
     to_send_.push_back(item);
   }
 
@@ -322,20 +347,21 @@ class Bench {
       }
     }
 
-    // R and Q1^H against floating point
+    // R and Q1^H against floating point; low-noise channels are measured but not held to a limit
+    Errors& errors = item.kind == Kind::kLowNoise ? low_noise_ : accuracy_;
     std::complex<double> r[hx::kMaxStreams][hx::kMaxStreams] = {};
     for (int k = 0; k < n; ++k) {
       r[k][k] = got.r.diag[k] / 2048.0;
       const double err = std::abs(r[k][k] - ref.r[k][ref.perm[k]]);
-      r_error_ = std::max(r_error_, err);
+      errors.r = std::max(errors.r, err);
       for (int l = k + 1; l < n; ++l) {
         const hx::Cplx v = got.r.off[hx::off_index(k, l)];
         r[k][l] = std::complex<double>(v.i, v.q) / 2048.0;
-        r_error_ = std::max(r_error_, std::abs(r[k][l] - ref.r[k][ref.perm[l]]));
+        errors.r = std::max(errors.r, std::abs(r[k][l] - ref.r[k][ref.perm[l]]));
       }
       for (int a = 0; a < m; ++a) {
         const std::complex<double> q(got.qh[k][a].i / 16384.0, got.qh[k][a].q / 16384.0);
-        q_error_ = std::max(q_error_, std::abs(q - ref.qh[k][a]));
+        errors.q = std::max(errors.q, std::abs(q - ref.qh[k][a]));
       }
     }
     // H P - Q1 R
@@ -347,10 +373,10 @@ class Bench {
           sum += q1 * r[k][l];
         }
         const hx::Cplx h = item.channel.h[got.perm[l]][a];
-        rec_error_ = std::max(rec_error_, std::abs(sum - std::complex<double>(h.i, h.q) / 2048.0));
+        errors.rec = std::max(errors.rec, std::abs(sum - std::complex<double>(h.i, h.q) / 2048.0));
       }
     }
-    ++float_checked_;
+    ++errors.channels;
   }
 
   bool summary() const {
@@ -358,7 +384,7 @@ class Bench {
                 (unsigned long long)checked_, (unsigned long long)mismatches_);
     std::printf("qr: the bench's own reference differs from the model on %llu channels\n",
                 (unsigned long long)own_mismatches_);
-    for (int k = 0; k < 7; ++k) {
+    for (int k = 0; k < kKinds; ++k) {
       std::printf("qr:   %-12s %llu\n", kind_name(static_cast<Kind>(k)), (unsigned long long)kind_count_[k]);
     }
     std::printf("qr: order checked on %llu channels (%llu near ties skipped), %llu differ from floating point\n",
@@ -366,10 +392,13 @@ class Bench {
                 (unsigned long long)order_errors_);
     std::printf("qr: accuracy set of %llu channels: max |R error| %.3g (limit %.3g), max |Q1^H error| %.3g "
                 "(limit %.3g), max |HP - Q1 R| %.3g (limit %.3g)\n",
-                (unsigned long long)float_checked_, r_error_, kMaxRError, q_error_, kMaxQError, rec_error_,
-                kMaxRecError);
-    bool ok = mismatches_ == 0 && own_mismatches_ == 0 && order_errors_ == 0 && float_checked_ > 0;
-    ok = ok && r_error_ <= kMaxRError && q_error_ <= kMaxQError && rec_error_ <= kMaxRecError;
+                (unsigned long long)accuracy_.channels, accuracy_.r, kMaxRError, accuracy_.q, kMaxQError,
+                accuracy_.rec, kMaxRecError);
+    std::printf("qr: low-noise set of %llu channels (measured only): max |R error| %.3g, max |Q1^H error| %.3g, "
+                "max |HP - Q1 R| %.3g\n",
+                (unsigned long long)low_noise_.channels, low_noise_.r, low_noise_.q, low_noise_.rec);
+    bool ok = mismatches_ == 0 && own_mismatches_ == 0 && order_errors_ == 0 && accuracy_.channels > 0;
+    ok = ok && accuracy_.r <= kMaxRError && accuracy_.q <= kMaxQError && accuracy_.rec <= kMaxRecError;
     return ok;
   }
 
@@ -431,11 +460,9 @@ class Bench {
   uint64_t order_checked_ = 0;
   uint64_t order_errors_ = 0;
   uint64_t near_ties_ = 0;
-  uint64_t float_checked_ = 0;
-  uint64_t kind_count_[7] = {};
-  double r_error_ = 0.0;
-  double q_error_ = 0.0;
-  double rec_error_ = 0.0;
+  uint64_t kind_count_[kKinds] = {};
+  Errors accuracy_;
+  Errors low_noise_;
 };
 
 }  // namespace
@@ -479,6 +506,7 @@ int main(int argc, char** argv) {
         if (bench.rng().chance(0.15)) bench.queue(Kind::kRejected, n, m);
       }
       for (const Kind kind : stress) bench.queue(kind, n, m);
+      for (int j = 0; j < 2; ++j) bench.queue(Kind::kLowNoise, n, m);
     }
   }
   bench.run(0.7, 0.6);
