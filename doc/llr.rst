@@ -128,13 +128,19 @@ Every candidate gets one metric z, in units of 1/16 LLR code. With the slot's
 
     w(mod, u) = s² · E[mod]            E = 8388608, 1677722, 399458, 98690, 24600
     W         = Σ over i < n, a in {0, 1} of w(mod_det[i], u(i, a))
-    z         = min(2^20 − 1, max(0, floor((p · f − W · sc) / 2^24)))
+    z         = min(2^20 − 1, floor((p · f − W · sc) / 2^24))
 
 E[mod] is round(2^24 / Es) for Es = 2, 10, 42, 170, 682 (QPSK to 1024-QAM),
 so W/2^24 is ‖s_unit‖² and W·sc/2^28 is the bias in LLR codes. p·f/2^28 is
 PED/σ² scaled to LLR codes in the same way. Every product is exact: p·f fits
-56 bits and W·sc fits 37. The division is a floor (an arithmetic shift), and
-any result below zero becomes zero.
+56 bits and W·sc fits 37. The division is a floor (an arithmetic shift of
+the signed difference).
+
+z is signed and has no lower clamp. PED − σ²·‖s‖² is ‖y − Hs‖² less a
+constant of the received vector, so the best candidates legitimately get a
+negative z, and a floor at zero would make them tie. The least z is
+floor(−W·sc/2^24), which is above −2^13 for every legal ``mod_det`` and
+``llr_scale``, so z fits a signed 21-bit value.
 
 Bit labels
 ----------
@@ -155,7 +161,7 @@ For every member and every position k < B, over that member's candidates in
 the bundle:
 
 * M0 is the least z among candidates with c_k = 0, and M1 the least z among
-  those with c_k = 1.
+  those with c_k = 1, comparing z as signed numbers.
 
 The LLR at position k is then:
 
@@ -169,8 +175,8 @@ only c_k = 1           −``llr_clip``
 none                   0
 =====================  =====================================================
 
-The hard decision is the candidate of least z, the lower record index
-winning a tie. Because it holds the least z of its own bit value, no LLR
+The hard decision is the candidate of least signed z, the lower record
+index winning a tie. Because it holds the least z of its own bit value, no LLR
 has the sign opposite to its bit: a positive LLR means bit 0. An LLR can be
 zero when M0 and M1 differ by less than half a code. A member with no
 candidate at all does not arise from the tree, which always sends record 0
@@ -254,7 +260,7 @@ them against the model's ``llr``, ``vector_beats`` and ``status_beat``, and
 against a second implementation of this chapter inside the testbench. It
 covers every modulation with every stream count, mixed modulations and
 permutations, bundles of 1, 2, 4 and 8 members with part-filled last
-bundles, single-record lists (every LLR clipped), metrics floored at zero
+bundles, single-record lists (every LLR clipped), negative metrics
 and saturated, jobs with no delivered vectors, random m_axis backpressure,
 and resets in the middle of traffic followed by traffic in the first cycle.
 At full rate it checks the four-cycle and two-cycle latencies and that no
