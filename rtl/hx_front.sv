@@ -167,9 +167,7 @@ module hx_front
     header_job.declared = header_q.count;
     header_job.status = header_status;
     header_job.holds_ref = (header_status == StOk);
-    if (header_status == StOk) begin
-      header_job.cfg = named;
-    end
+    header_job.cfg = named;
   end
 
   assign take_valid_o = header_pending_q && (header_status == StOk);
