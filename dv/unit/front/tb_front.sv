@@ -180,7 +180,8 @@ module tb_front;
   function automatic logic [31:0] set_word(input set_model_t m, input int index);
     logic [31:0] w = '0;
     case (index)
-      0: w = 32'(m.enable) | 32'(m.streams) << 4 | 32'(m.antennas) << 8 | 32'(m.k_policy) << 12
+      0:
+      w = 32'(m.enable) | 32'(m.streams) << 4 | 32'(m.antennas) << 8 | 32'(m.k_policy) << 12
           | 32'(m.sic) << 16;
       1: for (int i = 0; i < 8; i++) w |= 32'(m.mod[i]) << (3 * i);
       2: w = 32'(m.k_fixed) | 32'(m.k_low) << 8 | 32'(m.k_high) << 16;
@@ -196,11 +197,11 @@ module tb_front;
   // the set as the front end must copy it into a job descriptor
   function automatic hx_cfg_t set_struct(input set_model_t m);
     hx_cfg_t c;
-    c.enable = m.enable;
-    c.streams = 4'(m.streams);
+    c.enable   = m.enable;
+    c.streams  = 4'(m.streams);
     c.antennas = 4'(m.antennas);
     c.k_policy = hx_kpol_e'(m.k_policy);
-    c.sic_en = m.sic;
+    c.sic_en   = m.sic;
     for (int i = 0; i < 8; i++) c.mod[i] = hx_mod_e'(m.mod[i]);
     c.k_fixed = 5'(m.k_fixed);
     c.k_low = 5'(m.k_low);
@@ -231,6 +232,33 @@ module tb_front;
 
   set_model_t shadow[NumSets];
 
+  // REFERENCE MODEL
+  // The header check, the noise clamp and the register layout of the
+  // reference model are called for every job.
+  import "DPI-C" function void model_header(
+    input bit [InWidth-1:0] header,
+    input bit [64*32-1:0] set_words,
+    input int tag,
+    output int status,
+    output int holds_ref,
+    output int set,
+    output int declared,
+    output int group,
+    output bit [8*32-1:0] cfg_words
+  );
+  import "DPI-C" function int model_clamp(
+    input  int code,
+    output int clamped
+  );
+
+  function automatic bit [64*32-1:0] shadow_words();
+    bit [64*32-1:0] words;
+    for (int s = 0; s < NumSets; s++) begin
+      for (int w = 0; w < 8; w++) words[32*(8*s+w)+:32] = set_word(shadow[s], w);
+    end
+    return words;
+  endfunction
+
   // APB
   task automatic apb(input bit wr, input logic [11:0] addr, input logic [31:0] data,
                      input logic [3:0] strb, output logic [31:0] rdata, output bit err,
@@ -243,21 +271,22 @@ module tb_front;
     pstrb = strb;
     tick();
     penable = 1'b1;
-    waits = 0;
+    waits   = 0;
     @(negedge clk);
     while (!pready) begin
       waits++;
       @(negedge clk);
     end
     rdata = prdata;
-    err = pslverr;
+    err   = pslverr;
     tick();
     psel = 1'b0;
     penable = 1'b0;
     pwrite = 1'b0;
   endtask
 
-  task automatic apb_write(input logic [11:0] addr, input logic [31:0] data, input bit want_err = 0);
+  task automatic apb_write(input logic [11:0] addr, input logic [31:0] data,
+                           input bit want_err = 0);
     logic [31:0] rdata;
     bit err;
     int waits;
@@ -265,7 +294,8 @@ module tb_front;
     check(err == want_err, $sformatf("write 0x%03h pslverr %0d, want %0d", addr, err, want_err));
   endtask
 
-  task automatic apb_read(input logic [11:0] addr, output logic [31:0] data, input bit want_err = 0);
+  task automatic apb_read(input logic [11:0] addr, output logic [31:0] data,
+                          input bit want_err = 0);
     bit err;
     int waits;
     apb(1'b0, addr, '0, 4'h0, data, err, waits);
@@ -394,7 +424,7 @@ module tb_front;
     c.job.declared = 7'(spec.count);
     c.job.status = status;
     c.job.holds_ref = !rejected;
-    if (!rejected) c.job.cfg = set_struct(m);
+    c.job.cfg = set_struct(m);
 
     e = '0;
     e.tag = 8'(next_tag);
@@ -403,6 +433,30 @@ module tb_front;
     e.declared = 7'(spec.count);
     e.status = status;
     e.holds_ref = !rejected;
+
+    // the reference model must agree on the header and the copied set
+    begin
+      int model_status;
+      int model_ref;
+      int model_set;
+      int model_declared;
+      int model_group;
+      bit [8*32-1:0] model_cfg;
+      model_header(header, shadow_words(), next_tag, model_status, model_ref, model_set,
+                   model_declared, model_group, model_cfg);
+      if (model_status == int'(StOk) && total == 0) begin
+        model_status = int'(StShort);
+        model_ref = 0;
+      end
+      check(model_status == int'(status), $sformatf(
+            "model header status %0d, bench %0d", model_status, status));
+      check(model_ref == int'(!rejected), "model reference");
+      check(model_set == spec.set && model_declared == spec.count && model_group == spec.group,
+            "model header fields");
+      for (int w = 0; w < 8; w++) begin
+        check(model_cfg[32*w+:32] == set_word(m, w), $sformatf("model set word %0d", w));
+      end
+    end
 
     b.data = header;
     b.last = (total == 0);
@@ -426,6 +480,8 @@ module tb_front;
       e.status = StShort;
       c.h = '0;
     end else if (!rejected) begin
+      int model_clamped;
+      int model_sigma2;
       if (noise[23:0] < 24'd16) begin
         c.job.sigma2 = 24'd16;
         c.job.sigma2_clamped = 1'b1;
@@ -433,6 +489,9 @@ module tb_front;
         c.job.sigma2 = noise[23:0];
       end
       e.sigma2_clamped = c.job.sigma2_clamped;
+      model_sigma2 = model_clamp(int'(noise[23:0]), model_clamped);
+      check(model_sigma2 == int'(c.job.sigma2) && model_clamped == int'(c.job.sigma2_clamped),
+            "model noise clamp");
     end
 
     // vector beats
@@ -504,15 +563,20 @@ module tb_front;
       end
       if (vec_valid && vec_ready) begin
         check(want_vec.size() != 0, "vector with none expected");
-        check(vec == want_vec[0], $sformatf("vector %0d of tag %0d: got tag %0d end %0b", vecs_seen,
-                                            want_vec[0].tag, vec.tag, vec.job_end));
+        check(vec == want_vec[0], $sformatf(
+              "vector %0d of tag %0d: got tag %0d end %0b",
+              vecs_seen,
+              want_vec[0].tag,
+              vec.tag,
+              vec.job_end
+              ));
         void'(want_vec.pop_front());
         vecs_seen++;
       end
       if (eoj_valid && eoj_ready) begin
         check(want_eoj.size() != 0, "end-of-job record with none expected");
-        check(eoj == want_eoj[0], $sformatf("end-of-job record\n got  %p\n want %p", eoj,
-                                            want_eoj[0]));
+        check(eoj == want_eoj[0], $sformatf(
+              "end-of-job record\n got  %p\n want %p", eoj, want_eoj[0]));
         void'(want_eoj.pop_front());
         held_eoj.push_back(eoj);
         eojs_seen++;
@@ -523,8 +587,8 @@ module tb_front;
   always @(posedge clk) begin
     #1;
     chan_ready = ($urandom_range(99) < chan_rate);
-    vec_ready = ($urandom_range(99) < vec_rate);
-    eoj_ready = ($urandom_range(99) < eoj_rate);
+    vec_ready  = ($urandom_range(99) < vec_rate);
+    eoj_ready  = ($urandom_range(99) < eoj_rate);
   end
 
   // Done pulses stand in for the output formatter's status beats. Tests that
@@ -538,7 +602,7 @@ module tb_front;
     gen_done = '0;
     if (auto_done_seen && held_eoj.size() != 0 && $urandom_range(3) == 0) begin
       gen_done.valid = 1'b1;
-      gen_done.eoj = held_eoj.pop_front();
+      gen_done.eoj   = held_eoj.pop_front();
     end
   end
 
@@ -554,8 +618,12 @@ module tb_front;
       guard++;
     end
     check(guard < 200000, $sformatf(
-          "drain: %0d beats, %0d channels, %0d vectors, %0d records left", beats.size(),
-          want_chan.size(), want_vec.size(), want_eoj.size()));
+          "drain: %0d beats, %0d channels, %0d vectors, %0d records left",
+          beats.size(),
+          want_chan.size(),
+          want_vec.size(),
+          want_eoj.size()
+          ));
     wait_cycles(4);
   endtask
 
@@ -577,6 +645,834 @@ module tb_front;
     if (release_at_end) rst_ni = 1'b1;
   endtask
 
-`include "tb_front_tests.svh"
+  localparam logic [11:0] RegId = 12'h000;
+  localparam logic [11:0] RegCtrl = 12'h004;
+  localparam logic [11:0] RegStatus = 12'h008;
+  localparam logic [11:0] RegIrqStatus = 12'h00C;
+  localparam logic [11:0] RegIrqEnable = 12'h010;
+  localparam logic [11:0] RegSetLock = 12'h014;
+  localparam logic [11:0] RegRefused = 12'h018;
+  localparam logic [11:0] RegCommit = 12'h01C;
+  localparam logic [11:0] RegJobs = 12'h040;
+  localparam logic [11:0] RegVectors = 12'h044;
+  localparam logic [11:0] RegErrors = 12'h048;
+  localparam logic [11:0] RegNodesLo = 12'h04C;
+  localparam logic [11:0] RegNodesHi = 12'h050;
+  localparam logic [11:0] RegKsumLo = 12'h054;
+  localparam logic [11:0] RegKsumHi = 12'h058;
+  localparam logic [11:0] RegKdec = 12'h05C;
+  localparam logic [11:0] RegLogStatus = 12'h060;
+  localparam logic [11:0] RegLogPop = 12'h064;
+
+  // RESET AND FIRST ACCESS
+  // The setup phase is placed in the last reset cycle, so the access phase
+  // is the first cycle after reset and must wait.
+  task automatic reset_with_access(input logic [11:0] addr, output logic [31:0] data,
+                                   output int waits);
+    bit err;
+    do_reset(3, 1'b0);
+    fork
+      apb(1'b0, addr, '0, 4'h0, data, err, waits);
+      begin
+        tick();
+        rst_ni = 1'b1;
+        @(negedge clk);
+        check(!s_axis_tready, "s_axis_tready low in the first cycle after reset");
+        check(!pready, "pready low in the first cycle after reset");
+      end
+    join
+    check(waits >= 1, "access in the first cycle after reset waited");
+    check(!err, "access in the first cycle after reset completed without error");
+  endtask
+
+  task automatic test_first_access();
+    logic [31:0] data;
+    int waits;
+    reset_with_access(RegId, data, waits);
+    check_eq(64'(data), 64'h48584D31, "identifier read in the first cycle after reset");
+    $display("first access after reset: %0d wait cycles", waits);
+  endtask
+
+  // REGISTER RESET VALUES AND ACCESS TYPES
+  task automatic test_register_map();
+    logic [31:0] data;
+    bit err;
+    int waits;
+    set_model_t r = set_reset();
+    logic [11:0] unmapped[5] = '{12'h068, 12'h0FC, 12'h200, 12'hFFC, 12'h080};
+    logic [11:0] read_only[9] = '{
+        RegId,
+        RegStatus,
+        RegSetLock,
+        RegJobs,
+        RegNodesHi,
+        RegLogStatus,
+        RegLogPop,
+        12'h100,
+        12'h1FC
+    };
+
+    read_expect(RegId, 32'h48584D31);
+    read_expect(RegCtrl, 32'h1);
+    read_expect(RegStatus, 32'h0);
+    read_expect(RegIrqStatus, 32'h0);
+    read_expect(RegIrqEnable, 32'h0);
+    read_expect(RegSetLock, 32'h0);
+    read_expect(RegRefused, 32'h0);
+    read_expect(RegCommit, 32'h0);
+    for (int w = 0; w < 8; w++) read_expect(12'(12'h020 + 4 * w), set_word(r, w));
+    check_eq(64'(set_word(r, 0)), 64'h880, "reset shape word");
+    check_eq(64'(set_word(r, 1)), 64'h249249, "reset modulation word");
+    check_eq(64'(set_word(r, 2)), 64'h000C020A, "reset K word");
+    check_eq(64'(set_word(r, 3)), 64'h0002050A, "reset K gamma word");
+    check_eq(64'(set_word(r, 7)), 64'h4020, "reset LLR word");
+    for (int a = 32'(RegJobs); a <= 32'(RegLogPop); a += 4) read_expect(12'(a), 32'h0);
+    for (int s = 0; s < 8; s++) begin
+      for (int w = 0; w < 8; w++) read_expect(12'(32'h100 + 32 * s + 4 * w), set_word(r, w));
+    end
+
+    // unmapped reads return zero with an error
+    foreach (unmapped[i]) begin
+      automatic logic [11:0] a = unmapped[i];
+      apb_read(a, data, 1'b1);
+      check_eq(64'(data), 0, "unmapped read data");
+      apb_write(a, 32'hFFFF_FFFF, 1'b1);
+    end
+
+    // writes to read-only registers fail and change nothing
+    foreach (read_only[i]) begin
+      automatic logic [11:0] a = read_only[i];
+      logic [31:0] previous;
+      apb_read(a, previous);
+      apb_write(a, 32'hFFFF_FFFF, 1'b1);
+      read_expect(a, previous);
+    end
+
+    // partial strobes fail and change nothing
+    apb(1'b1, RegIrqEnable, 32'hF, 4'b0111, data, err, waits);
+    check(err, "partial strobe refused");
+    read_expect(RegIrqEnable, 32'h0);
+    apb(1'b1, 12'h020, 32'h1, 4'b1110, data, err, waits);
+    check(err, "partial strobe on staging refused");
+    read_expect(12'h020, set_word(r, 0));
+
+    // RW fields keep what was written, unused bits read zero; pprot is ignored
+    pprot = 3'b111;
+    apb_write(RegIrqEnable, 32'hFFFF_FFFF);
+    read_expect(RegIrqEnable, 32'hF);
+    apb_write(RegIrqEnable, 32'h0);
+    pprot = 3'b000;
+    apb_write(RegCtrl, 32'hFFFF_FFFE);
+    read_expect(RegCtrl, 32'h0);
+    apb_write(RegCtrl, 32'h1);
+    read_expect(RegCtrl, 32'h1);
+    apb_write(12'h020, 32'hFFFF_FFFF);
+    read_expect(12'h020, 32'h0001_3FF1);
+    apb_write(12'h024, 32'hFFFF_FFFF);
+    read_expect(12'h024, 32'h00FF_FFFF);
+    apb_write(12'h028, 32'hFFFF_FFFF);
+    read_expect(12'h028, 32'h001F_1F1F);
+    apb_write(12'h02C, 32'hFFFF_FFFF);
+    read_expect(12'h02C, 32'h001F_1F1F);
+    apb_write(12'h030, 32'hFFFF_FFFF);
+    read_expect(12'h030, 32'h0000_FFFF);
+    apb_write(12'h034, 32'hFFFF_FFFF);
+    read_expect(12'h034, 32'h00FF_FFFF);
+    apb_write(12'h038, 32'hFFFF_FFFF);
+    read_expect(12'h038, 32'h00FF_FFFF);
+    apb_write(12'h03C, 32'hFFFF_FFFF);
+    read_expect(12'h03C, 32'h0000_7FFF);
+    for (int w = 0; w < 8; w++) apb_write(12'(12'h020 + 4 * w), set_word(r, w));
+    for (int w = 0; w < 8; w++) read_expect(12'(12'h020 + 4 * w), set_word(r, w));
+
+    // W1C registers with nothing pending stay zero
+    apb_write(RegIrqStatus, 32'hF);
+    apb_write(RegRefused, 32'hFF);
+    read_expect(RegIrqStatus, 0);
+    read_expect(RegRefused, 0);
+    $display("register map: reset values and access types checked");
+  endtask
+
+  // SETS USED BY THE TRAFFIC TESTS
+  task automatic configure_sets();
+    set_model_t m;
+    // 0: 8x8 16-QAM
+    m = set_reset();
+    m.enable = 1;
+    commit_set(0, m);
+    // 1: 4x4 mixed modulations, gamma K
+    m = set_reset();
+    m.enable = 1;
+    m.streams = 4;
+    m.antennas = 4;
+    m.mod = '{0, 1, 2, 3, 4, 7, 7, 7};
+    m.k_policy = 2;
+    commit_set(1, m);
+    // 2: 1x2 QPSK
+    m = set_reset();
+    m.enable = 1;
+    m.streams = 1;
+    m.antennas = 2;
+    m.mod = '{0, 0, 0, 0, 0, 0, 0, 0};
+    commit_set(2, m);
+    // 3: disabled 2x2
+    m = set_reset();
+    m.streams = 2;
+    m.antennas = 2;
+    commit_set(3, m);
+    // 4: no streams
+    m = set_reset();
+    m.enable = 1;
+    m.streams = 0;
+    commit_set(4, m);
+    // 5: fewer antennas than streams
+    m = set_reset();
+    m.enable = 1;
+    m.streams = 3;
+    m.antennas = 2;
+    commit_set(5, m);
+    // 6: bad modulation on a used stream
+    m = set_reset();
+    m.enable = 1;
+    m.streams = 3;
+    m.antennas = 5;
+    m.mod = '{1, 1, 5, 1, 1, 1, 1, 1};
+    commit_set(6, m);
+    // 7: K above 16
+    m = set_reset();
+    m.enable = 1;
+    m.streams = 2;
+    m.antennas = 3;
+    m.kg_mid = 17;
+    commit_set(7, m);
+    for (int s = 0; s < 8; s++) begin
+      for (int w = 0; w < 8; w++)
+      read_expect(12'(32'h100 + 32 * s + 4 * w), set_word(shadow[s], w));
+    end
+    $display("configuration sets committed and read back");
+  endtask
+
+  // EVERY HEADER CODE AND TLAST POSITION
+  task automatic test_header_codes();
+    job_spec_t spec;
+    int reserved_bits[6] = '{3, 7, 15, 32, 100, 255};
+    logic [23:0] noise_codes[6] = '{0, 1, 15, 16, 17, 24'hFFFFFF};
+
+    send_job(good_job(0, 4));
+    send_job(good_job(1, 16));
+    send_job(good_job(2, 64));
+
+    // DISABLED, and DISABLED over every later rule
+    send_job(good_job(3, 2));
+    spec = good_job(3, 0);
+    spec.reserved[200] = 1'b1;
+    send_job(spec);
+
+    // COUNT
+    send_job(good_job(0, 0));
+    send_job(good_job(0, 65));
+    send_job(good_job(0, 127));
+    spec = good_job(4, 0);
+    spec.reserved[3] = 1'b1;
+    send_job(spec);
+
+    // RESERVED at each reserved range, and over SHAPE
+    foreach (reserved_bits[i]) begin
+      spec = good_job(0, 1);
+      spec.reserved[reserved_bits[i]] = 1'b1;
+      send_job(spec);
+    end
+    spec = good_job(5, 1);
+    spec.reserved[15] = 1'b1;
+    send_job(spec);
+
+    // SHAPE
+    send_job(good_job(4, 3));
+    send_job(good_job(5, 3));
+    send_job(good_job(6, 3));
+    send_job(good_job(7, 3));
+
+    // SHORT on the header, and a header error over SHORT
+    spec = good_job(0, 3);
+    spec.beats = 0;
+    send_job(spec);
+    spec = good_job(0, 0);
+    spec.beats = 0;
+    send_job(spec);
+    spec = good_job(6, 3);
+    spec.beats = 0;
+    send_job(spec);
+
+    // SHORT on each channel beat and on the noise beat
+    for (int c = 1; c <= 9; c++) begin
+      spec = good_job(0, 3);
+      spec.beats = c;
+      send_job(spec);
+    end
+    spec = good_job(2, 3);
+    spec.beats = 1;
+    send_job(spec);
+    spec = good_job(2, 3);
+    spec.beats = 2;
+    send_job(spec);
+
+    // TRUNCATED and OVERLONG
+    spec = good_job(0, 5);
+    spec.beats = 8 + 1 + 2;
+    send_job(spec);
+    spec = good_job(1, 64);
+    spec.beats = 4 + 1 + 1;
+    send_job(spec);
+    spec = good_job(2, 3);
+    spec.extra = 3;
+    send_job(spec);
+    spec = good_job(1, 1);
+    spec.extra = 1;
+    send_job(spec);
+    spec = good_job(2, 64);
+    spec.extra = 70;
+    send_job(spec);
+
+    // noise clamp around the minimum code, high noise bits ignored
+    foreach (noise_codes[i]) begin
+      spec = good_job(2, 2);
+      spec.sigma2 = noise_codes[i];
+      send_job(spec);
+    end
+
+    drain();
+    $display("header codes and TLAST positions: %0d jobs checked", jobs_sent);
+  endtask
+
+  // RANDOM TRAFFIC WITH BACKPRESSURE
+  task automatic test_random_traffic();
+    job_spec_t spec;
+    int kind;
+    source_rate = 70;
+    chan_rate = 60;
+    vec_rate = 50;
+    eoj_rate = 40;
+    for (int j = 0; j < RandomJobs; j++) begin
+      spec = good_job($urandom_range(7), $urandom_range(64, 1));
+      kind = $urandom_range(99);
+      if (kind < 5) spec.count = $urandom_range(127, 65);
+      else if (kind < 8) spec.reserved[$urandom_range(255, 32)] = 1'b1;
+      else if (kind < 16) spec.beats = $urandom_range(10);
+      else if (kind < 24) spec.extra = $urandom_range(5, 1);
+      else if (kind < 30) spec.sigma2 = 24'($urandom_range(16));
+      send_job(spec);
+      while (beats.size() > 200) tick();
+      if (j % 50 == 25) begin
+        chan_rate = $urandom_range(100, 5);
+        vec_rate  = $urandom_range(100, 5);
+        eoj_rate  = $urandom_range(100, 5);
+      end
+    end
+    drain();
+    source_rate = 100;
+    chan_rate = 100;
+    vec_rate = 100;
+    eoj_rate = 100;
+    $display("random traffic: %0d jobs in all, %0d vectors", jobs_sent, vecs_seen);
+  endtask
+
+  // RAW VECTOR BUFFER FULL, WRAP AND FULL-RATE READS
+  task automatic test_raw_buffer();
+    longint unsigned start;
+    longint unsigned taken;
+    longint unsigned first;
+    int streak;
+    int best;
+    vec_rate = 0;
+    for (int j = 0; j < 10; j++) send_job(good_job(2, 64));
+
+    // fill: 512 entries plus the three output entries
+    wait_cycles(1500);
+    check(beats.size() != 0, "input stalled on a full buffer");
+    start = beats_sent;
+    wait_cycles(200);
+    check(beats_sent == start, "no beat accepted while the buffer is full");
+    check(!s_axis_tready, "s_axis_tready low while the buffer is full");
+    check(vecs_seen + 64'(want_vec.size()) >= 512, "buffer held 512 vectors");
+
+    // drain at full rate: one vector every cycle once the first arrives
+    vec_rate = 100;
+    first = vecs_seen;
+    tick();
+    tick();
+    streak = 0;
+    best   = 0;
+    for (int i = 0; i < 600; i++) begin
+      @(negedge clk);
+      if (vec_valid && vec_ready) begin
+        streak++;
+        if (streak > best) best = streak;
+      end else begin
+        streak = 0;
+      end
+    end
+    check(best >= 500, $sformatf("full-rate read streak %0d, want at least 500", best));
+    drain();
+
+    // sustained streaming with both pointers moving: bank conflicts cost the write only
+    start = cycle;
+    taken = beats_sent;
+    for (int j = 0; j < 12; j++) send_job(good_job(2, 64));
+    drain();
+    $display("raw buffer: read streak %0d, streaming %0d beats in %0d cycles", best,
+             beats_sent - taken, cycle - start);
+    check((beats_sent - taken) * 100 >= (cycle - start - 40) * 90,
+          "streaming input at 90% of a beat a cycle or better");
+  endtask
+
+  // CHANNEL BUFFER DOUBLE-BUFFERING
+  task automatic test_channel_banks();
+    int headers;
+    chan_rate = 0;
+    headers   = 0;
+    for (int j = 0; j < 4; j++) send_job(good_job(1, 2));
+    fork
+      begin
+        repeat (300) begin
+          @(negedge clk);
+          if (hdr_evt) headers++;
+        end
+      end
+    join
+    check(headers == 2, $sformatf("two headers accepted with both banks full, saw %0d", headers));
+    check(!s_axis_tready && s_axis_tvalid, "third header held");
+    check(chan_valid, "complete channel offered");
+    chan_rate = 100;
+    @(negedge clk);
+    chan_rate = 0;
+    wait_cycles(30);
+    check(chans_seen > 0, "one channel taken");
+    chan_rate = 100;
+    drain();
+    $display("channel banks: two complete channels held, third header waited");
+  endtask
+
+  // COMMIT, REFUSAL AND THE REQUESTS THAT MEET
+  task automatic test_commit();
+    set_model_t m;
+    set_model_t old;
+    logic [31:0] data;
+    bit err;
+    int waits;
+    hx_eoj_t job;
+
+    auto_done = 1'b0;
+    apb_write(RegIrqEnable, 32'hF);
+
+    // a referenced set refuses its commit
+    send_job(good_job(1, 3));
+    drain();
+    check(held_eoj.size() == 1, "one job outstanding");
+    read_expect(RegSetLock, 32'h02);
+    read_expect(RegStatus, 32'h0000_0101);
+    m = shadow[1];
+    m.kappa = 'h1234;
+    commit_set(1, m, 1'b1);
+    read_expect(RegRefused, 32'h02);
+    read_expect(12'h100 + 32 * 1 + 16, 32'h0A00);
+    apb_read(RegIrqStatus, data);
+    check(data[1], "REFUSED interrupt source raised");
+    check(irq, "interrupt asserted");
+
+    // another set commits while set 1 is referenced
+    m = shadow[0];
+    m.scale = 'h31;
+    commit_set(0, m);
+    read_expect(12'h100 + 28, set_word(m, 7));
+
+    // commit in the same cycle as the release: refused
+    job = held_eoj.pop_front();
+    m = shadow[1];
+    m.kappa = 'h1234;
+    for (int w = 0; w < 8; w++) apb_write(12'(12'h020 + 4 * w), set_word(m, w));
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = 1'b1;
+    paddr = RegCommit;
+    pwdata = 32'd1;
+    pstrb = 4'hF;
+    tick();
+    penable = 1'b1;
+    test_done.valid = 1'b1;
+    test_done.eoj = job;
+    @(negedge clk);
+    check(pready && pslverr, "commit meeting the last release refused");
+    tick();
+    psel = 1'b0;
+    penable = 1'b0;
+    test_done = '0;
+    tick();
+    read_expect(RegSetLock, 32'h0);
+    read_expect(RegStatus, 32'h0);
+    read_expect(12'h100 + 32 * 1 + 16, 32'h0A00);
+
+    // free set commits
+    apb_write(RegCommit, 32'd1);
+    shadow[1] = m;
+    read_expect(12'h100 + 32 * 1 + 16, 32'h1234);
+
+    // commit meeting the header that takes the set: the header wins
+    old = shadow[2];
+    m = shadow[2];
+    m.clip = 'h11;
+    for (int w = 0; w < 8; w++) apb_write(12'(12'h020 + 4 * w), set_word(m, w));
+    source_on = 1'b0;
+    send_job(good_job(2, 1));
+    // setup phase with the header beat, access phase in the header's check cycle
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = 1'b1;
+    paddr = RegCommit;
+    pwdata = 32'd2;
+    pstrb = 4'hF;
+    s_axis_tvalid = 1'b1;
+    s_axis_tdata = beats[0].data;
+    s_axis_tlast = beats[0].last;
+    @(negedge clk);
+    check(s_axis_tready, "header beat taken");
+    tick();
+    void'(beats.pop_front());
+    beats_sent++;
+    s_axis_tvalid = 1'b0;
+    penable = 1'b1;
+    @(negedge clk);
+    check(take_valid && take_set == 3'd2, "reference taken in the access cycle");
+    check(pready && pslverr, "commit meeting the header refused");
+    tick();
+    psel = 1'b0;
+    penable = 1'b0;
+    source_on = 1'b1;
+    drain();
+    read_expect(12'h100 + 32 * 2 + 28, set_word(old, 7));
+    read_expect(RegRefused, 32'h06);
+    read_expect(RegSetLock, 32'h04);
+
+    // release and commit
+    test_done.valid = 1'b1;
+    test_done.eoj   = held_eoj.pop_front();
+    tick();
+    test_done = '0;
+    tick();
+    apb_write(RegCommit, 32'd2);
+    shadow[2] = m;
+    read_expect(12'h100 + 32 * 2 + 28, set_word(m, 7));
+
+    // a rejected header takes no reference
+    send_job(good_job(3, 1));
+    drain();
+    read_expect(RegSetLock, 32'h0);
+    test_done.valid = 1'b1;
+    test_done.eoj   = held_eoj.pop_front();
+    tick();
+    test_done = '0;
+
+    // W1C of REFUSED and IRQ_STATUS
+    apb_write(RegRefused, 32'h02);
+    read_expect(RegRefused, 32'h04);
+    apb_write(RegRefused, 32'hFF);
+    read_expect(RegRefused, 32'h00);
+    apb_write(RegIrqStatus, 32'hF);
+    read_expect(RegIrqStatus, 32'h0);
+    tick();
+    check(!irq, "interrupt low once cleared");
+    auto_done = 1'b1;
+    $display("commit, refusal and same-cycle meetings checked");
+  endtask
+
+  // ERROR LOG
+  // Status beats are played back from end-of-job records of real jobs, so
+  // the in-flight count stays consistent.
+  task automatic hold_jobs(input job_spec_t specs[$]);
+    auto_done = 1'b0;
+    foreach (specs[i]) send_job(specs[i]);
+    drain();
+  endtask
+
+  task automatic play_done();
+    test_done.valid = 1'b1;
+    test_done.eoj   = held_eoj.pop_front();
+    tick();
+    test_done = '0;
+  endtask
+
+  function automatic logic [31:0] log_word(input hx_eoj_t e);
+    return {e.group, e.set, e.tag, 4'(e.status), 1'b1};
+  endfunction
+
+  task automatic test_error_log();
+    logic [31:0] data;
+    logic [31:0] jobs_before;
+    logic [31:0] errors_before;
+    job_spec_t specs[$];
+    job_spec_t spec;
+    hx_eoj_t logged[$];
+
+    // ten rejected or shortened jobs and one good one
+    specs.push_back(good_job(3, 1));
+    specs.push_back(good_job(2, 1));
+    for (int t = 0; t < 9; t++) begin
+      spec = good_job((t % 2 != 0) ? 4 : 0, (t % 3 != 0) ? 0 : 2);
+      if (t % 3 == 0) spec.beats = 1;
+      specs.push_back(spec);
+    end
+    hold_jobs(specs);
+    check(held_eoj.size() == 11, "eleven jobs held");
+    do apb_read(RegLogPop, data); while (data[0]);
+    read_expect(RegLogStatus, 0);
+    apb_write(RegIrqStatus, 32'hF);
+    apb_read(RegJobs, jobs_before);
+    apb_read(RegErrors, errors_before);
+
+    // read of an empty log meeting a push: returns empty, keeps the entry
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = 1'b0;
+    paddr = RegLogPop;
+    tick();
+    penable = 1'b1;
+    logged.push_back(held_eoj[0]);
+    test_done.valid = 1'b1;
+    test_done.eoj   = held_eoj.pop_front();
+    @(negedge clk);
+    check(pready && !pslverr && prdata == 0, "empty log read returns nothing");
+    tick();
+    psel = 1'b0;
+    penable = 1'b0;
+    test_done = '0;
+    tick();
+    read_expect(RegLogStatus, 1);
+
+    // an OK status beat is not logged
+    check(held_eoj[0].status == StOk, "second job is good");
+    play_done();
+    read_expect(RegLogStatus, 1);
+
+    // fill to eight, then one dropped
+    for (int t = 0; t < 8; t++) begin
+      if (t < 7) logged.push_back(held_eoj[0]);
+      play_done();
+    end
+    read_expect(RegLogStatus, 8);
+    apb_read(RegIrqStatus, data);
+    check(data == 32'hD, $sformatf("ERR, LOG_OVF and DONE raised, IRQ_STATUS 0x%0h", data));
+    apb_write(RegIrqStatus, 32'hF);
+
+    // read of a full log meeting a push: returns the head, keeps the push
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = 1'b0;
+    paddr = RegLogPop;
+    tick();
+    penable = 1'b1;
+    logged.push_back(held_eoj[0]);
+    test_done.valid = 1'b1;
+    test_done.eoj   = held_eoj.pop_front();
+    @(negedge clk);
+    check(pready && !pslverr, "log read completed");
+    check_eq(64'(prdata), 64'(log_word(logged[0])), "head returned before the push");
+    tick();
+    void'(logged.pop_front());
+    psel = 1'b0;
+    penable = 1'b0;
+    test_done = '0;
+    tick();
+    read_expect(RegLogStatus, 8);
+    apb_read(RegIrqStatus, data);
+    check(data == 32'h9, $sformatf("no overflow when the pop makes room, IRQ_STATUS 0x%0h", data));
+    while (logged.size() != 0) read_expect(RegLogPop, log_word(logged.pop_front()));
+    read_expect(RegLogStatus, 0);
+    read_expect(RegLogPop, 0);
+
+    apb_read(RegJobs, data);
+    check_eq(64'(data - jobs_before), 11, "status beats counted");
+    apb_read(RegErrors, data);
+    check_eq(64'(data - errors_before), 10, "error status beats counted");
+    apb_write(RegIrqStatus, 32'hF);
+    auto_done = 1'b1;
+    $display("error log checked");
+  endtask
+
+  // COUNTERS AND INTERRUPT MEETINGS
+  task automatic read_meeting(input logic [11:0] addr, output logic [31:0] data);
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = 1'b0;
+    paddr = addr;
+    tick();
+    penable = 1'b1;
+    vec_evt = 1'b1;
+    stat.valid = 1'b1;
+    stat.nodes = 10'd3;
+    stat.decisions = 5'd1;
+    stat.k_sum = 9'd7;
+    @(negedge clk);
+    data = prdata;
+    tick();
+    psel = 1'b0;
+    penable = 1'b0;
+    vec_evt = 1'b0;
+    stat = '0;
+  endtask
+
+  task automatic test_counters();
+    logic [31:0] data;
+
+    apb_write(RegCtrl, 32'h3);
+    read_expect(RegCtrl, 32'h1);
+    for (int a = 32'(RegJobs); a <= 32'(RegKdec); a += 4) read_expect(12'(a), 0);
+
+    // vectors and tree statistics
+    repeat (5) begin
+      vec_evt = 1'b1;
+      tick();
+    end
+    vec_evt = 1'b0;
+    read_expect(RegVectors, 5);
+    read_meeting(RegVectors, data);
+    check_eq(64'(data), 5, "counter read meeting its increment returns the old value");
+    read_expect(RegVectors, 6);
+    read_meeting(RegNodesLo, data);
+    check_eq(64'(data), 3, "node counter before its increment");
+    read_expect(RegNodesLo, 6);
+    read_expect(RegKsumLo, 14);
+    read_expect(RegKdec, 2);
+    read_expect(RegVectors, 7);
+
+    // clear meeting an increment
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = 1'b1;
+    paddr = RegCtrl;
+    pwdata = 32'h3;
+    pstrb = 4'hF;
+    tick();
+    penable = 1'b1;
+    vec_evt = 1'b1;
+    stat.valid = 1'b1;
+    stat.nodes = 10'd5;
+    tick();
+    psel = 1'b0;
+    penable = 1'b0;
+    vec_evt = 1'b0;
+    stat = '0;
+    tick();
+    read_expect(RegVectors, 0);
+    read_expect(RegNodesLo, 0);
+
+    // the low half of a wide counter latches its high half
+    stat.valid = 1'b1;
+    stat.nodes = 10'd1023;
+    stat.k_sum = 9'd511;
+    stat.decisions = 5'd16;
+    repeat (4_198_404) tick();
+    stat = '0;
+    tick();
+    read_expect(RegNodesHi, 0);
+    read_expect(RegNodesLo, 32'((64'd4_198_404 * 1023) & 64'hFFFF_FFFF));
+    read_expect(RegNodesHi, 32'((64'd4_198_404 * 1023) >> 32));
+    read_expect(RegKsumLo, 32'(64'd4_198_404 * 511));
+    read_expect(RegKsumHi, 0);
+    read_expect(RegKdec, 32'(64'd4_198_404 * 16));
+    apb_write(RegCtrl, 32'h3);
+    read_expect(RegNodesHi, 0);
+    read_expect(RegNodesLo, 0);
+
+    // W1C meeting a new event on the same bit keeps it set
+    hold_jobs('{good_job(2, 1)});
+    apb_write(RegIrqStatus, 32'hF);
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = 1'b1;
+    paddr = RegIrqStatus;
+    pwdata = 32'hF;
+    pstrb = 4'hF;
+    tick();
+    penable = 1'b1;
+    test_done.valid = 1'b1;
+    test_done.eoj = held_eoj.pop_front();
+    tick();
+    psel = 1'b0;
+    penable = 1'b0;
+    test_done = '0;
+    tick();
+    read_expect(RegIrqStatus, 32'h8);
+    apb_write(RegIrqEnable, 32'h8);
+    tick();
+    check(irq, "DONE interrupt asserted");
+    apb_write(RegIrqEnable, 32'h0);
+    tick();
+    check(!irq, "interrupt follows its enable");
+    apb_write(RegIrqStatus, 32'hF);
+    auto_done = 1'b1;
+    $display("counters and interrupt meetings checked");
+  endtask
+
+  // INPUT ENABLE
+  task automatic test_input_enable();
+    longint unsigned start = headers_seen;
+    source_rate = 100;
+    send_job(good_job(0, 8));
+    send_job(good_job(1, 2));
+    wait_cycles(3);
+    apb_write(RegCtrl, 32'h0);
+    wait_cycles(100);
+    check(headers_seen - start == 1, $sformatf(
+          "one header before IN_EN took effect, saw %0d", headers_seen - start));
+    check(beats.size() == 1 + 4 + 1 + 2, "started packet completed, next one held");
+    check(!s_axis_tready, "s_axis_tready low at the packet boundary");
+    apb_write(RegCtrl, 32'h1);
+    drain();
+    $display("input enable checked");
+  endtask
+
+  // RESET IN MID-PACKET
+  task automatic test_reset_mid_packet();
+    logic [31:0] data;
+    bit err;
+    int waits;
+    source_rate = 100;
+    vec_rate = 30;
+    send_job(good_job(0, 64));
+    send_job(good_job(2, 64));
+    wait_cycles(40);
+    reset_with_access(12'h104, data, waits);
+    check_eq(64'(data), 64'h249249, "set 0 back to its reset value");
+    read_expect(RegStatus, 0);
+    read_expect(RegLogStatus, 0);
+    read_expect(12'h100, 32'h880);
+    vec_rate = 100;
+    configure_sets();
+    send_job(good_job(0, 3));
+    send_job(good_job(2, 5));
+    drain();
+    check(chans_seen > 0 && vecs_seen > 0, "traffic after reset");
+    $display("reset in mid-packet checked");
+  endtask
+
+  // RUN
+  initial begin
+    void'($urandom(Seed));
+    foreach (shadow[s]) shadow[s] = set_reset();
+    test_first_access();
+    test_register_map();
+    configure_sets();
+    test_header_codes();
+    test_channel_banks();
+    test_raw_buffer();
+    test_commit();
+    test_error_log();
+    test_input_enable();
+    test_random_traffic();
+    test_counters();
+    test_reset_mid_packet();
+    $display("PASS: %0d checks, %0d jobs, %0d vectors, %0d cycles", checks, jobs_sent, vecs_seen,
+             cycle);
+    $finish;
+  end
 
 endmodule
