@@ -175,8 +175,9 @@ Where ``interface.rst`` leaves a choice, we took these readings:
 * Only a header that takes a reference blocks a same-cycle commit. A rejected
   header names a set but never holds it, so the commit proceeds.
 * The six K fields are all checked for SHAPE, whatever the K policy.
-* The descriptor of a rejected job has a zero configuration, σ² and H, since
-  the header does not supply them.
+* The descriptor of a rejected job carries the named set as it stood at the
+  header, and zero σ² and H. Only ``holds_ref`` says whether the job holds
+  the set.
 * COMMIT uses bits 2:0 of the written value and ignores the rest. A COMMIT
   write with a partial pstrb is a strobe error, changes nothing and is not a
   refusal.
