@@ -62,9 +62,20 @@ Bench::Bench(uint64_t seed, const std::string& test, int argc, char** argv)
   staging_ = hx::Cfg{};
 
   // the reset values the interface gives the staging registers
+  // Verilator applies an asynchronous reset only on an edge of the reset net, so from a random
+  // start the block is known only after the first clock edge in reset. Assertions and the
+  // reset-output check begin after that edge.
+  context_->assertOn(false);
   dut_->clk = 0;
   dut_->rst_ni = 1;
   dut_->eval();
+  dut_->rst_ni = 0;
+  dut_->eval();
+  in_reset_ = true;
+  power_on_ = true;
+  tick();
+  power_on_ = false;
+  context_->assertOn(true);
   reset(4, true);
 }
 
@@ -261,7 +272,9 @@ void Bench::drive_inputs() {
 
 void Bench::sample_and_check_reset_outputs() {
   if (dut_->s_axis_tready || dut_->m_axis_tvalid || dut_->pready || dut_->irq) {
-    fail("an output is active while the block is in reset");
+    fail(std::string("in reset:") + (dut_->s_axis_tready ? " s_axis_tready" : "") +
+         (dut_->m_axis_tvalid ? " m_axis_tvalid" : "") + (dut_->pready ? " pready" : "") +
+         (dut_->irq ? " irq" : "") + " high");
   }
 }
 
@@ -272,15 +285,15 @@ void Bench::tick() {
   context_->timeInc(1);
 
   const bool in_internal_reset = in_reset_ || reset_edges_ < 2;
-  if (in_internal_reset) sample_and_check_reset_outputs();
+  if (in_internal_reset && !power_on_) sample_and_check_reset_outputs();
 
   // handshakes as seen just before the edge
-  const bool in_fire = source_valid_ && dut_->s_axis_tready;
-  const bool out_fire = dut_->m_axis_tvalid && sink_ready_;
-  const bool apb_fire = apb_phase_ == ApbPhase::kAccess && dut_->pready;
+  const bool in_fire = !power_on_ && source_valid_ && dut_->s_axis_tready;
+  const bool out_fire = !power_on_ && dut_->m_axis_tvalid && sink_ready_;
+  const bool apb_fire = !power_on_ && apb_phase_ == ApbPhase::kAccess && dut_->pready;
 
   hx::OutBeat out_beat;
-  if (dut_->m_axis_tvalid) {
+  if (dut_->m_axis_tvalid && !power_on_) {
     for (int word = 0; word < 4; ++word) out_beat.tdata[word] = dut_->m_axis_tdata[word];
     out_beat.tkeep = dut_->m_axis_tkeep;
     out_beat.tuser = dut_->m_axis_tuser;
@@ -294,7 +307,7 @@ void Bench::tick() {
   } else if (out_hold_) {
     fail("m_axis_tvalid fell before the beat was taken");
   }
-  out_hold_ = dut_->m_axis_tvalid && !sink_ready_;
+  out_hold_ = !power_on_ && dut_->m_axis_tvalid && !sink_ready_;
   out_held_ = out_beat;
 
   ApbOutcome apb_seen{dut_->prdata, static_cast<bool>(dut_->pslverr)};
@@ -354,6 +367,7 @@ void Bench::tick() {
 void Bench::on_input(const SourceBeat& beat) {
   if (!model_.in_ready()) fail("s_axis took a beat that the model does not accept");
   model_.in_beat(beat.beat.data.data(), beat.beat.last);
+  match_early_beats();
   last_progress_ = cycle_;
 
   if (beat.kind == 0) {
@@ -399,9 +413,21 @@ void Bench::on_apb_complete(ApbOutcome seen) {
   apb_phase_ = ApbPhase::kIdle;
   apb_done_ = true;
   apb_seen_ = seen;
-  const hx::ApbResult expected = apb_write_
-                                      ? model_.apb_write(apb_addr_, apb_data_, apb_strb_)
+  hx::ApbResult expected = apb_write_ ? model_.apb_write(apb_addr_, apb_data_, apb_strb_)
                                       : model_.apb_read(apb_addr_);
+
+  // vector packets that left before their job ended count at once in the block, late in the model
+  if (!apb_write_ && (apb_addr_ & 0xFFCu) == HX_CNT_VECTORS) {
+    uint32_t early_packets = 0;
+    for (const EarlyBeat& early : early_) early_packets += early.beat.tlast && !early.cleared_after;
+    expected.prdata = expected.prdata - vector_skew_ + early_packets;
+    apb_alternative_.prdata = apb_alternative_.prdata - vector_skew_ + early_packets;
+  }
+  if (apb_write_ && (apb_addr_ & 0xFFCu) == HX_CTRL && apb_strb_ == 0xF && !seen.pslverr &&
+      (apb_data_ & HX_CTRL_CNT_CLR)) {
+    vector_skew_ = 0;
+    for (EarlyBeat& early : early_) early.cleared_after = true;
+  }
   char text[160];
   if (seen.pslverr != expected.pslverr) {
     std::snprintf(text, sizeof(text), "APB %s 0x%03x: pslverr %d, the model gives %d",
@@ -440,15 +466,16 @@ void Bench::on_output(const hx::OutBeat& beat) {
   ++out_beats_;
   last_progress_ = cycle_;
 
-  // the model decides the whole beat
-  if (!model_.out_pending()) {
-    fail("m_axis beat the model does not expect: " + hex_beat(beat));
+  // The model decides the whole beat. It detects a job when the job's TLAST arrives, so vectors
+  // that leave earlier wait until it has produced them.
+  const bool status_beat = beat.tuser & (1u << 14);
+  if (early_.empty() && model_.out_pending()) {
+    compare_with_model(beat);
+  } else if (!status_beat && !jobs_.empty() && !jobs_.front().closed) {
+    early_.push_back({beat, false});
+    cover_.hit("vector_before_job_end");
   } else {
-    const hx::OutBeat& expected = model_.out_head();
-    if (!(expected == beat)) {
-      fail("m_axis beat " + hex_beat(beat) + ", the model gives " + hex_beat(expected));
-    }
-    model_.pop_out();
+    fail("m_axis beat the model does not expect: " + hex_beat(beat));
   }
 
   // the testbench's own reading of the packet rules
@@ -464,6 +491,23 @@ void Bench::on_output(const hx::OutBeat& beat) {
     jobs_.pop_front();
   } else {
     check_vector_beat(job, beat);
+  }
+}
+
+void Bench::compare_with_model(const hx::OutBeat& beat) {
+  const hx::OutBeat& expected = model_.out_head();
+  if (!(expected == beat)) {
+    fail("m_axis beat " + hex_beat(beat) + ", the model gives " + hex_beat(expected));
+  }
+  model_.pop_out();
+}
+
+void Bench::match_early_beats() {
+  while (!early_.empty() && model_.out_pending()) {
+    const EarlyBeat early = early_.front();
+    early_.pop_front();
+    compare_with_model(early.beat);
+    if (early.beat.tlast && early.cleared_after) ++vector_skew_;
   }
 }
 
@@ -592,6 +636,7 @@ void Bench::final_checks() {
   if (model_.out_pending()) {
     fail("the model still expects " + std::to_string(model_.out_count()) + " beats");
   }
+  if (!early_.empty()) fail(std::to_string(early_.size()) + " beats the model never produced");
   if (!jobs_.empty()) fail(std::to_string(jobs_.size()) + " jobs never sent a status beat");
 
   // with traffic drained, the timing-dependent registers must agree as well

@@ -107,6 +107,8 @@ class Bench {
   void sample_and_check_reset_outputs();
   void on_input(const SourceBeat& beat);
   void on_output(const hx::OutBeat& beat);
+  void compare_with_model(const hx::OutBeat& beat);
+  void match_early_beats();
   void check_vector_beat(ExpectedJob& job, const hx::OutBeat& beat);
   void check_status_beat(ExpectedJob& job, const hx::OutBeat& beat);
   void on_apb_complete(ApbOutcome seen);
@@ -146,6 +148,14 @@ class Bench {
   ApbOutcome apb_alternative_;
   bool apb_alternative_valid_ = false;
 
+  // Vector beats that left before their job's TLAST, which the model has not produced yet
+  struct EarlyBeat {
+    hx::OutBeat beat;
+    bool cleared_after = false;  // CNT_CLR came after it left
+  };
+  std::deque<EarlyBeat> early_;
+  uint32_t vector_skew_ = 0;  // packets the model counts late that CNT_CLR had cleared
+
   // scoreboard
   std::deque<ExpectedJob> jobs_;
   std::map<uint64_t, size_t> job_index_;  // sequence number to position in job_timing_
@@ -158,6 +168,7 @@ class Bench {
   std::vector<JobTiming> job_timing_;
   bool in_reset_ = false;
   bool trace_ = false;
+  bool power_on_ = false;
   int reset_edges_ = 0;
 };
 

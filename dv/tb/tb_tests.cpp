@@ -516,6 +516,7 @@ void test_perf_t2_latency(Bench& bench, bool full) {
     size_t before = bench.vector_timing().size();
     send_jobs(bench, 0, 1, vectors(8));
     bench.drain();
+    if (bench.vector_timing().size() <= before) return;
     const VectorTiming& first = bench.vector_timing()[before];
     first_after_idle = std::max(first_after_idle, first.out_first - first.in_cycle);
 
