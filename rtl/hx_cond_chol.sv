@@ -429,12 +429,13 @@ module hx_cond_chol
   else $error("hx_cond_chol: trailing row written after its step began");
 
   a_term_shift_range :
-  assert property (@(posedge clk) disable iff (!rst_ni) sol_valid_q |-> sol_shift_q inside {[-10'sd32 : 10'sd23]})
-  else $error("hx_cond_chol: solve term shift outside the range the shifter covers");
+  assert property (@(posedge clk) disable iff (!rst_ni) sol_valid_q |-> (sol_shift_q >= -10'sd32) && (sol_shift_q <= 10'sd23))
+  else
+    $error("hx_cond_chol: solve term shift %0d outside the range the shifter covers", sol_shift_q);
 
   a_exponent_range :
-  assert property (@(posedge clk) disable iff (!rst_ni) sol_issue |-> sol_exp inside {[-10'sd16 : 10'sd39]})
-  else $error("hx_cond_chol: solve exponent outside its range");
+  assert property (@(posedge clk) disable iff (!rst_ni) sol_issue |-> (sol_exp >= -10'sd16) && (sol_exp <= 10'sd39))
+  else $error("hx_cond_chol: solve exponent %0d outside its range", sol_exp);
 
   a_positive_diagonal :
   assert property (@(posedge clk) disable iff (!rst_ni) row_write |=> a_q[$past(
