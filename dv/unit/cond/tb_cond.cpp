@@ -152,9 +152,11 @@ class Bench {
   explicit Bench(uint64_t seed) : rng_(seed), handshake_rng_(seed ^ 0x5A5A5A5Aull) {
     // a falling edge on rst_ni, so the asynchronous reset acts before the first clock
     top_.clk = 0;
-    top_.rst_ni = 1;
+    top_.rst_ni = 0;
     top_.res_valid_i = 0;
     top_.ctx_ready_i = 0;
+    top_.eval();
+    top_.rst_ni = 1;
     top_.eval();
     top_.rst_ni = 0;
     top_.eval();
