@@ -9,6 +9,12 @@ namespace {
 constexpr std::array<int64_t, 5> kInvEnergy = {8388608, 1677722, 399458, 98690, 24600};
 constexpr int64_t kMetricMax = (int64_t(1) << 20) - 1;
 
+// Floor of x / 2^s for either sign
+int64_t floor_shift(int64_t x, int s) {
+  int64_t unit = int64_t(1) << s;
+  return x >= 0 ? x / unit : -((-x + unit - 1) / unit);
+}
+
 struct Layout {
   int bytes = 0;
   std::array<int, kMaxStreams> offset{};  // first LLR of detection column i
@@ -62,9 +68,7 @@ std::vector<Candidate> candidates(const SlotDesc& desc, const std::vector<Record
         cand.index[2 * desc.perm[i] + axis] = uint8_t(u);
       }
     }
-    int64_t num = p * f - w_sum * desc.llr_scale;
-    int64_t z = num >= 0 ? num >> 24 : 0;
-    cand.z = std::min(kMetricMax, z);
+    cand.z = std::min(kMetricMax, floor_shift(p * f - w_sum * desc.llr_scale, 24));
     list.push_back(cand);
   }
   return list;
@@ -90,18 +94,21 @@ std::vector<LlrVec> llr(const SlotDesc& desc, const std::vector<Record>& records
     vec.job_end = bundle.job_end && m == bundle.members - 1;
     vec.bytes = uint8_t(lay.bytes);
     for (int k = 0; k < lay.bytes; ++k) {
-      int64_t min0 = -1, min1 = -1;
+      std::array<int64_t, 2> least{};
+      std::array<bool, 2> seen{};
       for (const Candidate& c : list) {
-        int64_t& slot = c.label[k] ? min1 : min0;
-        if (slot < 0 || c.z < slot) slot = c.z;
+        int bit = c.label[k];
+        if (!seen[bit] || c.z < least[bit]) least[bit] = c.z;
+        seen[bit] = true;
       }
+      const int64_t min0 = least[0], min1 = least[1];
       int value;
-      if (min0 >= 0 && min1 >= 0) {
+      if (seen[0] && seen[1]) {
         value = min1 >= min0 ? int(std::min<int64_t>(127, (min1 - min0 + 8) >> 4))
                              : -int(std::min<int64_t>(127, (min0 - min1 + 8) >> 4));
-      } else if (min0 >= 0) {
+      } else if (seen[0]) {
         value = desc.llr_clip;
-      } else if (min1 >= 0) {
+      } else if (seen[1]) {
         value = -desc.llr_clip;
       } else {
         value = 0;

@@ -260,6 +260,41 @@ void test_gamma_bands() {
   }
 }
 
+// Two 16-QAM candidates, both with negative z. Record 1 has the higher PED
+// but the larger bias, so it holds the least z and must win the hard
+// decision, which a metric floored at zero would give to record 0.
+void test_signed_metric() {
+  SlotDesc desc;
+  desc.streams = 1;
+  desc.mod_det[0] = k16Qam;
+  desc.inv_sigma2 = 1u << 14;
+  desc.llr_scale = 32;
+  desc.llr_clip = 64;
+  Bundle bundle;
+  bundle.members = 1;
+  bundle.levels = 2;
+  std::vector<Record> records(2);
+  records[0].live = true;
+  records[0].ped = 0;
+  records[0].path[1] = 1;  // I, s = -1
+  records[0].path[0] = 1;  // Q, s = -1
+  records[1].live = true;
+  records[1].ped = 32;
+  records[1].path[1] = 0;  // I, s = -3
+  records[1].path[0] = 1;  // Q, s = -1
+
+  // z is -7 for record 0 and -32 for record 1
+  auto llrs = llr(desc, records, bundle);
+  CHECK(llrs.size() == 1);
+  CHECK(llrs[0].bytes == 4);
+  CHECK(llrs[0].llr[0] == 64);
+  CHECK(llrs[0].llr[1] == 2);
+  CHECK(llrs[0].llr[2] == 64);
+  CHECK(llrs[0].llr[3] == -64);
+  auto decisions = hard_decisions(desc, records, bundle);
+  CHECK(decisions[0].index[0] == 0 && decisions[0].index[1] == 1);
+}
+
 }  // namespace
 
 int main() {
@@ -270,6 +305,7 @@ int main() {
   test_saturation(rng);
   test_zero_column(rng);
   test_gamma_bands();
+  test_signed_metric();
   std::printf("%s: tree and LLR model checks\n", failures ? "FAIL" : "PASS");
   return failures ? 1 : 0;
 }
