@@ -135,17 +135,26 @@ Done pulses
 -----------
 
 Every done pulse frees the head entry of the queue. For an accepted job it
-also frees the ring index and the slot. A done pulse must not arrive for a
-job that has not been loaded, or with the queue empty, and the pulse's
-record is not read.
+also frees the ring index and the slot.
+
+A rejected job has no vectors, so its status beat can leave the output, and
+its done pulse arrive, before its context has passed QR and the estimator.
+This is seen after an idle period or behind other rejected jobs. A done
+pulse that meets an empty queue is therefore counted as ahead of its
+context, and the contexts that arrive while the count is not zero are taken
+without a queue entry, one per count. A context that arrives in the cycle
+of such a pulse is settled by it at once. Only rejected jobs can be ahead,
+because an accepted job's done pulse follows its detection, which needs its
+load.
 
 Assertions
 ----------
 
 * A word is written only while the ring holds fewer than 64 contexts.
 * A load starts only on a free slot.
-* A done pulse arrives only while the queue holds a job, and for an
-  accepted job only after its load.
+* A done pulse that meets an empty queue names a rejected job (by the
+  status in its record), a context settled by such a pulse is rejected, and
+  a done pulse for a held accepted job comes only after its load.
 * The loader and the writer never use one macro in the same cycle.
 * The dispatch FIFO never overflows and never holds more jobs than slots
   are held.
@@ -171,11 +180,14 @@ sizes       every stream count from 1 to 8, vectors offered at once, bundle size
 ring        70 contexts with done pulses held, the ring full for 200 cycles,
             then a second lap with rejected jobs between
 random      400 jobs, a quarter rejected, 1 to 64 vectors, full-scale samples,
-            random stalls on every handshake and random done delays
+            random stalls on every handshake and random done delays, done
+            pulses of rejected jobs allowed before their contexts
 gather      vectors of up to four streams trickle in while the tree is ready for
             3 cycles in 150, so bundles gather members
 trickle     vectors trickle in while the tree is always ready, so bundles leave
             part-filled
+early       rejected jobs whose done pulses all come before their contexts,
+            between accepted jobs
 short       300 jobs of one or two vectors, interval between loads measured
 reset       reset in mid-traffic four times, new traffic from the first cycle
             after reset

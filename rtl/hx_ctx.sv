@@ -243,11 +243,11 @@ module hx_ctx
   logic finish;
   logic head_rejected;
 
-  // Entries are freed in order, so the pulse alone names the job and its record is not read.
-  // verilator lint_off UNUSEDSIGNAL
   logic done;
-  hx_eoj_t done_record_unused;
-  // verilator lint_on UNUSEDSIGNAL
+  logic queue_empty;
+  logic done_head;
+  logic settle;
+  queue_ptr_t ahead_q;  // done pulses of rejected jobs whose contexts have not arrived
 
   assign entry_pending = load_ptr_q != tail_q;
   assign entry_rejected = rejected_q[load_ptr_q[QueuePtrWidth-2:0]];
@@ -256,7 +256,13 @@ module hx_ctx
   assign loader_free = !load_busy_q || finish;
   assign start = entry_pending && !entry_rejected && loader_free && !slot_busy_q[load_slot_q];
   assign done = done_i.valid;
-  assign done_record_unused = done_i.eoj;
+  assign queue_empty = queue_count == '0;
+  assign done_head = done && !queue_empty;
+
+  // A rejected job has no vectors, so its status beat, and with it the done pulse, can leave
+  // before its context has passed QR and the estimator. Such pulses are counted, and the
+  // contexts they name are then taken without a queue entry.
+  assign settle = push && queue_empty && (ahead_q != '0 || done);
   assign head_rejected = rejected_q[head_q[QueuePtrWidth-2:0]];
 
   always_ff @(posedge clk or negedge rst_ni) begin
@@ -271,8 +277,9 @@ module hx_ctx
       load_slot_q <= '0;
       free_slot_q <= '0;
       slot_busy_q <= '0;
+      ahead_q     <= '0;
     end else begin
-      if (push) begin
+      if (push && !settle) begin
         rejected_q[tail_q[QueuePtrWidth-2:0]] <= ctx_rejected;
         tail_q <= tail_q + 1'b1;
         if (!ctx_rejected) begin
@@ -287,7 +294,8 @@ module hx_ctx
         load_slot_q <= load_slot_q + 1'b1;
         slot_busy_q[load_slot_q] <= 1'b1;
       end
-      if (done) begin
+      ahead_q <= ahead_q + queue_ptr_t'(done && queue_empty) - queue_ptr_t'(settle);
+      if (done_head) begin
         head_q <= head_q + 1'b1;
         if (!head_rejected) begin
           free_ctx_q <= free_ctx_q + 1'b1;
@@ -490,12 +498,23 @@ module hx_ctx
   else $error("hx_ctx: slot %0d allocated while held", load_slot_q);
 
   a_done_held :
-  assert property (@(posedge clk) disable iff (!rst_ni) done |-> queue_count != '0)
-  else $error("hx_ctx: done pulse with no job held");
+  assert property (@(posedge clk) disable iff (!rst_ni) done && queue_empty |-> hx_rejected(
+      done_i.eoj.status
+  ))
+  else $error("hx_ctx: done pulse for an accepted job that is not held");
+
+  a_settle_rejected :
+  assert property (@(posedge clk) disable iff (!rst_ni) settle |-> ctx_rejected)
+  else $error("hx_ctx: accepted context arrives after its done pulse");
+
+  a_ahead_bound :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      ahead_q != '0 |-> queue_empty && ahead_q < queue_ptr_t'(QueueDepth))
+  else $error("hx_ctx: done pulses ahead of their contexts out of range");
 
   a_done_loaded :
   assert property (@(posedge clk) disable iff (!rst_ni)
-      done && !head_rejected |-> head_q != load_ptr_q && slot_busy_q[free_slot_q])
+      done_head && !head_rejected |-> head_q != load_ptr_q && slot_busy_q[free_slot_q])
   else $error("hx_ctx: done pulse for a job that was never loaded");
 
   a_port_shared :

@@ -64,6 +64,7 @@ struct Knobs {
   int root_period = 0;  // when set, the tree is ready only in the last root_high cycles of it
   int root_high = 0;
   bool full_bundles = false;  // every vector is offered at once, so bundles fill
+  bool early_done = false;    // a rejected job's done may come before its context
   bool check_timing = false;
 };
 
@@ -297,7 +298,8 @@ class Bench {
     Done done;
     if (done_enabled && done_next_ < int(jobs_.size())) {
       const JobSpec& job = jobs_[done_next_];
-      const bool finished = job.ctx_taken && (job.rejected || job.detected);
+      const bool finished = (job.rejected && (job.ctx_taken || knobs.early_done)) ||
+                            (job.ctx_taken && job.detected);
       if (finished && chance(knobs.done_rate)) {
         done.valid = true;
         done.eoj.tag = job.ctx.job.tag;
@@ -600,6 +602,7 @@ bool test_random(uint64_t seed) {
   bench.knobs.done_rate = 0.2;
   bench.knobs.reject_rate = 0.25;
   bench.knobs.extreme_rate = 0.1;
+  bench.knobs.early_done = true;
   bench.reset(4);
   bench.add_random_jobs(400);
   return report(bench, "random", bench.run_until_idle(2000000));
@@ -627,11 +630,25 @@ bool test_trickle(uint64_t seed) {
   return report(bench, "trickle", bench.run_until_idle(400000));
 }
 
+// Rejected jobs whose done pulses all come before their contexts, then accepted jobs.
+bool test_early(uint64_t seed) {
+  Bench bench("early", seed);
+  bench.knobs.ctx_rate = 0.05;
+  bench.knobs.early_done = true;
+  bench.reset(4);
+  for (int round = 0; round < 5; ++round) {
+    for (int i = 0; i < 6; ++i) bench.add_job(bench.rand_int(1, 8), 1, true);
+    bench.add_job(bench.rand_int(1, 8), bench.rand_int(1, 8), false);
+  }
+  return report(bench, "early", bench.run_until_idle(100000));
+}
+
 // Short jobs back to back, so the loader and the slots set the pace.
 bool test_short(uint64_t seed) {
   Bench bench("short", seed);
   bench.knobs.max_vectors = 2;
   bench.knobs.reject_rate = 0.2;
+  bench.knobs.early_done = true;
   bench.reset(4);
   bench.add_random_jobs(300);
   bool ok = bench.run_until_idle(200000);
@@ -648,6 +665,7 @@ bool test_reset(uint64_t seed) {
   Bench bench("reset", seed);
   bench.knobs.vec_rate = 0.7;
   bench.knobs.reject_rate = 0.2;
+  bench.knobs.early_done = true;
   bench.reset(4);
   bool ok = true;
   for (int round = 0; round < 4 && ok; ++round) {
@@ -680,6 +698,7 @@ int main(int argc, char** argv) {
                         {"random", test_random},
                         {"gather", test_gather},
                         {"trickle", test_trickle},
+                        {"early", test_early},
                         {"short", test_short},
                         {"reset", test_reset}};
   int failed = 0;
