@@ -69,6 +69,12 @@ module hx_cond_chol
   );
 
   // ROW SCALING
+  // Row k is copied out of the matrix before the root is ready, and the finished row of R0 is kept
+  // beside it, so no multiplier operand waits on a row select.
+  cmant_t [MaxStreams-1:0] pivot_row_q;
+  cmant_t [MaxStreams-1:0] r_row_q;
+  cmant_t [MaxStreams-1:0] r_col_q;
+  cmant_t [MaxStreams-1:0] new_row;
   logic signed [ProdWidth-1:0] row_prod_re_q[MaxStreams];
   logic signed [ProdWidth-1:0] row_prod_im_q[MaxStreams];
   logic [4:0] row_shift_q;
@@ -77,8 +83,8 @@ module hx_cond_chol
   always_ff @(posedge clk) begin
     if (rsqrt_valid) begin
       for (int unsigned col = 0; col < MaxStreams; col++) begin
-        row_prod_re_q[col] <= a_q[step_q][col].re * $signed({1'b0, rsqrt_y});
-        row_prod_im_q[col] <= a_q[step_q][col].im * $signed({1'b0, rsqrt_y});
+        row_prod_re_q[col] <= pivot_row_q[col].re * $signed({1'b0, rsqrt_y});
+        row_prod_im_q[col] <= pivot_row_q[col].im * $signed({1'b0, rsqrt_y});
       end
       row_shift_q <= 5'(10'sd17 + rsqrt_q);
     end
@@ -86,12 +92,37 @@ module hx_cond_chol
 
   assign row_write = (state_q == StChol) && (phase_q == 3'd5);
 
+  always_comb begin
+    for (int unsigned col = 0; col < MaxStreams; col++) begin
+      new_row[col] = '0;
+      if (3'(col) == step_q) begin
+        new_row[col].re = sat_mant_word(wide_t'(row_prod_re_q[col]) >>> row_shift_q);
+      end else if ((3'(col) > step_q) && (4'(col) < streams_q)) begin
+        new_row[col].re = sat_mant_word(wide_t'(row_prod_re_q[col]) >>> row_shift_q);
+        new_row[col].im = sat_mant_word(wide_t'(row_prod_im_q[col]) >>> row_shift_q);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if ((state_q == StChol) && (phase_q == 3'd1)) begin
+      pivot_row_q <= a_q[step_q];
+    end
+    if (row_write) begin
+      r_row_q <= new_row;
+    end
+    if ((state_q == StBack) && (phase_q == 3'd0)) begin
+      for (int unsigned row = 0; row < MaxStreams; row++) begin
+        r_col_q[row] <= a_q[row][step_q];
+      end
+    end
+  end
+
   // TRAILING UPDATE
   // Rows k+1 to n-1 are issued one a cycle from phase 6, nearest row first, so the next pivot is
   // ready at phase 8 while the farther rows are still being updated behind it.
   logic upd_active_q;
   index_t upd_row_q;
-  index_t upd_step_q;
   prod_t [Lanes-1:0][3:0] upd_prod_q;
   logic upd_write_q;
   index_t upd_write_row_q;
@@ -99,10 +130,10 @@ module hx_cond_chol
   always_ff @(posedge clk) begin
     if (upd_active_q) begin
       for (int unsigned col = 0; col < Lanes; col++) begin
-        upd_prod_q[col][0] <= a_q[upd_step_q][upd_row_q].re * a_q[upd_step_q][col].re;
-        upd_prod_q[col][1] <= a_q[upd_step_q][upd_row_q].im * a_q[upd_step_q][col].im;
-        upd_prod_q[col][2] <= a_q[upd_step_q][upd_row_q].re * a_q[upd_step_q][col].im;
-        upd_prod_q[col][3] <= a_q[upd_step_q][upd_row_q].im * a_q[upd_step_q][col].re;
+        upd_prod_q[col][0] <= r_row_q[upd_row_q].re * r_row_q[col].re;
+        upd_prod_q[col][1] <= r_row_q[upd_row_q].im * r_row_q[col].im;
+        upd_prod_q[col][2] <= r_row_q[upd_row_q].re * r_row_q[col].im;
+        upd_prod_q[col][3] <= r_row_q[upd_row_q].im * r_row_q[col].re;
       end
       upd_write_row_q <= upd_row_q;
     end
@@ -165,7 +196,7 @@ module hx_cond_chol
     if (sol_issue) begin
       for (int unsigned lane = 0; lane < Lanes; lane++) begin
         cmant_t r;
-        r = sol_forward ? a_q[step_q][lane] : a_q[lane][step_q];
+        r = sol_forward ? r_row_q[lane] : r_col_q[lane];
         sol_prod_q[lane][0] <= r.re * sol_scalar.re;
         sol_prod_q[lane][1] <= r.im * sol_scalar.im;
         sol_prod_q[lane][2] <= r.re * sol_scalar.im;
@@ -200,16 +231,8 @@ module hx_cond_chol
       // row k of R0
       if (row_write) begin
         for (int unsigned col = 0; col < MaxStreams; col++) begin
-          if (3'(col) == step_q) begin
-            a_q[step_q][col] <= '{
-                re: sat_mant_word(wide_t'(row_prod_re_q[col]) >>> row_shift_q),
-                im: '0
-            };
-          end else if ((3'(col) > step_q) && (4'(col) < streams_q)) begin
-            a_q[step_q][col] <= '{
-                re: sat_mant_word(wide_t'(row_prod_re_q[col]) >>> row_shift_q),
-                im: sat_mant_word(wide_t'(row_prod_im_q[col]) >>> row_shift_q)
-            };
+          if ((3'(col) >= step_q) && (4'(col) < streams_q)) begin
+            a_q[step_q][col] <= new_row[col];
           end
         end
       end
@@ -340,7 +363,6 @@ module hx_cond_chol
       phase_q        <= '0;
       upd_active_q   <= 1'b0;
       upd_row_q      <= '0;
-      upd_step_q     <= '0;
       upd_write_q    <= 1'b0;
       sol_valid_q    <= 1'b0;
       square_valid_q <= 1'b0;
@@ -355,7 +377,6 @@ module hx_cond_chol
       if (row_write && !last_step) begin
         upd_active_q <= 1'b1;
         upd_row_q    <= step_q + 3'd1;
-        upd_step_q   <= step_q;
       end else if (upd_active_q) begin
         if ({1'b0, upd_row_q} == streams_q - 4'd1) begin
           upd_active_q <= 1'b0;
