@@ -31,12 +31,13 @@ module hx_llr
   localparam int unsigned ProductWidth = PedWidth + FactorWidth;
   localparam int unsigned BiasWidth = WeightWidth + 8;
   localparam int unsigned MetricShift = 24;
-  localparam int unsigned MetricWidth = 20;  // 1/16 LLR code
+  localparam int unsigned MetricWidth = 21;  // signed, 1/16 LLR code
+  localparam int unsigned MetricMax = (1 << 20) - 1;
   localparam int unsigned RoundShift = 4;
   localparam int unsigned LlrMax = 127;
   localparam int unsigned Buffers = 2;
 
-  typedef logic [MetricWidth-1:0] metric_t;
+  typedef logic signed [MetricWidth-1:0] metric_t;
   typedef logic [Positions-1:0] plane_t;
   typedef logic [TermWidth-1:0] term_t;
   typedef logic [WeightWidth-1:0] weight_t;
@@ -255,19 +256,22 @@ module hx_llr
   end
 
   // STAGE 2: CORRECTED METRICS
+  // The metric has no lower clamp. The bias is below 2^BiasWidth, so the
+  // quotient stays above -2^(BiasWidth-MetricShift) and its low bits are exact.
   metric_t [Members-1:0] metric_d;
 
   always_comb begin
+    // verilator lint_off UNUSEDSIGNAL
+    // the floor drops the low bits, which only feed the borrow
     logic signed [ProductWidth:0] difference;
-    logic [ProductWidth-MetricShift-1:0] quotient;
+    // verilator lint_on UNUSEDSIGNAL
+    logic signed [ProductWidth-MetricShift:0] quotient;
     for (int unsigned member = 0; member < Members; member++) begin
       difference = $signed({1'b0, s1_product_q[member]}) -
           $signed({1'b0, ProductWidth'(BiasWidth'(s1_weight_q[member]) * BiasWidth'(s1_scale_q))});
-      quotient = difference[ProductWidth-1:MetricShift];
-      if (difference < 0) begin
-        metric_d[member] = '0;
-      end else if (quotient > (ProductWidth - MetricShift)'({MetricWidth{1'b1}})) begin
-        metric_d[member] = '1;
+      quotient = difference[ProductWidth:MetricShift];
+      if (quotient > $signed((ProductWidth - MetricShift + 1)'(MetricMax))) begin
+        metric_d[member] = MetricWidth'(MetricMax);
       end else begin
         metric_d[member] = quotient[MetricWidth-1:0];
       end
@@ -333,10 +337,12 @@ module hx_llr
           && !s2_labels_q[position];
       take1[position] = s2_valid_q && s2_used_q[position] && s2_present_q[member]
           && s2_labels_q[position];
-      update0[position] = take0[position] && (s2_first_q || !has0_q[position]
-          || (position_metric[position] < min0_q[position]));
-      update1[position] = take1[position] && (s2_first_q || !has1_q[position]
-          || (position_metric[position] < min1_q[position]));
+      update0[position] = take0[position] &&
+          (s2_first_q || !has0_q[position] ||
+           ($signed(position_metric[position]) < $signed(min0_q[position])));
+      update1[position] = take1[position] &&
+          (s2_first_q || !has1_q[position] ||
+           ($signed(position_metric[position]) < $signed(min1_q[position])));
     end
   end
 
@@ -374,26 +380,29 @@ module hx_llr
   // STAGE 4: LLRS
   hx_llr_t [Positions-1:0] llr_d;
 
+  // M1 - M0 lies within (-2^21, 2^21), so one sign bit above the metric is
+  // enough, and its magnitude fits the metric width unsigned.
   always_comb begin
-    logic [MetricWidth:0] distance;
+    logic signed [MetricWidth:0] gap;
+    logic [MetricWidth-1:0] reverse;
+    logic [MetricWidth-1:0] distance;
     // verilator lint_off UNUSEDSIGNAL
     // the rounding shift drops the low bits
-    logic [MetricWidth:0] rounded;
+    logic [MetricWidth-1:0] rounded;
     // verilator lint_on UNUSEDSIGNAL
-    logic [MetricWidth-RoundShift:0] magnitude;
+    logic [MetricWidth-RoundShift-1:0] magnitude;
     logic [6:0] clipped;
     for (int unsigned position = 0; position < Positions; position++) begin
-      if (min1_q[position] >= min0_q[position]) begin
-        distance = {1'b0, min1_q[position]} - {1'b0, min0_q[position]};
-      end else begin
-        distance = {1'b0, min0_q[position]} - {1'b0, min1_q[position]};
-      end
-      rounded = distance + (MetricWidth + 1)'(1 << (RoundShift - 1));
-      magnitude = rounded[MetricWidth:RoundShift];
-      clipped = (magnitude > (MetricWidth - RoundShift + 1)'(LlrMax)) ? 7'(LlrMax) : magnitude[6:0];
+      gap = (MetricWidth + 1)'($signed(min1_q[position])) -
+          (MetricWidth + 1)'($signed(min0_q[position]));
+      reverse = min0_q[position] - min1_q[position];
+      distance = gap[MetricWidth] ? reverse : MetricWidth'(gap);
+      rounded = distance + MetricWidth'(1 << (RoundShift - 1));
+      magnitude = rounded[MetricWidth-1:RoundShift];
+      clipped = (magnitude > (MetricWidth - RoundShift)'(LlrMax)) ? 7'(LlrMax) : magnitude[6:0];
 
       if (has0_q[position] && has1_q[position]) begin
-        if (min1_q[position] >= min0_q[position]) begin
+        if (!gap[MetricWidth]) begin
           llr_d[position] = hx_llr_t'({1'b0, clipped});
         end else begin
           llr_d[position] = -hx_llr_t'({1'b0, clipped});
