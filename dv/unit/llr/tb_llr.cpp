@@ -48,6 +48,19 @@ Words get(QData value) { return hx::from_u64(value, 64); }
 // its counter-hypotheses, as a cross-check of the model.
 constexpr int64_t kEnergyRecip[5] = {8388608, 1677722, 399458, 98690, 24600};
 
+int64_t floor_divide(int64_t numerator, int64_t denominator) {
+  const int64_t quotient = numerator / denominator;
+  return (numerator % denominator != 0 && numerator < 0) ? quotient - 1 : quotient;
+}
+
+// metric cases reached by the stimulus
+struct MetricCensus {
+  int negative = 0;
+  int negative_decisions = 0;  // negative hard decisions that a floor at zero would tie
+  int saturated = 0;
+};
+MetricCensus census;
+
 struct RefCandidate {
   int64_t z = 0;
   std::vector<int> label;  // by output position
@@ -93,9 +106,9 @@ std::vector<hx::LlrVec> reference_llr(const hx::SlotDesc& desc, const std::vecto
         }
       }
       const int64_t ped = last ? rec.ped : rec.pass_ped[member];
-      int64_t z = (ped * factor - weight * desc.llr_scale);
-      z = z < 0 ? 0 : (z >> 24);
-      cand.z = std::min<int64_t>(z, (1 << 20) - 1);
+      cand.z = std::min<int64_t>(floor_divide(ped * factor - weight * desc.llr_scale, int64_t(1) << 24), (1 << 20) - 1);
+      census.negative += cand.z < 0;
+      census.saturated += cand.z == (1 << 20) - 1;
       list.push_back(cand);
     }
 
@@ -109,14 +122,23 @@ std::vector<hx::LlrVec> reference_llr(const hx::SlotDesc& desc, const std::vecto
       for (std::size_t x = 1; x < list.size(); ++x) {
         if (list[x].z < list[best].z) best = x;
       }
+      for (std::size_t x = 0; x < list.size(); ++x) {
+        if (list[best].z < 0 && x != best && list[x].z > list[best].z && list[x].z < 0) {
+          ++census.negative_decisions;
+          break;
+        }
+      }
       for (int k = 0; k < bytes; ++k) {
         const int bit = list[best].label[k];
-        int64_t counter = -1;
+        bool countered = false;
+        int64_t counter = 0;
         for (const RefCandidate& cand : list) {
-          if (cand.label[k] != bit && (counter < 0 || cand.z < counter)) counter = cand.z;
+          if (cand.label[k] != bit && (!countered || cand.z < counter)) {
+            counter = cand.z;
+            countered = true;
+          }
         }
-        int magnitude = counter < 0 ? desc.llr_clip
-                                    : int(std::min<int64_t>(127, (counter - list[best].z + 8) >> 4));
+        int magnitude = countered ? int(std::min<int64_t>(127, (counter - list[best].z + 8) >> 4)) : desc.llr_clip;
         vec.llr[k] = int8_t(bit ? -magnitude : magnitude);
       }
     }
@@ -141,7 +163,7 @@ struct Job {
   bool done = false;
 };
 
-enum class PedMode { kModerate, kWide, kFloor, kSaturate, kRaw };
+enum class PedMode { kModerate, kWide, kNegative, kSaturate, kRaw };
 
 struct ExpectedVector {
   hx::LlrVec vec;
@@ -373,7 +395,7 @@ class Bench {
     switch (mode) {
       case PedMode::kModerate: target = rng_.range(0, 3000); break;
       case PedMode::kWide: target = rng_.range(0, 40000); break;
-      case PedMode::kFloor: target = -rng_.range(0, 3000); break;
+      case PedMode::kNegative: target = -rng_.range(0, 3000); break;
       case PedMode::kSaturate: target = int64_t(rng_.range(1 << 19, 1 << 22)); break;
       default: return uint32_t(rng_.next() & 0xFFFFFF);
     }
@@ -741,13 +763,13 @@ int main(int argc, char** argv) {
   bench.run_until_idle();
   int failed = report("sweep", bench, before);
 
-  // short lists without counter-hypotheses, saturation, floor at zero
+  // short lists without counter-hypotheses, saturation, negative metrics
   before = bench.errors();
   for (int i = 0; i < 40; ++i) {
     bench.add_job(bench.random_desc(1 + i % 8, -1), 1 + i % 9, -1, PedMode::kModerate);
     bench.add_job(bench.random_desc(1 + (i + 3) % 8, -1), 1 + i % 5, 3, PedMode::kWide);
     bench.add_job(bench.random_desc(1 + (i + 5) % 8, -1), 1 + i % 6, 16, PedMode::kSaturate);
-    bench.add_job(bench.random_desc(1 + (i + 1) % 8, -1), 1 + i % 7, 16, PedMode::kFloor);
+    bench.add_job(bench.random_desc(1 + (i + 1) % 8, -1), 1 + i % 7, 16, PedMode::kNegative);
     bench.add_job(bench.random_desc(1 + (i + 2) % 8, -1), 1 + i % 4, 16, PedMode::kRaw);
   }
   bench.run_until_idle();
@@ -827,6 +849,11 @@ int main(int argc, char** argv) {
   std::printf("vectors %d, status beats %d, LLR latency %d to %d, first-beat latency max %d, model disagreements %d\n",
               bench.vectors_checked, bench.statuses_checked, bench.llr_latency_min, bench.llr_latency_max,
               bench.out_latency_max, bench.model_disagreements);
+  std::printf("metrics: %d negative, %d saturated, %d hard decisions below zero with a negative runner-up\n",
+              census.negative, census.saturated, census.negative_decisions);
+  if (census.negative_decisions == 0 || census.saturated == 0) {
+    bench.fail("the stimulus reached no negative hard decision or no saturated metric");
+  }
   bench.write_coverage();
   if (failed || bench.errors()) {
     std::printf("test-llr: FAIL (%d errors)\n", bench.errors());
