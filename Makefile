@@ -28,7 +28,7 @@ UNIT_TESTS :=
 # TOOL-SPECIFIC TARGETS
 include tools/tools.mk
 
-.PHONY: help all lint lint-flist test tb-build perf mutants mutants-draw clean
+.PHONY: help all flist lint lint-flist test tb-build perf mutants mutants-draw clean
 
 help:
 	@echo "make lint         Verilator and slang on every shipped file list"
@@ -38,6 +38,7 @@ help:
 	@echo "make test-poppy   the top-level testbench built with the simulator"
 	@echo "make synth        full-size synthesis and timing at the slow corner"
 	@echo "make mutants      deliberate one-line faults applied to copies of the RTL"
+	@echo "make flist        rewrite rtl/hx_detector.f from the sources in rtl/"
 
 all: lint test elab
 
@@ -59,6 +60,15 @@ lint-flist:
 	  test -f "$$file" || { echo "lint: $(TOP_FLIST) lists $$file, which does not exist"; status=1; }; \
 	done; \
 	exit $$status
+
+# rewrite the top file list: packages first, then the wrappers, the units and the top
+flist:
+	@{ echo rtl/hx_pkg.sv; \
+	  ls rtl/hx_*_pkg.sv 2>/dev/null || true; \
+	  ls rtl/hx_lib/*.sv; \
+	  ls rtl/hx_*.sv | grep -v -e '_pkg\.sv$$' -e '^rtl/hx_pkg\.sv$$' -e '^rtl/$(TOP)\.sv$$'; \
+	  echo rtl/$(TOP).sv; } > $(TOP_FLIST)
+	@echo "flist: $$(wc -l < $(TOP_FLIST)) files in $(TOP_FLIST)"
 
 $(LINT_TARGETS): lint-%: rtl/%.f $(VLT_WAIVERS) $(SLANG_WAIVERS)
 	@mkdir -p $(LINT_DIR)
