@@ -41,11 +41,12 @@ module hx_qr_gram
   hx_sigma2_t sigma2_q;
   hx_cplx16_t [MaxStreams-1:0][MaxAntennas-1:0] h_q;
 
+  // READY
+  // Ready stays low in the first cycle after reset so that nothing is taken while it ends. A
+  // channel is taken only when the factor stage will be free by the time its Gram matrix is
+  // done, so that no channel waits here and the latency holds under back-to-back traffic.
   logic out_of_reset_q;
 
-  // Hold ready low in the first cycle after reset so that nothing is taken while it ends.
-  // A channel is taken only when the factor stage will be free by the time its Gram matrix is
-  // done, so that no channel waits here and the latency holds under back-to-back traffic.
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
       out_of_reset_q <= 1'b0;
@@ -130,10 +131,12 @@ module hx_qr_gram
         logic signed [ProdWidth-1:0] prod_qi_q;
 
         always_ff @(posedge clk) begin
-          prod_ii_q <= column_sample[i].i * column_sample[j].i;
-          prod_qq_q <= column_sample[i].q * column_sample[j].q;
-          prod_iq_q <= column_sample[i].i * column_sample[j].q;
-          prod_qi_q <= column_sample[i].q * column_sample[j].i;
+          if (state_q == GrAccum) begin
+            prod_ii_q <= column_sample[i].i * column_sample[j].i;
+            prod_qq_q <= column_sample[i].q * column_sample[j].q;
+            prod_iq_q <= column_sample[i].i * column_sample[j].q;
+            prod_qi_q <= column_sample[i].q * column_sample[j].i;
+          end
         end
 
         logic signed [GExactWidth-1:0] sum_re_q;
