@@ -8,7 +8,7 @@ module tb_front;
 
   // CLOCK AND RESET
   logic clk = 1'b0;
-  logic rst_ni = 1'b0;
+  logic rst_ni;
   longint unsigned cycle = 0;
 
   always #5 clk = !clk;
@@ -1456,6 +1456,10 @@ module tb_front;
 
   // RUN
   initial begin
+    // a falling edge at the start resets every flop before the first clock
+    rst_ni = 1'b1;
+    #1;
+    rst_ni = 1'b0;
     void'($urandom(Seed));
     foreach (shadow[s]) shadow[s] = set_reset();
     test_first_access();
