@@ -89,9 +89,11 @@ MODEL_SRCS ?= $(filter-out %_main.cpp %_test.cpp,$(sort $(wildcard dv/model/*.cp
 TB_INCLUDES := -I$(CURDIR)/dv/tb -I$(CURDIR)/dv/model -I$(CURDIR)/sw
 TB_CFLAGS := -O2 -std=c++17 $(TB_INCLUDES)
 
-# options shared by every simulator build of the top-level testbench
+# options shared by every simulator build of the top-level testbench; the output is split
+# finely so that the C++ compile of the design spreads over every core
 TB_VFLAGS := --cc --exe --build --assert -Wall -O2 \
   --x-assign unique --x-initial unique \
+  --output-split 3000 --output-split-cfuncs 3000 \
   --top-module $(TOP) -CFLAGS "$(TB_CFLAGS)" \
   $(VLT_WAIVERS) -f $(TOP_FLIST)
 
