@@ -260,9 +260,11 @@ them against the model's ``llr``, ``vector_beats`` and ``status_beat``, and
 against a second implementation of this chapter inside the testbench. It
 covers every modulation with every stream count, mixed modulations and
 permutations, bundles of 1, 2, 4 and 8 members with part-filled last
-bundles, single-record lists (every LLR clipped), negative metrics
-and saturated, jobs with no delivered vectors, random m_axis backpressure,
-and resets in the middle of traffic followed by traffic in the first cycle.
+bundles, single-record lists (every LLR clipped), negative and saturated
+metrics, jobs with no delivered vectors, random m_axis backpressure, and
+resets in the middle of traffic followed by traffic in the first cycle. The
+testbench counts the negative hard decisions that a floor at zero would have
+tied, and fails if there are none or if no metric saturated.
 At full rate it checks the four-cycle and two-cycle latencies and that no
 bundle start is refused at 8x8, 4x4 and 2x2. The same harness also passes
 in the simulator.
@@ -273,5 +275,5 @@ elaboration and the default arms of two case statements that no legal input
 reaches.
 
 Synthesis of each unit alone at the slow corner, with 150 ps port delays,
-met the 2.5 ns clock by its layout estimate: about 86,600 cells for hx_llr
-(7,750 of them flops) and 8,600 for hx_out.
+met the 2.5 ns clock by its layout estimate: about 84,700 cells for hx_llr
+(7,920 of them flops) and 8,600 for hx_out.
