@@ -1,7 +1,40 @@
 rtl/hx_pkg.sv
+rtl/hx_cond_pkg.sv
+rtl/hx_lvl_pkg.sv
 rtl/hx_lib/hx_clkgate.sv
 rtl/hx_lib/hx_fifo.sv
 rtl/hx_lib/hx_rf_1r1w.sv
 rtl/hx_lib/hx_rst_sync.sv
 rtl/hx_lib/hx_sram_sp.sv
+rtl/hx_cfg.sv
+rtl/hx_cond.sv
+rtl/hx_cond_chol.sv
+rtl/hx_cond_kappa.sv
+rtl/hx_cond_power.sv
+rtl/hx_cond_rsqrt.sv
+rtl/hx_cond_seed.sv
+rtl/hx_ctx.sv
+rtl/hx_front.sv
+rtl/hx_front_rawbuf.sv
+rtl/hx_kctl.sv
+rtl/hx_llr.sv
+rtl/hx_llr_slot.sv
+rtl/hx_lvl.sv
+rtl/hx_lvl_bank.sv
+rtl/hx_lvl_fc.sv
+rtl/hx_lvl_param.sv
+rtl/hx_out.sv
+rtl/hx_qr.sv
+rtl/hx_qr_factor.sv
+rtl/hx_qr_gram.sv
+rtl/hx_qr_mul.sv
+rtl/hx_qr_out.sv
+rtl/hx_qr_qcol.sv
+rtl/hx_qr_rsqrt.sv
+rtl/hx_qr_schur.sv
+rtl/hx_qr_tables.sv
+rtl/hx_regs.sv
+rtl/hx_rot.sv
+rtl/hx_rot_row.sv
+rtl/hx_tree.sv
 rtl/hx_detector.sv
