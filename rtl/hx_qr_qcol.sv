@@ -80,7 +80,7 @@ module hx_qr_qcol
   assign r_re = $signed(rr_re_i[term][pivot_q]);
   assign r_im = $signed(rr_im_i[term][pivot_q]);
 
-
+  // COLUMN STATE
   logic [MaxStreams-1:0][MaxAntennas-1:0][QColWidth-1:0] q_re_q;
   logic [MaxStreams-1:0][MaxAntennas-1:0][QColWidth-1:0] q_im_q;
   logic [RootWidth:0] root_mant;
