@@ -28,7 +28,10 @@ def quantized(h, y):
 def ml_equality(rng, mod, channels, vectors, snr_db):
     """Full-K model decisions against exhaustive ML on 2x2. A decision that
     differs counts as equal only when its ML metric is within ML_TOLERANCE
-    of the minimum, the resolution of the model's fixed-point metric."""
+    of the minimum, the resolution of the model's fixed-point metric. For a
+    decision beyond it, the message also tells whether the double-precision
+    K-best with the same K made the same decision, which marks a miss of the
+    K-best search rather than of the fixed-point arithmetic."""
     n = m = 2
     mods = [mod] * n
     sigma2 = n * 10 ** (-snr_db / 10)
@@ -39,11 +42,12 @@ def ml_equality(rng, mod, channels, vectors, snr_db):
         y = fl.symbols_unit(mods, idx) @ h.T + fl.awgn(rng, (vectors, m), sigma2)
         hq, yq = quantized(h, y)
         jobs.append(hx_cli.job_text(hq, yq, sigma2, mods, k=16))
-        inputs.append((hq, yq, fl.exhaustive_ml(hq, yq, mods)))
+        kbest = fl.float_kbest_detect(hq, yq, hx_cli.sigma2_code(sigma2) / 2**18, mods, 16)
+        inputs.append((hq, yq, fl.exhaustive_ml(hq, yq, mods), kbest))
     results = hx_cli.parse(hx_cli.run(jobs), n, m)
-    exact = beyond = total = 0
+    exact = beyond = beyond_kbest = total = 0
     worst = 0.0
-    for job, (hq, yq, ml) in zip(results, inputs):
+    for job, (hq, yq, ml, kbest) in zip(results, inputs):
         for v, ((index, _), want) in enumerate(zip(job["vectors"], ml)):
             total += 1
             if np.array_equal(index, want):
@@ -53,11 +57,14 @@ def ml_equality(rng, mod, channels, vectors, snr_db):
             best = fl.symbols_unit(mods, want[None])[0]
             gap = (np.sum(np.abs(yq[v] - hq @ got) ** 2) - np.sum(np.abs(yq[v] - hq @ best) ** 2))
             worst = max(worst, gap / sigma2)
-            beyond += int(gap > ML_TOLERANCE * sigma2)
+            if gap > ML_TOLERANCE * sigma2:
+                beyond += 1
+                beyond_kbest += int(np.array_equal(index, kbest[v]))
     name = {0: "QPSK", 1: "16-QAM"}[mod]
     check(total == channels * vectors and beyond == 0,
           f"2x2 {name} full-K decisions equal exhaustive ML at {snr_db} dB: {exact} of {total} "
-          f"differ, {beyond} by more than {ML_TOLERANCE} sigma^2 (worst {worst:.3f} sigma^2)")
+          f"differ, {beyond} by more than {ML_TOLERANCE} sigma^2 (worst {worst:.3f} sigma^2, "
+          f"{beyond_kbest} of them also the double-precision K-best's decision)")
 
 
 def reference_self_check(rng, channels, vectors):
