@@ -1,5 +1,6 @@
 // Testbench for the level engines: one engine (HX_TB_ENGINE, position HX_POSITION)
-// or the whole chain (hx_tree), checked bit for bit against tree_ref.
+// against tree_ref, or the whole chain (hx_tree) against the model's tree, which
+// tree_ref must match as well.
 #include <verilated.h>
 
 #include <algorithm>
@@ -328,7 +329,38 @@ int main(int argc, char** argv) {
       for (int e = 0; e < kPos; ++e) list = lvlref::engine(e, sl.desc, sl.columns, b.bnd, list, nullptr);
       expected.push_back(lvlref::engine(kPos, sl.desc, sl.columns, b.bnd, list, &want));
 #else
-      expected.push_back(lvlref::tree(sl.desc, sl.columns, b.root, b.bnd, &want));
+      hx::TreeStats model_stats;
+      expected.push_back(hx::tree(sl.desc, hx::r_columns(sl.desc, sl.r), b.root, b.bnd, &model_stats));
+      lvlref::Stats ref_stats;
+      const auto ref_list = lvlref::tree(sl.desc, sl.columns, b.root, b.bnd, &ref_stats);
+      if (ref_list != expected.back() || ref_stats.nodes != model_stats.nodes ||
+          ref_stats.decisions != model_stats.decisions || ref_stats.k_sum != model_stats.k_sum) {
+        std::printf("ERROR: model and tree_ref disagree on bundle %d of phase %d\n", i, phase);
+        if (std::getenv("TB_TRACE")) {
+          std::printf("  nodes %llu/%llu k_sum %llu/%llu sizes %zu/%zu\n",
+                      (unsigned long long)model_stats.nodes, (unsigned long long)ref_stats.nodes,
+                      (unsigned long long)model_stats.k_sum, (unsigned long long)ref_stats.k_sum,
+                      expected.back().size(), ref_list.size());
+          for (size_t x = 0; x < std::min(ref_list.size(), expected.back().size()); ++x) {
+            if (!(ref_list[x] == expected.back()[x])) {
+              std::printf("  model %s\n  ref   %s\n", describe(expected.back()[x]).c_str(),
+                          describe(ref_list[x]).c_str());
+              break;
+            }
+          }
+        }
+        ++errors;
+      }
+      want.nodes += model_stats.nodes;
+      want.decisions += model_stats.decisions;
+      want.k_sum += model_stats.k_sum;
+      want.sic_levels += ref_stats.sic_levels;
+      want.gamma_levels += ref_stats.gamma_levels;
+      want.capped_levels += ref_stats.capped_levels;
+      want.tied_survivors += ref_stats.tied_survivors;
+      want.passenger_only += ref_stats.passenger_only;
+      want.through_levels += ref_stats.through_levels;
+      want.zero_diag_levels += ref_stats.zero_diag_levels;
 #endif
       expected_bnd.push_back(b.bnd);
     }

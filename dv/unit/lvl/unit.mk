@@ -2,10 +2,12 @@ LVL_DIR := dv/unit/lvl
 LVL_BUILD := $(BUILD)/unit/lvl
 LVL_RTL := rtl/hx_pkg.sv rtl/hx_lib/hx_clkgate.sv rtl/hx_lib/hx_rf_1r1w.sv rtl/hx_lvl_pkg.sv \
   rtl/hx_lvl_param.sv rtl/hx_lvl_fc.sv rtl/hx_lvl_bank.sv rtl/hx_kctl.sv rtl/hx_lvl.sv rtl/hx_tree.sv
-LVL_CPP := $(CURDIR)/$(LVL_DIR)/tb_lvl.cpp $(CURDIR)/$(LVL_DIR)/tree_ref.cpp $(CURDIR)/dv/model/hx_pack.cpp
+LVL_CPP := $(CURDIR)/$(LVL_DIR)/tb_lvl.cpp $(CURDIR)/$(LVL_DIR)/tree_ref.cpp
+LVL_MODEL := $(CURDIR)/$(BUILD)/model/libhx_model.a
 LVL_CFLAGS := -O2 -std=c++20 -I$(CURDIR)/$(LVL_DIR) -I$(CURDIR)/dv/model
 # The testbench drives the clock-gate latch model, which Verilator reports as a latch.
-LVL_VFLAGS := --cc --exe --build --assert -Wall -Wno-LATCH -O2 -j $(JOBS) $(VLT_WAIVERS)
+LVL_VFLAGS := --cc --exe --build --assert -Wall -Wno-LATCH -O2 -j $(JOBS) $(VLT_WAIVERS) \
+  -LDFLAGS $(LVL_MODEL)
 # engine positions with a bench of their own: a member's second level, a mid-chain position, the leaf
 LVL_POSITIONS := 1 6 15
 LVL_SEEDS := 1 2 3
@@ -14,12 +16,14 @@ LVL_SEEDS := 1 2 3
 
 UNIT_TESTS += test-lvl
 
-$(LVL_BUILD)/chain/Vhx_tree: $(LVL_RTL) $(LVL_DIR)/tb_lvl.cpp $(LVL_DIR)/tree_ref.cpp $(LVL_DIR)/tree_ref.h
+$(LVL_BUILD)/chain/Vhx_tree: $(LVL_RTL) $(LVL_DIR)/tb_lvl.cpp $(LVL_DIR)/tree_ref.cpp $(LVL_DIR)/tree_ref.h \
+    $(BUILD)/model/libhx_model.a
 	@mkdir -p $(@D)
 	$(VERILATOR) $(LVL_VFLAGS) -CFLAGS "$(LVL_CFLAGS)" --Mdir $(@D) --top-module hx_tree \
 	  $(LVL_RTL) $(LVL_CPP) > $(@D)/build.log 2>&1 || { tail -n 40 $(@D)/build.log; exit 1; }
 
-$(LVL_BUILD)/engine%/Vhx_lvl: $(LVL_RTL) $(LVL_DIR)/tb_lvl.cpp $(LVL_DIR)/tree_ref.cpp $(LVL_DIR)/tree_ref.h
+$(LVL_BUILD)/engine%/Vhx_lvl: $(LVL_RTL) $(LVL_DIR)/tb_lvl.cpp $(LVL_DIR)/tree_ref.cpp $(LVL_DIR)/tree_ref.h \
+    $(BUILD)/model/libhx_model.a
 	@mkdir -p $(@D)
 	$(VERILATOR) $(LVL_VFLAGS) -CFLAGS "$(LVL_CFLAGS) -DHX_TB_ENGINE -DHX_POSITION=$*" \
 	  -GPosition=$* --Mdir $(@D) --top-module hx_lvl \
