@@ -244,6 +244,23 @@ cycles (0 to 7, where 7 also means unknown), and the engine starts when it is
 bundle only in a cycle with ``leaf_room_i`` high. The root is accepted when
 the first engine's count is 2 or less.
 
+The count is formed one cycle before it is read. It is 7 while the bank is
+loading, is full or emits a bundle whose K_out is not yet decided, the number
+of emission cycles left while it emits a decided bundle, and 0 when the bank is
+idle. Because a record that the previous engine chooses in the cycle the count
+is formed arrives before the count is read, each engine tells the next one,
+a cycle ahead, that a record and its bundle's final record are coming. A bundle
+of one record (every root, and any list cut to one survivor) then moves the
+next bundle to the other bank before the count is formed.
+
+At 8x8 with fixed K = 10 the chain takes a root every 10 cycles and the first
+leaf record leaves 199 cycles after its root is taken (4 + 15 x 13). With 4x4
+bundles of two members it delivers two vectors every 10 cycles.
+
+A slot's parameters are ready two cycles after its BcRcol beat (the real
+column is formed in one cycle and the multiples of rr in the next). Rotation
+needs more than that between a slot's last broadcast beat and its first root.
+
 Engines
 -------
 
@@ -278,8 +295,36 @@ clock-gate wrapper whenever the engine has no bundle to emit, carries a
 pass-through bundle, or has sent its last survivor. The first-child pipeline,
 the bank loading and the handshake counters stay on the free-running clock.
 
-Ports
------
+Engine ports
+------------
+
+Engines connect by the ports below (``hx_lvl``, parameter ``Position``). The
+types of the engine and its parts are in ``rtl/hx_lvl_pkg.sv``.
+
+================  ====  ==========  ===========================================
+port              dir   type        meaning
+================  ====  ==========  ===========================================
+in_valid_i        in    logic       a record from the previous engine
+in_first_i        in    logic       first record of a bundle
+in_last_i         in    logic       final record of a bundle
+in_rec_i          in    hx_rec_t    the record; ``res[Position]`` is read
+in_bnd_i          in    hx_bnd_t    bundle sideband
+in_res_i          in    hx_resv_t   ``res`` of the record two cycles earlier
+in_next_valid_i   in    logic       a record arrives in the next cycle
+in_next_last_i    in    logic       and it is its bundle's final record
+in_free_o         out   hx_free_t   cycles until the next bundle's bank is
+                                    free, 7 when unknown
+out_*             out               the same signals toward the next engine
+out_free_i        in    hx_free_t   the next engine's count
+stat_nodes_o      out   2 bits      child PEDs computed this cycle
+stat_decision_o   out   logic       a K decision this cycle
+stat_k_o          out   hx_cnt_t    its K_out
+================  ====  ==========  ===========================================
+
+Tree ports
+----------
+
+``stat_o`` is registered, so it reports the events of the previous cycle.
 
 =============  ====  ==========  ============================================
 port           dir   type        meaning
@@ -300,3 +345,27 @@ leaf_bnd_o     out   hx_bnd_t
 leaf_room_i    in    logic       a bundle may start
 stat_o         out   hx_stat_t   nodes and K decisions of the cycle
 =============  ====  ==========  ============================================
+
+Verification
+------------
+
+The testbench in ``dv/unit/lvl`` (``make test-lvl``) runs the chain against
+the model's ``tree`` function and a second reference, ``tree_ref.cpp``, written
+from this document, which must agree with it. It also runs single engines at
+positions 1, 6 and 15 against ``tree_ref``, with the producer following the
+start rule and a random count from the next engine. Runs use random slots
+(every stream count, modulation and K policy, K from 1 to 16, SIC on and off),
+R with exact ties, a zero rr and full-scale values, noise that saturates PEDs,
+part-filled bundles and ``leaf_room_i`` low up to 70% of cycles. Each run
+prints how many SIC levels, γ levels, capped levels, tied survivors,
+passenger-only records, pass-through levels, rr = 0 levels and saturated
+survivors it saw, and fails when one of them is zero. Two further runs check
+the 199-cycle latency and the 10-cycle bundle interval at 8x8 and with 4x4
+bundles at fixed K = 10.
+
+The engines assert that survivors leave in PED order, that a PED never falls
+along a path, that live records come first and number K_out, that a bundle
+has max(K_out, Q) records, that emission never stops inside a bundle, that a
+bank is never written while it is full or emitting, and that the first win
+comes three cycles after the last parent when the engine and the next one are
+free.
