@@ -241,11 +241,14 @@ four streams or fewer.
 =======  ===============  ================
 streams  latency, cycles  interval, cycles
 =======  ===============  ================
-8        132              118
-4        72               58
-2        62               48
+8        133              119
+4        73               59
+2        63               49
 =======  ===============  ================
 
 Against the SVD of the quantised channel, the estimate was within a factor
 of two on 500 of 500 random 8x8 Rayleigh channels in the unit test
-(seed 1), and on 9,974 of 10,000 in ``make kappa-rtl`` (seed 2).
+(seed 1), and on 9,978 of 10,000 in ``make kappa-rtl`` (seed 2).
+
+Synthesis of hx_cond alone at the slow corner for the 2.5 ns clock gives
+about 226,000 cells, 24,000 of them flops, and meets the clock.
