@@ -345,9 +345,12 @@ module hx_ctx
   assign load_macro = current_ctx_q[MacroSelWidth-1:0];
 
   // CONTEXT RAM
+  word_t write_data;
   word_t [Macros-1:0] ram_rdata;
   logic read_valid_q;
   logic [MacroSelWidth-1:0] read_macro_q;
+
+  assign write_data = ctx_words[write_index_q];
 
   for (genvar macro = 0; macro < Macros; macro++) begin : g_ram
     logic ram_read;
@@ -367,7 +370,7 @@ module hx_ctx
         .en   (ram_read || ram_write),
         .we   (ram_write),
         .addr (ram_addr),
-        .wdata(ctx_words[write_index_q]),
+        .wdata(write_data),
         .rdata(ram_rdata[macro])
     );
   end
