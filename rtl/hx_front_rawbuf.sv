@@ -18,7 +18,7 @@ module hx_front_rawbuf
   localparam int unsigned PtrWidth = $clog2(RawDepth) + 1;
   localparam int unsigned DataWidth = MaxAntennas * 2 * SampleWidth;
   localparam int unsigned SideWidth = $bits(hx_tag_t) + 1;
-  localparam int unsigned OutDepth = 3;
+  localparam int unsigned OutDepth = 4;  // three cover the read latency, four keep a power of two
   localparam int unsigned OutCountWidth = $clog2(OutDepth + 1);
 
   typedef logic [PtrWidth-1:0] ptr_t;
@@ -36,8 +36,7 @@ module hx_front_rawbuf
   logic read_bank;
 
   // Reads are issued from registered state only, so s_axis_tready never
-  // depends on the consumer's ready in the same cycle. Three output entries
-  // cover the read latency at one vector a cycle.
+  // depends on the consumer's ready in the same cycle.
   assign full = (write_ptr_q - read_ptr_q) == ptr_t'(RawDepth);
   assign read_issue = (write_ptr_q != read_ptr_q)
       && ((out_count + OutCountWidth'(read_pending_q)) < OutCountWidth'(OutDepth));

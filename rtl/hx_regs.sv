@@ -293,19 +293,43 @@ module hx_regs
   assign irq_o = irq_q;
 
   // READ DATA
+  // Words that only an APB write can change are selected in the setup phase
+  // and held until the access completes, which takes the set read-back mux
+  // off the paddr to prdata path. No write can land between the two phases.
+  word_t held_word;
+  word_t held_word_q;
   word_t read_word;
+
+  always_comb begin
+    held_word = '0;
+    unique case (word_addr)
+      AddrId: held_word = BlockId;
+      AddrCtrl: held_word[0] = in_en_q;
+      AddrIrqEnable: held_word[NumIrq-1:0] = irq_enable_q;
+      default: begin
+        if (staging_hit || set_hit) begin
+          held_word = cfg_rsp_i.rdata;
+        end
+      end
+    endcase
+  end
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_word_q <= '0;
+    end else if (psel && !access) begin
+      held_word_q <= held_word;
+    end
+  end
 
   always_comb begin
     read_word = '0;
     unique case (word_addr)
-      AddrId: read_word = BlockId;
-      AddrCtrl: read_word[0] = in_en_q;
       AddrStatus: begin
         read_word[0] = (in_flight_q != '0);
         read_word[15:8] = in_flight_q;
       end
       AddrIrqStatus: read_word[NumIrq-1:0] = irq_status_q;
-      AddrIrqEnable: read_word[NumIrq-1:0] = irq_enable_q;
       AddrSetLock: read_word[NumSets-1:0] = cfg_rsp_i.locked;
       AddrRefused: read_word[NumSets-1:0] = refused_q;
       AddrJobs: read_word = jobs_q;
@@ -322,11 +346,7 @@ module hx_regs
           read_word = {log_head.group, log_head.set, log_head.tag, log_head.status, 1'b1};
         end
       end
-      default: begin
-        if (staging_hit || set_hit) begin
-          read_word = cfg_rsp_i.rdata;
-        end
-      end
+      default: read_word = held_word_q;
     endcase
   end
 
@@ -350,6 +370,10 @@ module hx_regs
   a_in_flight_range :
   assert property (@(posedge clk) disable iff (!rst_ni) !(done_i.valid && !hdr_evt_i && in_flight_q == '0))
   else $error("hx_regs: job done with none in flight");
+
+  a_held_word :
+  assert property (@(posedge clk) disable iff (!rst_ni) read |-> held_word_q == held_word)
+  else $error("hx_regs: held read word changed between setup and access");
 
   a_irq_level :
   assert property (@(posedge clk) disable iff (!rst_ni) irq_o == |(irq_status_q & irq_enable_q))
