@@ -74,13 +74,14 @@ sit beside the macro in a 256x9 register file per bank (``hx_rf_1r1w``).
 Antennas at and above the set's antenna count are written as zero.
 
 Reads are issued from registered state only: a read starts whenever the
-buffer is not empty and the three-entry output FIFO, counting the read in
-flight, has room. A write that falls in the bank being read waits a cycle
-with s_axis_tready low, so the read always wins. Because neither decision
-looks at ``vec_ready_i``, s_axis_tready never depends on it in the same
-cycle. The output FIFO keeps ``vec_valid_o`` and ``vec_o`` on flops (a 3:1
-select), and with a consumer that takes every cycle the buffer delivers one
-vector a cycle.
+buffer is not empty and the four-entry output FIFO, counting the read in
+flight, has room. Three entries would cover the read latency, and the fourth
+keeps the FIFO pointers a power of two. A write that falls in the bank being
+read waits a cycle with s_axis_tready low, so the read always wins. Because
+neither decision looks at ``vec_ready_i``, s_axis_tready never depends on it
+in the same cycle. The output FIFO keeps ``vec_valid_o`` and ``vec_o`` on
+flops (a 4:1 select), and with a consumer that takes every cycle the buffer
+delivers one vector a cycle.
 
 A vector carries job_end when it is the last one the job delivers: the
 declared last vector, or the vector that carries an early TLAST.
@@ -151,6 +152,9 @@ except that pready is held low for the first cycle after the internal reset
 ends. Write side effects take place only in a completing access phase that
 returns no error.
 
+* ID, CTRL, IRQ_ENABLE and the staging and set words are selected in the
+  setup phase and held for the access phase, because only an APB write can
+  change them. This keeps the set read-back mux off the paddr to prdata path.
 * STATUS.BUSY is set while any job is in flight, from its header's
   acceptance to its done pulse, and bits 15:8 count those jobs.
 * Reading CNT_NODES_LO or CNT_KSUM_LO copies bits 63:32 of the counter as
