@@ -212,17 +212,21 @@ module hx_cond_kappa
 
   // RECIPROCAL SQUARE ROOT OF P*Q*2^-E0
   logic root_valid;
+  logic root_start;
   seed_t root_y;
   exp_t root_q;
   logic [OpWidth-1:0] p_delay_q[4];
   logic degenerate_delay_q[4];
+
+  // A rejected or singular job carries no estimate, so the root is not started for it.
+  assign root_start = valid_q[6] && !side_q[6].skip && !side_q[6].singular;
 
   hx_cond_rsqrt #(
       .XWidth(2 * OpWidth)
   ) u_rsqrt (
       .clk    (clk),
       .rst_ni (rst_ni),
-      .valid_i(valid_q[6]),
+      .valid_i(root_start),
       .x_i    ((t7_q == '0) ? 36'd1 : t7_q),
       .e_i    (e7_q),
       .valid_o(root_valid),
@@ -245,7 +249,7 @@ module hx_cond_kappa
   logic degenerate12_q;
 
   always_ff @(posedge clk) begin
-    if (root_valid) begin
+    if (valid_q[10]) begin
       kappa12_q <= p_delay_q[3] * root_y;
       shift12_q <= -10'sd9 - root_q;
       degenerate12_q <= degenerate_delay_q[3];
@@ -313,7 +317,7 @@ module hx_cond_kappa
   // The assertions sample rst_ni to disable themselves, which is not a second reset style.
   // verilator lint_off SYNCASYNCNET
   a_root_aligned :
-  assert property (@(posedge clk) disable iff (!rst_ni) root_valid == valid_q[10])
+  assert property (@(posedge clk) disable iff (!rst_ni) root_valid |-> valid_q[10])
   else $error("hx_cond_kappa: root out of step with the pipeline");
 
   a_singular_max :
