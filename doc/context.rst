@@ -201,4 +201,4 @@ popped vectors fail it if they wait more than 12 cycles while the tree is
 ready and no vector follows. Where vectors are always offered and the tree
 is always ready, each root record must follow the one before by the
 bundle's row count (two cycles for one row), also across a job change when
-the next job was loaded in time. Seeds 1 to 7 pass, in about 1.5 s each.
+the next job was loaded in time. Seeds 1 to 40 pass, in about 1.5 s each.
