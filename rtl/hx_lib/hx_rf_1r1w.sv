@@ -13,19 +13,52 @@ module hx_rf_1r1w #(
     output logic [    Width-1:0] rdata
 );
 
-  logic [Width-1:0] mem[Words];
+  // TILING
+  // The PDK has no two-port macro, so the array is kept in flops. It is cut
+  // by width into tiles of at most 4,096 bits, the largest array synthesis
+  // accepts as one memory.
+  localparam int unsigned MaxTileBits = 4096;
+  localparam int unsigned TileWidthMax = (MaxTileBits / Words > 0) ? MaxTileBits / Words : 1;
+  localparam int unsigned TileWidth = (Width < TileWidthMax) ? Width : TileWidthMax;
+  localparam int unsigned Tiles = (Width + TileWidth - 1) / TileWidth;
+  localparam int unsigned PaddedWidth = Tiles * TileWidth;
 
-  always_ff @(posedge clk) begin
-    if (we) begin
-      mem[waddr] <= wdata;
+  logic [PaddedWidth-1:0] wdata_padded;
+  // the pad bits of the last tile are stored but never read out
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [PaddedWidth-1:0] rdata_padded;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign wdata_padded = PaddedWidth'(wdata);
+
+  for (genvar t = 0; t < Tiles; t++) begin : g_tile
+    logic [TileWidth-1:0] mem[Words];
+
+    always_ff @(posedge clk) begin
+      if (we) begin
+        mem[waddr] <= wdata_padded[t*TileWidth+:TileWidth];
+      end
+    end
+
+    // read returns the old word when both ports meet on one address
+    always_ff @(posedge clk) begin
+      if (re) begin
+        rdata_padded[t*TileWidth+:TileWidth] <= mem[raddr];
+      end
     end
   end
 
-  // read returns the old word when both ports meet on one address
-  always_ff @(posedge clk) begin
-    if (re) begin
-      rdata <= mem[raddr];
-    end
-  end
+  assign rdata = rdata_padded[Width-1:0];
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_waddr_range :
+  assert property (@(posedge clk) !we || 32'(waddr) < Words)
+  else $error("hx_rf_1r1w: write address out of range");
+
+  a_raddr_range :
+  assert property (@(posedge clk) !re || 32'(raddr) < Words)
+  else $error("hx_rf_1r1w: read address out of range");
+`endif
 
 endmodule
