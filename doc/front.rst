@@ -198,9 +198,11 @@ The testbench in ``dv/unit/front`` drives hx_front, hx_cfg and hx_regs
 together, built with Verilator (``--binary --timing --assert``), with fixed
 seeds. ``make test-front`` builds and runs it. Its expected values come from a
 job model in the testbench written from ``interface.rst``, which predicts every
-channel, vector and end-of-job record from the packet and the set. Done pulses
-stand in for the output formatter and are played back from the end-of-job
-records. The bench covers:
+channel, vector and end-of-job record from the packet and the set. For every
+job the bench also calls the reference model's header check, noise clamp and
+register layout (``dv/model``) through DPI and requires them to agree. Done
+pulses stand in for the output formatter and are played back from the
+end-of-job records. The bench covers:
 
 * every register's reset value, read-only and write-only behaviour, partial
   strobes, unmapped addresses and field widths;
