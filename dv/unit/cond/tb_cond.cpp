@@ -15,6 +15,9 @@
 #include "hx_model.h"
 #include "tb_rng.h"
 #include "verilated.h"
+#if VM_COVERAGE
+#include "verilated_cov.h"
+#endif
 
 namespace {
 
@@ -35,6 +38,7 @@ struct Options {
   int accuracy = 0;  // 8x8 Rayleigh channels in the accuracy run
   double accept_rate = 1.0;
   double ready_rate = 1.0;
+  std::string coverage;  // coverage data file, for a build with coverage
 };
 
 int32_t quantise(double value) {
@@ -352,6 +356,7 @@ int main(int argc, char** argv) {
     if (arg.rfind("+seed=", 0) == 0) options.seed = std::stoull(arg.substr(6));
     if (arg.rfind("+jobs=", 0) == 0) options.jobs = std::stoi(arg.substr(6));
     if (arg.rfind("+accuracy=", 0) == 0) options.accuracy = std::stoi(arg.substr(10));
+    if (arg.rfind("+coverage=", 0) == 0) options.coverage = arg.substr(10);
   }
 
   Bench bench(options.seed);
@@ -441,6 +446,9 @@ int main(int argc, char** argv) {
     check(result && share >= 0.95, "kappa accuracy");
   }
 
+#if VM_COVERAGE
+  if (!options.coverage.empty()) Verilated::threadContextp()->coveragep()->write(options.coverage.c_str());
+#endif
   std::printf("%s: %d failed\n", ok ? "PASS" : "FAIL", failures);
   return ok ? 0 : 1;
 }
