@@ -383,8 +383,22 @@ module hx_qr_factor
       .off_im_o     (off_update_im)
   );
 
-  assign first_update  = step_active && (cycle_q == CycUpdate);
-  assign second_update = step_active && (cycle_q == '0) && (step_q != '0);
+  // The update enables are decoded a cycle early because they fan out to every entry of A.
+  logic first_update_q;
+  logic second_update_q;
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      first_update_q  <= 1'b0;
+      second_update_q <= 1'b0;
+    end else begin
+      first_update_q  <= step_active && (cycle_q == CycUpdate - 4'd1);
+      second_update_q <= step_active && (cycle_q == CycUpdate) && (step_q + 4'd1 < streams_q);
+    end
+  end
+
+  assign first_update  = first_update_q;
+  assign second_update = second_update_q;
 
   function automatic a_word_t start_value(input logic [GExactWidth-1:0] gram_value,
                                           input logic [Sigma2Width-1:0] add_value);
@@ -437,11 +451,10 @@ module hx_qr_factor
     end
   end
 
+  // The value fits when its bits from AWidth - 1 upward are all equal.
   function automatic a_word_t saturate_a(input logic signed [UpdateWidth:0] value);
-    if (value > (UpdateWidth + 1)'(2 ** (AWidth - 1) - 1)) begin
-      return a_word_t'(2 ** (AWidth - 1) - 1);
-    end else if (value < -(UpdateWidth + 1)'(2 ** (AWidth - 1))) begin
-      return a_word_t'(-(2 ** (AWidth - 1)));
+    if (!(&value[UpdateWidth:AWidth-1]) && (|value[UpdateWidth:AWidth-1])) begin
+      return value[UpdateWidth] ? a_word_t'(-(2 ** (AWidth - 1))) : a_word_t'(2 ** (AWidth - 1) - 1);
     end
     return a_word_t'(value);
   endfunction
