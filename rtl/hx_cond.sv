@@ -55,6 +55,10 @@ module hx_cond
     return (second > first) ? second : first;
   endfunction
 
+  function automatic hx_gram_real_t largest4(input hx_gram_real_t [3:0] values);
+    return larger(larger(values[0], values[1]), larger(values[2], values[3]));
+  endfunction
+
   // two levels of a comparison tree per stage; unused streams and negative entries count as zero
   hx_gram_real_t [MaxStreams-1:0] diag_used;
 
@@ -68,13 +72,7 @@ module hx_cond
   always_ff @(posedge clk) begin
     if (norm_stage_q[0]) begin
       for (int unsigned half = 0; half < 2; half++) begin
-        diag_max_q[half] <= larger(
-            larger(
-                diag_used[4*half], diag_used[4*half+1]
-            ),
-            larger(
-                diag_used[4*half+2], diag_used[4*half+3])
-        );
+        diag_max_q[half] <= largest4(diag_used[4*half+:4]);
       end
     end
     if (norm_stage_q[1]) begin

@@ -59,16 +59,13 @@ module hx_cond_kappa
   function automatic exp_t largest(input exp_t [MaxStreams-1:0] exponents,
                                    input logic [3:0] streams);
     exp_t [MaxStreams-1:0] used;
+    exp_t low, high;
     for (int unsigned k = 0; k < MaxStreams; k++) begin
       used[k] = (4'(k) < streams) ? exponents[k] : exponents[0];
     end
-    return larger(
-        larger(
-            larger(used[0], used[1]), larger(used[2], used[3])
-        ),
-        larger(
-            larger(used[4], used[5]), larger(used[6], used[7]))
-    );
+    low  = larger(larger(used[0], used[1]), larger(used[2], used[3]));
+    high = larger(larger(used[4], used[5]), larger(used[6], used[7]));
+    return larger(low, high);
   endfunction
 
   assign top_x = largest(ex_i, streams_i);
