@@ -440,9 +440,16 @@ int main(int argc, char** argv) {
       double ratio = estimate / truth;
       if (ratio >= 0.5 && ratio <= 2.0) ++within;
     }
-    double share = double(within) / double(bench.kappa_pairs().size());
+    double share = bench.kappa_pairs().empty() ? 0.0 : double(within) / double(bench.kappa_pairs().size());
     std::printf("accuracy: %d of %zu 8x8 Rayleigh channels within a factor of two of the SVD (%.2f%%)\n", within,
                 bench.kappa_pairs().size(), 100.0 * share);
+    std::vector<double> ratios;
+    for (const auto& [estimate, truth] : bench.kappa_pairs()) ratios.push_back(estimate / truth);
+    std::sort(ratios.begin(), ratios.end());
+    if (!ratios.empty()) {
+      auto at = [&](double fraction) { return ratios[size_t(fraction * double(ratios.size() - 1))]; };
+      std::printf("estimate / SVD: 5%% %.3f, median %.3f, 95%% %.3f\n", at(0.05), at(0.5), at(0.95));
+    }
     check(result && share >= 0.95, "kappa accuracy");
   }
 
