@@ -57,7 +57,10 @@ Bench::Bench(uint64_t seed, const std::string& test, int argc, char** argv)
     : context_(new VerilatedContext), rng_(seed), test_(test) {
   context_->commandArgs(argc, argv);
   context_->fatalOnError(true);
-  for (int index = 1; index < argc; ++index) trace_ |= std::string(argv[index]) == "+trace";
+  for (int index = 1; index < argc; ++index) {
+    trace_ |= std::string(argv[index]) == "+trace";
+    keep_going_ |= std::string(argv[index]) == "+keep_going";
+  }
   dut_.reset(new Vhx_detector(context_.get()));
   staging_ = hx::Cfg{};
 
@@ -83,7 +86,7 @@ Bench::~Bench() { dut_->final(); }
 
 void Bench::fail(const std::string& message) {
   ++errors_;
-  if (errors_ <= kMaxReportedErrors) {
+  if (errors_ <= kMaxReportedErrors || keep_going_) {
     std::printf("ERROR cycle %" PRIu64 ": %s\n", cycle_, message.c_str());
   }
 }
@@ -170,7 +173,7 @@ bool Bench::program_set(uint8_t set, const hx::Cfg& cfg) {
 }
 
 void Bench::run(uint64_t cycles) {
-  for (uint64_t count = 0; count < cycles && errors_ == 0; ++count) tick();
+  for (uint64_t count = 0; count < cycles && (errors_ == 0 || keep_going_); ++count) tick();
 }
 
 bool Bench::busy() const {
@@ -179,7 +182,7 @@ bool Bench::busy() const {
 
 void Bench::drain(uint64_t limit) {
   const uint64_t start = cycle_;
-  while (busy() && errors_ == 0) {
+  while (busy() && (errors_ == 0 || keep_going_)) {
     tick();
     if (cycle_ - start > limit) {
       fail("drain: traffic still pending after " + std::to_string(limit) + " cycles");
@@ -188,7 +191,7 @@ void Bench::drain(uint64_t limit) {
   }
 
   // nothing may follow the last expected beat
-  for (int count = 0; count < 64 && errors_ == 0; ++count) tick();
+  for (int count = 0; count < 64 && (errors_ == 0 || keep_going_); ++count) tick();
 }
 
 // RESET

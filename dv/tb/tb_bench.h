@@ -168,6 +168,7 @@ class Bench {
   std::vector<JobTiming> job_timing_;
   bool in_reset_ = false;
   bool trace_ = false;
+  bool keep_going_ = false;  // +keep_going: report every error and run to the end
   bool power_on_ = false;
   int reset_edges_ = 0;
 };
