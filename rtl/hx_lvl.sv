@@ -488,7 +488,7 @@ module hx_lvl
 
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
-      free_q <= '0;
+      free_q <= FreeUnknown;  // no bundle may start toward an engine in reset
     end else begin
       free_q <= free_d;
     end

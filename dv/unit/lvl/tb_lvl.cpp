@@ -73,6 +73,7 @@ int32_t r_value(Style style, bool diag) {
 
 // full bundles of 8 streams (or 4), fixed K = 10, 256- and 1024-QAM, no backpressure
 bool perf_mode = false;
+bool reset_mode = false;  // a reset in the middle of every phase after the first
 int perf_streams = 8;
 
 Slot make_slot(uint8_t tag) {
@@ -219,6 +220,7 @@ int main(int argc, char** argv) {
     if (a.rfind("+seed=", 0) == 0) seed = std::stoull(a.substr(6));
     if (a.rfind("+bundles=", 0) == 0) bundles_per_phase = std::stoi(a.substr(9));
     if (a.rfind("+phases=", 0) == 0) phases = std::stoi(a.substr(8));
+    if (a == "+reset") reset_mode = true;
     if (a.rfind("+perf=", 0) == 0) {
       perf_mode = true;
       perf_streams = std::stoi(a.substr(6));
@@ -250,6 +252,7 @@ int main(int argc, char** argv) {
   uint64_t max_latency = 0;
   uint64_t last_leaf_start = 0;
   uint64_t gaps = 0;
+  uint64_t resets = 0;
   lvlref::Stats want;
   lvlref::Stats got;
   uint64_t errors = 0;
@@ -366,6 +369,8 @@ int main(int argc, char** argv) {
     }
     // let the slot loads finish before the first root
     uint64_t wait_load = 4;
+    const uint64_t reset_at = reset_mode && phase > 0 ? bench.cycle + 80 + rand_int(0, 300) : 0;
+    uint64_t resets_left = reset_at ? 1 : 0;
     uint64_t phase_leaves = 0;
     uint64_t last_progress = bench.cycle;
 
@@ -545,10 +550,73 @@ int main(int argc, char** argv) {
         std::printf("ERROR: simulation stopped by an assertion\n");
         ++errors;
       }
+      if (resets_left > 0 && bench.cycle >= reset_at) {
+        // Reset in mid-traffic: nothing may leave the tree during or after it, and the next
+        // phase loads its slots from the first cycle after the reset.
+        resets_left = 0;
+        top->rst_ni = 0;
+#ifdef HX_TB_ENGINE
+        top->in_valid_i = 0;
+        top->in_next_valid_i = 0;
+#else
+        top->root_valid_i = 0;
+#endif
+        for (int i = 0; i < 3; ++i) {
+          top->clk = 0;
+          top->eval();
+#ifndef HX_TB_ENGINE
+          if (top->leaf_valid_o || top->root_ready_o) {
+            std::printf("ERROR cycle %llu: tree active in reset\n",
+                        static_cast<unsigned long long>(bench.cycle));
+            ++errors;
+          }
+#endif
+          top->clk = 1;
+          top->eval();
+          ++bench.cycle;
+        }
+        top->clk = 0;
+        top->rst_ni = 1;
+        top->eval();
+        ++resets;
+        pending.clear();
+        expected.clear();
+        expected_bnd.clear();
+        taken_cycles.clear();
+        collecting.clear();
+        if (std::getenv("TB_TRACE")) {
+          std::printf("reset at cycle %llu: nodes %llu/%llu\n", static_cast<unsigned long long>(bench.cycle),
+                      static_cast<unsigned long long>(got.nodes), static_cast<unsigned long long>(want.nodes));
+        }
+        got = lvlref::Stats{};
+        const lvlref::Stats covered_so_far = want;
+        want = lvlref::Stats{};
+        want.sic_levels = covered_so_far.sic_levels;
+        want.gamma_levels = covered_so_far.gamma_levels;
+        want.capped_levels = covered_so_far.capped_levels;
+        want.tied_survivors = covered_so_far.tied_survivors;
+        want.passenger_only = covered_so_far.passenger_only;
+        want.through_levels = covered_so_far.through_levels;
+        want.zero_diag_levels = covered_so_far.zero_diag_levels;
+#ifdef HX_TB_ENGINE
+        driving.clear();
+        drive_index = 0;
+        res_delay.assign(2, hx::Record{});
+        head_wait.assign(2, Head{});
+        out_open = false;
+#endif
+        last_progress = bench.cycle;
+      }
     }
   }
 
   // drain the statistics pipeline
+#ifdef HX_TB_ENGINE
+  top->in_valid_i = 0;
+  top->in_next_valid_i = 0;
+#else
+  top->root_valid_i = 0;
+#endif
   for (int i = 0; i < 8 && errors == 0; ++i) {
     top->clk = 0;
     top->eval();
@@ -606,8 +674,16 @@ int main(int argc, char** argv) {
   for (const auto& [name, count] : covered) {
     std::printf("  %-24s %llu\n", name, static_cast<unsigned long long>(count));
     const bool exempt = count == want.through_levels && !through_possible;
-    if (count == 0 && phases * bundles_per_phase >= 300 && !perf_mode && !exempt) {
+    // the reset and contract runs have their own checks; the random runs must cover each item
+    if (count == 0 && phases * bundles_per_phase >= 300 && !perf_mode && !reset_mode && !exempt) {
       std::printf("ERROR: the run never exercised %s\n", name);
+      ++errors;
+    }
+  }
+  if (reset_mode) {
+    std::printf("  resets in mid-traffic     %llu\n", static_cast<unsigned long long>(resets));
+    if (resets == 0) {
+      std::printf("ERROR: no reset was applied\n");
       ++errors;
     }
   }

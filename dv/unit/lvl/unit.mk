@@ -29,13 +29,16 @@ $(LVL_BUILD)/engine%/Vhx_lvl: $(LVL_RTL) $(LVL_DIR)/tb_lvl.cpp $(LVL_DIR)/tree_r
 	  -GPosition=$* --Mdir $(@D) --top-module hx_lvl \
 	  $(LVL_RTL) $(LVL_CPP) > $(@D)/build.log 2>&1 || { tail -n 40 $(@D)/build.log; exit 1; }
 
-# random runs, then the K = 10 latency and interval contract at 8x8 and with 4x4 bundles
+# random runs, resets in mid-traffic, then the K = 10 latency and interval contract at 8x8
+# and with 4x4 bundles
 test-lvl-chain: $(LVL_BUILD)/chain/Vhx_tree
 	@for seed in $(LVL_SEEDS); do $(LVL_BUILD)/chain/Vhx_tree +seed=$$seed || exit 1; done
+	$(LVL_BUILD)/chain/Vhx_tree +seed=4 +reset
 	$(LVL_BUILD)/chain/Vhx_tree +seed=1 +perf=8 +phases=2 +bundles=200
 	$(LVL_BUILD)/chain/Vhx_tree +seed=1 +perf=4 +phases=2 +bundles=200
 
 $(addprefix test-lvl-engine-,$(LVL_POSITIONS)): test-lvl-engine-%: $(LVL_BUILD)/engine%/Vhx_lvl
 	@for seed in $(LVL_SEEDS); do $(LVL_BUILD)/engine$*/Vhx_lvl +seed=$$seed +phases=12 || exit 1; done
+	$(LVL_BUILD)/engine$*/Vhx_lvl +seed=4 +phases=12 +reset
 
 test-lvl: $(addprefix test-lvl-engine-,$(LVL_POSITIONS)) test-lvl-chain
