@@ -253,7 +253,7 @@ streams  latency, cycles  interval, cycles
 =======  ===============  ================
 
 Against the SVD of the quantised channel, the estimate was within a factor
-of two on 500 of 500 random 8x8 Rayleigh channels in the unit test
+of two on 499 of 500 random 8x8 Rayleigh channels in the unit test
 (seed 1), and on 9,978 of 10,000 in ``make kappa-rtl`` (seed 2). The estimate is low
 rather than high, because the Rayleigh quotient lies below λmax and the
 solve gives an upper bound of λmin. Over the 10,000 channels the ratio of

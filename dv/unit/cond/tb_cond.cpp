@@ -397,6 +397,27 @@ int main(int argc, char** argv) {
     check(bench.run(quiet), "kappa threshold edges");
   }
 
+  // QR results from the model's QR, so the Gram matrix, R and the order are the ones QR hands over
+  {
+    Options busy;
+    busy.ready_rate = 0.6;
+    for (int i = 0; i < 60; ++i) {
+      int streams = bench.rng().range(1, 8);
+      Job job = make_job(bench.rng(), streams, bench.rng().range(streams, 8),
+                         i % 5 == 0 ? Shape::kZeroColumn : Shape::kCorrelated, false);
+      hx::Channel channel;
+      channel.job = job.res.job;
+      for (int c = 0; c < streams; ++c)
+        for (int a = 0; a < channel.job.cfg.antennas; ++a)
+          channel.h[c][a] = {bench.rng().range(-4096, 4096), bench.rng().range(-4096, 4096)};
+      if (i % 5 == 0) channel.h[bench.rng().range(0, streams - 1)] = {};
+      job.res = hx::qr(channel);
+      job.true_kappa = 0.0;
+      bench.push(finish(job));
+    }
+    check(bench.run(busy), "results of the model's QR");
+  }
+
   // random mix with backpressure on both sides
   {
     Options busy;
