@@ -44,19 +44,35 @@ Which tool runs each step, and the versions, are in `tools/README.rst`.
 
 ## Measured results
 
+The figures below were measured by `make perf` on the RTL at the commit that
+updated this table. Every figure comes from port activity.
+
 | figure | target | measured | make target |
 |---|---|---|---|
-| 8x8 rate, fixed K = 10, new channel every 16 vectors, 10,000 vectors | ≥ 0.95 of one vector per 10 cycles | not yet measured | `make perf` (perf_t1_8x8) |
-| 4x4 rate, same conditions | ≥ 0.95 of one vector per 5 cycles | not yet measured | `make perf` (perf_t1_4x4) |
-| 8x8 first LLR after the vector's last input beat, context resident | ≤ 240 cycles | not yet measured | `make perf` (perf_t2_latency) |
-| first vector of a job after an idle period | reported | not yet measured | `make perf` (perf_t2_latency) |
-| bubble cycles per switch between two sets | ≤ 16 | not yet measured | `make perf` (perf_t4_switch) |
+| 8x8 rate, fixed K = 10, new channel every 16 vectors, 10,000 vectors | ≥ 0.95 of one vector per 10 cycles | 1.000 | `make perf` (perf_t1_8x8) |
+| 4x4 rate, same conditions | ≥ 0.95 of one vector per 5 cycles | 1.000 | `make perf` (perf_t1_4x4) |
+| 8x8 first LLR after the vector's last input beat, context resident | ≤ 240 cycles | 221 cycles | `make perf` (perf_t2_latency) |
+| first vector of a job after an idle period | reported | 514 cycles | `make perf` (perf_t2_latency) |
+| bubble cycles per switch between two sets (8x8, 4x4, 2x2, 1x2) | ≤ 16 | 2.0 at most | `make perf` (perf_t4_switch) |
 | model BER against double-precision K-best | within 0.5 dB at 10^-2 | not yet measured | `make ber` |
 | κ within a factor of two of the SVD value | 95% of 10,000 channels | not yet measured | `make kappa` |
 
+The switch figure is the extra time of a run alternating between two sets
+against the mean of runs that stay on each set, per switch. For 8x8 1024-QAM
+alternating with 1x2 QPSK the alternating run is 10.6 cycles a switch faster
+than that mean, because the two shapes overlap, so that pair bounds nothing.
+
 ## Known issues
 
-Tests that fail are listed with a reason in `dv/tests/known_issues.txt`.
+Each failing test is listed with its reason in `dv/tests/known_issues.txt`.
 
-- The top level does not build until every unit's RTL has landed, so the
-  top-level tests fail at their build step.
+- Noise-free vectors at 1024-QAM and at some five- to eight-stream shapes
+  give LLR signs that differ from the bits sent (test noise_free), in the
+  model and the RTL alike.
+- The visited-node, K-sum and K-decision counters of the RTL differ from the
+  model after traffic (test regs_traffic).
+- The model's own noise-free check and its comparison with exhaustive ML on
+  2x2 16-QAM at 14 dB fail (make model-check).
+- The elaboration check warns of same-edge races on registers of the level
+  engines, the LLR generator, the output formatter and the FIFO wrapper
+  (log in `build/elab/`), which simulators may order differently.
