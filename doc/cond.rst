@@ -209,7 +209,7 @@ Pipeline
 
 The estimator holds two jobs, one in the estimate stage and one in the
 finishing stage, and each stage takes one job at a time. Every pipeline
-stage holds one multiplier of at most 18x18 bits, or two adds.
+stage holds one multiplier of at most 18x19 bits, or two adds.
 
 - A job is taken when the estimate stage is empty. Two cycles find dmax
   and gs, and a third writes A into the power unit and the Cholesky unit,

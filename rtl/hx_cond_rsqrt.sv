@@ -74,25 +74,30 @@ module hx_cond_rsqrt
   end
 
   // NEWTON DIFFERENCE
-  logic signed [DiffWidth-1:0] t3_q;
+  // t2 stays near 2^17 for any seed of the table, so 3 * 2^17 - t2 is positive and fits 19 bits.
+  localparam int unsigned FactorWidth = 19;
+  logic signed [DiffWidth-1:0] difference;
+  logic [FactorWidth-1:0] t3_q;
   seed_t seed3_q;
   exp_t half3_q;
 
+  assign difference = Three - $signed(t2_q);
+
   always_ff @(posedge clk) begin
-    t3_q    <= Three - $signed(t2_q);
+    t3_q    <= FactorWidth'(difference);
     seed3_q <= seed2_q;
     half3_q <= half2_q;
   end
 
   // NEWTON RESULT
-  logic [SeedWidth+DiffWidth-1:0] y_full;
-  logic [SeedWidth+DiffWidth-1:0] y_shifted;
+  logic [SeedWidth+FactorWidth-1:0] y_full;
+  logic [SeedWidth:0] y_shifted;
 
-  assign y_full = seed3_q * $unsigned(t3_q);
-  assign y_shifted = y_full >> 18;
+  assign y_full = seed3_q * t3_q;
+  assign y_shifted = (SeedWidth + 1)'(y_full >> 18);
 
   always_ff @(posedge clk) begin
-    y_o <= (y_shifted > (SeedWidth + DiffWidth)'(SeedMax)) ? SeedMax : SeedWidth'(y_shifted);
+    y_o <= y_shifted[SeedWidth] ? SeedMax : y_shifted[SeedWidth-1:0];
     q_o <= half3_q;
   end
 
@@ -119,7 +124,7 @@ module hx_cond_rsqrt
   else $error("hx_cond_rsqrt: normalised input below range");
 
   a_difference_positive :
-  assert property (@(posedge clk) disable iff (!rst_ni) valid_q[2] |-> !t3_q[DiffWidth-1])
+  assert property (@(posedge clk) disable iff (!rst_ni) valid_q[1] |-> !difference[DiffWidth-1] && (difference < (1 <<< FactorWidth)))
   else $error("hx_cond_rsqrt: Newton difference negative");
 
   // verilator lint_on SYNCASYNCNET
