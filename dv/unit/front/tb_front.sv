@@ -3,6 +3,7 @@ module tb_front;
   import hx_pkg::*;
 
   localparam int unsigned Seed = 32'd20261220;
+  int unsigned seed;
   localparam int unsigned RandomJobs = 400;
   localparam longint unsigned TimeoutCycles = 8_000_000;
 
@@ -1460,7 +1461,10 @@ module tb_front;
     rst_ni = 1'b1;
     #1;
     rst_ni = 1'b0;
-    void'($urandom(Seed));
+    seed   = Seed;
+    void'($value$plusargs("seed=%d", seed));
+    void'($urandom(seed));
+    $display("seed %0d", seed);
     foreach (shadow[s]) shadow[s] = set_reset();
     test_first_access();
     test_register_map();

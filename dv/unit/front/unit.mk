@@ -4,7 +4,7 @@ FRONT_SRCS := rtl/hx_pkg.sv rtl/hx_lib/hx_fifo.sv rtl/hx_lib/hx_rf_1r1w.sv \
   rtl/hx_lib/hx_sram_sp.sv rtl/hx_front_rawbuf.sv rtl/hx_front.sv rtl/hx_cfg.sv \
   rtl/hx_regs.sv dv/unit/front/tb_front.sv
 FRONT_CPP := dv/unit/front/tb_front_model.cpp dv/model/hx_front.cpp
-FRONT_SEED ?= 1
+FRONT_SEED ?= 20261220
 
 .PHONY: test-front
 UNIT_TESTS += test-front
@@ -15,7 +15,7 @@ test-front:
 	  --top-module tb_front $(CURDIR)/dv/lint/verilator.vlt --Mdir $(FRONT_DIR)/obj -j $(JOBS) \
 	  $(addprefix $(CURDIR)/,$(FRONT_SRCS) $(FRONT_CPP)) > $(FRONT_DIR)/build.log 2>&1 \
 	  || { tail -n 40 $(FRONT_DIR)/build.log; exit 1; }
-	$(FRONT_DIR)/obj/Vtb_front +verilator+seed+$(FRONT_SEED) > $(FRONT_DIR)/run.log 2>&1 \
+	$(FRONT_DIR)/obj/Vtb_front +seed=$(FRONT_SEED) > $(FRONT_DIR)/run.log 2>&1 \
 	  || { tail -n 40 $(FRONT_DIR)/run.log; exit 1; }
 	@grep -q '^PASS' $(FRONT_DIR)/run.log || { tail -n 40 $(FRONT_DIR)/run.log; exit 1; }
 	@grep '^PASS' $(FRONT_DIR)/run.log
