@@ -23,7 +23,7 @@ namespace {
 
 constexpr int kTimeout = 4000;  // cycles without progress
 
-enum class Shape { kRayleigh, kCorrelated, kZeroColumn, kTwinColumns, kTiny, kLarge };
+enum class Shape { kRayleigh, kCorrelated, kZeroColumn, kTwinColumns, kTiny, kLarge, kArbitrary };
 
 struct Job {
   hx::QrRes res;
@@ -132,6 +132,16 @@ Job make_job(tb::Rng& rng, int streams, int antennas, Shape shape, bool reject) 
       gram(i, j, &re, &im);
       res.gram.off[hx::off_index(i, j)] = {int32_t(re), int32_t(im)};
     }
+  }
+
+  // any 32-bit Gram words, which no channel gives, to drive the saturations
+  if (shape == Shape::kArbitrary) {
+    auto word = [&]() { return int32_t(uint32_t(rng.next())) >> rng.range(0, 24); };
+    for (int i = 0; i < streams; ++i) {
+      res.gram.diag[i] = word();
+      for (int j = i + 1; j < streams; ++j) res.gram.off[hx::off_index(i, j)] = {word(), word()};
+    }
+    return job;
   }
 
   Eigen::JacobiSVD<CMatrix> svd(quantised);
@@ -324,8 +334,9 @@ Job random_job(tb::Rng& rng) {
                 : pick < 75 ? Shape::kCorrelated
                 : pick < 83 ? Shape::kZeroColumn
                 : pick < 89 ? Shape::kTwinColumns
-                : pick < 95 ? Shape::kTiny
-                            : Shape::kLarge;
+                : pick < 93 ? Shape::kTiny
+                : pick < 96 ? Shape::kLarge
+                            : Shape::kArbitrary;
   return finish(make_job(rng, streams, antennas, shape, rng.chance(0.08)));
 }
 
