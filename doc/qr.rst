@@ -326,10 +326,12 @@ Limitations
 
 * Synthesis of hx_qr alone at the slow corner (ASAP7 RVT, 2500 ps, the
   block's port constraints) estimates the clock met with 4 ps of slack, on
-  the Schur subtraction of cycle 13. That margin is inside the error of the
-  estimate, so this stage is the first to split if layout misses. It gives
-  437,992 cells, 50,991 of them registers, and an area of 54,469 µm². Place
-  and route has not been run.
+  the Schur subtraction (cycles 13 and 0). That margin is inside the error
+  of the estimate, so this stage is the first to split if layout misses. It
+  gives 437,992 cells, 50,991 of them registers, and an area of
+  54,469 µm². The structural check of synthesis (latches, combinational
+  loops, undriven and multiply driven nets) passes. Place and route has not
+  been run.
 * The unit holds 140 two-stage multipliers (72 in the Schur outer products
   of hx_qr_schur, 17 on the pivot row, 48 in the Q1 columns and three in the
   reciprocal square roots) and 144 16x16 products in the Gram array.
