@@ -254,11 +254,11 @@ streams  latency, cycles  interval, cycles
 
 Against the SVD of the quantised channel, the estimate was within a factor
 of two on 499 of 500 random 8x8 Rayleigh channels in the unit test
-(seed 1), and on 9,975 of 10,000 in ``make kappa-rtl`` (seed 2). The estimate is low
-rather than high, because the Rayleigh quotient lies below λmax and the
-solve gives an upper bound of λmin. Over the 10,000 channels the ratio of
-the estimate to the SVD value was 0.762 at the 5th percentile, 0.948 at
-the median and 0.988 at the 95th.
+(seed 1), and on 9,975 of 10,000 in ``make kappa-rtl`` (seed 2). The
+estimate is low rather than high, because the Rayleigh quotient lies below
+λmax and the solve gives an upper bound of λmin. Over the 10,000 channels
+the ratio of the estimate to the SVD value was 0.762 at the 5th
+percentile, 0.948 at the median and 0.988 at the 95th.
 
 Synthesis of hx_cond alone at the slow corner for the 2.5 ns clock gives
 about 226,000 cells, 24,000 of them flops, and meets the clock.
