@@ -232,11 +232,15 @@ module hx_cond_kappa
   );
 
   always_ff @(posedge clk) begin
-    p_delay_q[0] <= p7_q;
-    degenerate_delay_q[0] <= degenerate7_q;
+    if (valid_q[6]) begin
+      p_delay_q[0] <= p7_q;
+      degenerate_delay_q[0] <= degenerate7_q;
+    end
     for (int unsigned stage = 1; stage < 4; stage++) begin
-      p_delay_q[stage] <= p_delay_q[stage-1];
-      degenerate_delay_q[stage] <= degenerate_delay_q[stage-1];
+      if (valid_q[6+stage]) begin
+        p_delay_q[stage] <= p_delay_q[stage-1];
+        degenerate_delay_q[stage] <= degenerate_delay_q[stage-1];
+      end
     end
   end
 
@@ -295,7 +299,9 @@ module hx_cond_kappa
       };
     end
     for (int unsigned stage = 1; stage < Stages; stage++) begin
-      side_q[stage] <= side_q[stage-1];
+      if (valid_q[stage-1]) begin
+        side_q[stage] <= side_q[stage-1];
+      end
     end
   end
 
