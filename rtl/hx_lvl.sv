@@ -39,21 +39,6 @@ module hx_lvl
 );
 
   localparam int unsigned NextPosition = Position + 1;
-  localparam int unsigned ParentWidth = 1 + PedWidth + MaxLevels * SymWidth + MaxLevels * ResWidth;
-  localparam int unsigned PassWidth = MaxStreams + MaxStreams * PedWidth + MaxLevels * SymWidth;
-
-  typedef struct packed {
-    logic live;
-    hx_ped_t ped;
-    hx_sym_t [MaxLevels-1:0] path;
-    hx_resv_t res;
-  } parent_t;
-
-  typedef struct packed {
-    logic [MaxStreams-1:0] pass_live;
-    hx_ped_t [MaxStreams-1:0] pass_ped;
-    hx_sym_t [MaxLevels-1:0] path;
-  } pass_t;
 
   // bundle facts kept per bank from its first record
   typedef struct packed {
@@ -225,8 +210,8 @@ module hx_lvl
   end
 
   // parent and passenger arrays, both banks in one register file each
-  parent_t parent_wdata;
-  pass_t pass_wdata;
+  hx_parent_t parent_wdata;
+  hx_pass_t pass_wdata;
   logic parent_we;
 
   assign parent_we = load_valid && (stage2_q.through || stage2_q.parent);
@@ -249,12 +234,12 @@ module hx_lvl
   logic pass_re;
   logic [BankAddrWidth-1:0] parent_raddr;
   logic [BankAddrWidth-1:0] pass_raddr;
-  parent_t parent_rdata;
-  pass_t pass_rdata;
+  hx_parent_t parent_rdata;
+  hx_pass_t pass_rdata;
 
   hx_rf_1r1w #(
       .Words(2 * MaxK),
-      .Width(ParentWidth)
+      .Width($bits(hx_parent_t))
   ) u_parent_rf (
       .clk  (clk),
       .we   (parent_we),
@@ -267,7 +252,7 @@ module hx_lvl
 
   hx_rf_1r1w #(
       .Words(2 * MaxK),
-      .Width(PassWidth)
+      .Width($bits(hx_pass_t))
   ) u_pass_rf (
       .clk  (clk),
       .we   (load_valid),
@@ -503,18 +488,7 @@ module hx_lvl
   assign pass_raddr   = {emit_bank_q, emit_index};
 
   // OUTPUT STAGE
-  typedef struct packed {
-    logic valid;
-    logic first;
-    logic last;
-    logic live;
-    logic through;
-    logic passenger;  // a passenger sits at this record index
-    hx_slot_t slot;
-    hx_bnd_t bnd;
-  } out_ctl_t;
-
-  out_ctl_t out_ctl_q;
+  hx_out_ctl_t out_ctl_q;
   // The survivor is valid by construction, so its valid bit is not read.
   // verilator lint_off UNUSEDSIGNAL
   hx_cand_t out_cand_q;
@@ -541,106 +515,31 @@ module hx_lvl
 
   assign update_slot = out_ctl_q.slot;
 
-  // head record, with the next level's residual on time
-  hx_rec_t out_rec;
+  hx_lvl_out #(
+      .Position(Position)
+  ) u_out (
+      .clk     (clk),
+      .rst_ni  (rst_ni),
+      .ctl_i   (out_ctl_q),
+      .cand_i  (out_cand_q),
+      .parent_i(parent_rdata),
+      .pass_i  (pass_rdata),
+      .param_i (update_param),
+      .rec_o   (out_rec_o),
+      .res_o   (out_res_o)
+  );
 
-  always_comb begin
-    out_rec = '0;
-    if (out_ctl_q.through) begin
-      out_rec.live      = parent_rdata.live;
-      out_rec.ped       = parent_rdata.ped;
-      out_rec.path      = parent_rdata.path;
-      out_rec.pass_live = pass_rdata.pass_live;
-      out_rec.pass_ped  = pass_rdata.pass_ped;
-    end else begin
-      if (out_ctl_q.passenger) begin
-        out_rec.pass_live = pass_rdata.pass_live;
-        out_rec.pass_ped  = pass_rdata.pass_ped;
-      end
-      for (int p = 0; p < int'(MaxLevels); p++) begin
-        if (p < int'(update_param.base)) begin
-          out_rec.path[p] = out_ctl_q.passenger ? pass_rdata.path[p] : '0;
-        end else if (out_ctl_q.live) begin
-          out_rec.path[p] = (p == int'(Position)) ? out_cand_q.sym : parent_rdata.path[p];
-        end
-      end
-      if (out_ctl_q.live) begin
-        out_rec.live = 1'b1;
-        out_rec.ped  = out_cand_q.ped;
-      end
-    end
-  end
-
-  if (NextPosition < MaxLevels) begin : g_head_res
-    always_comb begin
-      out_rec_o = out_rec;
-      if (out_ctl_q.through || (out_ctl_q.live && update_param.level == '0)) begin
-        out_rec_o.res[NextPosition] = parent_rdata.res[NextPosition];
-      end else if (out_ctl_q.live) begin
-        out_rec_o.res[NextPosition] = sat_res(out_cand_q.next);
-      end
-    end
-  end else begin : g_no_head_res
-    assign out_rec_o = out_rec;
-  end
-
-  assign out_valid_o = out_ctl_q.valid;
-  assign out_first_o = out_ctl_q.first;
-  assign out_last_o = out_ctl_q.last;
-  assign out_bnd_o = out_ctl_q.bnd;
+  assign out_valid_o      = out_ctl_q.valid;
+  assign out_first_o      = out_ctl_q.first;
+  assign out_last_o       = out_ctl_q.last;
+  assign out_bnd_o        = out_ctl_q.bnd;
   assign out_next_valid_o = active;
-  assign out_next_last_o = emit_last;
-
-  // DEEPER RESIDUALS
-  logic signed [SymWidth+1:0] out_value;
-  hx_next_t [MaxLevels-1:0] update_d;
-  hx_next_t [MaxLevels-1:0] update_q;
-  logic update_valid_q;
-  hx_resv_t res_q;
-
-  assign out_value = (SymWidth + 2)'({out_cand_q.sym, 1'b0})
-                     - (SymWidth + 2)'(update_param.pam - 6'd1);
-
-  always_comb begin
-    for (int p = 0; p < int'(MaxLevels); p++) begin
-      update_d[p] = '0;
-      if (out_ctl_q.through) begin
-        update_d[p] = NextWidth'(parent_rdata.res[p]);
-      end else if (out_ctl_q.live) begin
-        update_d[p] = NextWidth'(parent_rdata.res[p]);
-        if (p > int'(Position) && p - int'(Position) <= int'(update_param.level)) begin
-          update_d[p] = NextWidth'(parent_rdata.res[p])
-                        - NextWidth'(update_param.rcol[p-int'(Position)] * out_value);
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_ni) begin
-    if (!rst_ni) begin
-      update_valid_q <= 1'b0;
-    end else begin
-      update_valid_q <= out_ctl_q.valid;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (out_ctl_q.valid) begin
-      update_q <= update_d;
-    end
-    if (update_valid_q) begin
-      for (int p = 0; p < int'(MaxLevels); p++) begin
-        res_q[p] <= sat_res(update_q[p]);
-      end
-    end
-  end
-
-  assign out_res_o = res_q;
+  assign out_next_last_o  = emit_last;
 
   // STATISTICS
-  assign stat_nodes_o = 2'(|bank_load) + 2'(win && !sic && bank_win_more[emit_bank_q]);
-  assign stat_decision_o = decision;
-  assign stat_k_o = decision_k;
+  assign stat_nodes_o     = 2'(|bank_load) + 2'(win && !sic && bank_win_more[emit_bank_q]);
+  assign stat_decision_o  = decision;
+  assign stat_k_o         = decision_k;
 
   // ASSERTIONS
   hx_ped_t last_ped_q;

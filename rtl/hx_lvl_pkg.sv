@@ -54,6 +54,32 @@ package hx_lvl_pkg;
     hx_ped_t htv;
   } hx_lvl_slot_t;
 
+  // BANK ENTRIES
+  typedef struct packed {
+    logic live;
+    hx_ped_t ped;
+    hx_sym_t [MaxLevels-1:0] path;
+    hx_resv_t res;
+  } hx_parent_t;
+
+  typedef struct packed {
+    logic [MaxStreams-1:0] pass_live;
+    hx_ped_t [MaxStreams-1:0] pass_ped;
+    hx_sym_t [MaxLevels-1:0] path;
+  } hx_pass_t;
+
+  // EMITTED RECORD CONTROL
+  typedef struct packed {
+    logic valid;
+    logic first;
+    logic last;
+    logic live;
+    logic through;
+    logic passenger;  // a passenger sits at this record index
+    hx_slot_t slot;
+    hx_bnd_t bnd;
+  } hx_out_ctl_t;
+
   // CONTENDERS AND SIDES
   typedef struct packed {
     logic valid;
