@@ -29,7 +29,6 @@ module hx_qr_factor
   localparam int unsigned StepCycles = 14;
   localparam int unsigned PivotWidth = 31;
   localparam int unsigned RowProdWidth = AWidth + RootWidth + 1;
-  localparam int unsigned UpdateWidth = 2 * RowWidth + 1 - 14;
   localparam int unsigned ShiftWidth = 5;
 
   // Cycles of a pivot step
@@ -359,28 +358,38 @@ module hx_qr_factor
   end
 
   // SCHUR UPDATE
-  // The first half of the off-diagonal terms lands with the diagonal on cycle 13, and the
-  // second half on cycle 0 of the next step, before the pivot row is selected on cycle 1.
-  logic [MaxStreams-1:0][UpdateWidth-1:0] diag_update;
-  logic [OffDiag-1:0][UpdateWidth-1:0] off_update_re;
-  logic [OffDiag-1:0][UpdateWidth-1:0] off_update_im;
-  logic first_done;
-  logic second_done;
-  logic first_update;
-  logic second_update;
+  // Products of the diagonal and the first half of the off-diagonal entries arrive on cycle 12
+  // and are written on cycle 13. The second half arrives on cycle 13 and is written on cycle 0
+  // of the next step, which reads only the diagonal, before the pivot row is selected.
+  localparam int unsigned OuterWidth = 2 * RowWidth;
+  localparam int unsigned Groups = OffDiag / 2;
+  localparam int unsigned SumWidth = OuterWidth + 3;
+  localparam int unsigned DiffWidth = SumWidth - 14;
+
+  logic [MaxStreams-1:0][OuterWidth-1:0] diag_rr;
+  logic [MaxStreams-1:0][OuterWidth-1:0] diag_ii;
+  logic [Groups-1:0][OuterWidth-1:0] group_rr;
+  logic [Groups-1:0][OuterWidth-1:0] group_ii;
+  logic [Groups-1:0][OuterWidth-1:0] group_ri;
+  logic [Groups-1:0][OuterWidth-1:0] group_ir;
+  logic first_ready;
+  logic second_ready;
 
   hx_qr_schur u_schur (
-      .clk          (clk),
-      .rst_ni       (rst_ni),
-      .first_i      (step_active && (cycle_q == CycOuter)),
-      .second_i     (step_active && (cycle_q == CycOuter + 4'd1)),
-      .x_re_i       (x_re_q),
-      .x_im_i       (x_im_q),
-      .first_done_o (first_done),
-      .second_done_o(second_done),
-      .diag_o       (diag_update),
-      .off_re_o     (off_update_re),
-      .off_im_o     (off_update_im)
+      .clk           (clk),
+      .rst_ni        (rst_ni),
+      .first_i       (step_active && (cycle_q == CycOuter)),
+      .second_i      (step_active && (cycle_q == CycOuter + 4'd1)),
+      .x_re_i        (x_re_q),
+      .x_im_i        (x_im_q),
+      .first_ready_o (first_ready),
+      .second_ready_o(second_ready),
+      .diag_rr_o     (diag_rr),
+      .diag_ii_o     (diag_ii),
+      .group_rr_o    (group_rr),
+      .group_ii_o    (group_ii),
+      .group_ri_o    (group_ri),
+      .group_ir_o    (group_ir)
   );
 
   // The update enables are decoded a cycle early because they fan out to every entry of A.
@@ -397,8 +406,20 @@ module hx_qr_factor
     end
   end
 
-  assign first_update  = first_update_q;
-  assign second_update = second_update_q;
+  // a - rnd(t, 14) is formed as (a * 2^14 - t + 2^13 - 1) >>> 14 in one sum, which leaves only
+  // the saturation for the write cycle.
+  function automatic logic signed [DiffWidth-1:0] schur_diff(
+      input a_word_t value, input logic signed [OuterWidth-1:0] minus_a,
+      input logic signed [OuterWidth-1:0] minus_b, input logic minus_b_negated);
+    logic signed [SumWidth-1:0] sum;
+    sum = (SumWidth'(value) <<< 14) - SumWidth'(minus_a) + SumWidth'(2 ** 13 - 1);
+    if (minus_b_negated) begin
+      sum = sum + SumWidth'(minus_b);
+    end else begin
+      sum = sum - SumWidth'(minus_b);
+    end
+    return DiffWidth'(sum >>> 14);
+  endfunction
 
   function automatic a_word_t start_value(input logic [GExactWidth-1:0] gram_value,
                                           input logic [Sigma2Width-1:0] add_value);
@@ -410,25 +431,35 @@ module hx_qr_factor
   for (genvar i = 0; i < MaxStreams; i++) begin : g_row
     for (genvar j = 0; j < MaxStreams; j++) begin : g_col
       if (j >= i) begin : g_upper
-        logic signed [UpdateWidth-1:0] update_re;
-        logic signed [UpdateWidth-1:0] update_im;
-        logic signed [UpdateWidth:0] diff_re;
-        logic signed [UpdateWidth:0] diff_im;
+        logic signed [DiffWidth-1:0] diff_re_q;
+        logic signed [DiffWidth-1:0] diff_im_q;
+        logic ready;
         logic update;
 
         if (i == j) begin : g_diag
-          assign update_re = diag_update[i];
-          assign update_im = '0;
-          assign update = first_update;
+          assign ready  = first_ready;
+          assign update = first_update_q;
+
+          always_ff @(posedge clk) begin
+            if (ready) begin
+              diff_re_q <= schur_diff(a_re_q[i][j], diag_rr[i], diag_ii[i], 1'b0);
+              diff_im_q <= '0;
+            end
+          end
         end else begin : g_off
           localparam int unsigned Index = hx_off_index(i, j);
-          assign update_re = off_update_re[Index];
-          assign update_im = off_update_im[Index];
-          assign update = (Index < OffDiag / 2) ? first_update : second_update;
-        end
+          localparam int unsigned Group = Index % Groups;
 
-        assign diff_re = (UpdateWidth + 1)'(a_re_q[i][j]) - (UpdateWidth + 1)'(update_re);
-        assign diff_im = (UpdateWidth + 1)'(a_im_q[i][j]) - (UpdateWidth + 1)'(update_im);
+          assign ready  = (Index < Groups) ? first_ready : second_ready;
+          assign update = (Index < Groups) ? first_update_q : second_update_q;
+
+          always_ff @(posedge clk) begin
+            if (ready) begin
+              diff_re_q <= schur_diff(a_re_q[i][j], group_rr[Group], group_ii[Group], 1'b0);
+              diff_im_q <= schur_diff(a_im_q[i][j], group_ri[Group], group_ir[Group], 1'b1);
+            end
+          end
+        end
 
         always_ff @(posedge clk) begin
           if (load) begin
@@ -440,8 +471,8 @@ module hx_qr_factor
               a_im_q[i][j] <= '0;
             end
           end else if (update && remaining_q[i] && remaining_q[j]) begin
-            a_re_q[i][j] <= saturate_a(diff_re);
-            a_im_q[i][j] <= saturate_a(diff_im);
+            a_re_q[i][j] <= saturate_a(diff_re_q);
+            a_im_q[i][j] <= saturate_a(diff_im_q);
           end
         end
       end else begin : g_lower
@@ -452,9 +483,9 @@ module hx_qr_factor
   end
 
   // The value fits when its bits from AWidth - 1 upward are all equal.
-  function automatic a_word_t saturate_a(input logic signed [UpdateWidth:0] value);
-    if (!(&value[UpdateWidth:AWidth-1]) && (|value[UpdateWidth:AWidth-1])) begin
-      return value[UpdateWidth] ? a_word_t'(-(2 ** (AWidth - 1))) : a_word_t'(2 ** (AWidth - 1) - 1);
+  function automatic a_word_t saturate_a(input logic signed [DiffWidth-1:0] value);
+    if (!(&value[DiffWidth-1:AWidth-1]) && (|value[DiffWidth-1:AWidth-1])) begin
+      return value[DiffWidth-1] ? a_word_t'(-(2 ** (AWidth - 1))) : a_word_t'(2 ** (AWidth - 1) - 1);
     end
     return a_word_t'(value);
   endfunction
@@ -527,12 +558,12 @@ module hx_qr_factor
   else $error("hx_qr_factor: result changed while held");
 
   a_schur_first_aligned :
-  assert property (@(posedge clk) disable iff (!rst_ni) first_update |-> first_done)
-  else $error("hx_qr_factor: Schur terms of the first pass are late");
+  assert property (@(posedge clk) disable iff (!rst_ni) first_update_q |-> $past(first_ready))
+  else $error("hx_qr_factor: Schur products of the first pass are late");
 
   a_schur_second_aligned :
-  assert property (@(posedge clk) disable iff (!rst_ni) second_update |-> second_done)
-  else $error("hx_qr_factor: Schur terms of the second pass are late");
+  assert property (@(posedge clk) disable iff (!rst_ni) second_update_q |-> $past(second_ready))
+  else $error("hx_qr_factor: Schur products of the second pass are late");
 
   a_pivot_remaining :
   assert property (@(posedge clk) disable iff (!rst_ni) select_cycle |-> remaining_q[pivot])

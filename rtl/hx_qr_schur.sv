@@ -1,11 +1,11 @@
-// Schur complement terms conj(r_i) r_j of one R row, diagonal and first half of the
+// Schur complement products conj(r_i) r_j of one R row, diagonal and first half of the
 // off-diagonal entries in one pass and the second half in the next.
 module hx_qr_schur
   import hx_pkg::*;
 #(
     localparam int unsigned RowWidth = 24,
     localparam int unsigned OuterWidth = 2 * RowWidth,
-    localparam int unsigned UpdateWidth = OuterWidth + 1 - 14
+    localparam int unsigned Groups = OffDiag / 2
 ) (
     input logic clk,
     input logic rst_ni,
@@ -15,15 +15,15 @@ module hx_qr_schur
     input logic [MaxStreams-1:0][RowWidth-1:0] x_re_i,
     input logic [MaxStreams-1:0][RowWidth-1:0] x_im_i,
 
-    output logic                                   first_done_o,   // diagonal and first half
-    output logic                                   second_done_o,  // second half
-    output logic [MaxStreams-1:0][UpdateWidth-1:0] diag_o,
-    output logic [   OffDiag-1:0][UpdateWidth-1:0] off_re_o,       // by hx_off_index
-    output logic [   OffDiag-1:0][UpdateWidth-1:0] off_im_o
+    output logic                                  first_ready_o,   // first pass products valid
+    output logic                                  second_ready_o,  // second pass products valid
+    output logic [MaxStreams-1:0][OuterWidth-1:0] diag_rr_o,       // x_re(i) x_re(i)
+    output logic [MaxStreams-1:0][OuterWidth-1:0] diag_ii_o,       // x_im(i) x_im(i)
+    output logic [    Groups-1:0][OuterWidth-1:0] group_rr_o,      // x_re(row) x_re(col)
+    output logic [    Groups-1:0][OuterWidth-1:0] group_ii_o,      // x_im(row) x_im(col)
+    output logic [    Groups-1:0][OuterWidth-1:0] group_ri_o,      // x_re(row) x_im(col)
+    output logic [    Groups-1:0][OuterWidth-1:0] group_ir_o       // x_im(row) x_re(col)
 );
-
-  localparam int unsigned Half = OffDiag / 2;
-  localparam int unsigned Round = 2 ** 13;
 
   // Row and column of an off-diagonal index.
   function automatic int unsigned entry_row(input int unsigned index);
@@ -49,28 +49,25 @@ module hx_qr_schur
   endfunction
 
   // PASS TIMING
-  logic [1:0] first_q;
-  logic [1:0] second_q;
+  logic first_q;
+  logic second_q;
 
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
-      first_q <= '0;
-      second_q <= '0;
-      first_done_o <= 1'b0;
-      second_done_o <= 1'b0;
+      first_q <= 1'b0;
+      second_q <= 1'b0;
+      first_ready_o <= 1'b0;
+      second_ready_o <= 1'b0;
     end else begin
-      first_q <= {first_q[0], first_i};
-      second_q <= {second_q[0], second_i};
-      first_done_o <= first_q[1];
-      second_done_o <= second_q[1];
+      first_q <= first_i;
+      second_q <= second_i;
+      first_ready_o <= first_q;
+      second_ready_o <= second_q;
     end
   end
 
   // DIAGONAL
   for (genvar i = 0; i < MaxStreams; i++) begin : g_diag
-    logic signed [OuterWidth-1:0] square_re;
-    logic signed [OuterWidth-1:0] square_im;
-    logic signed [OuterWidth:0] sum;
     logic unused_re_valid;
     logic unused_im_valid;
 
@@ -84,7 +81,7 @@ module hx_qr_schur
         .a_i    (x_re_i[i]),
         .b_i    (x_re_i[i]),
         .valid_o(unused_re_valid),
-        .prod_o (square_re)
+        .prod_o (diag_rr_o[i])
     );
 
     hx_qr_mul #(
@@ -97,40 +94,21 @@ module hx_qr_schur
         .a_i    (x_im_i[i]),
         .b_i    (x_im_i[i]),
         .valid_o(unused_im_valid),
-        .prod_o (square_im)
+        .prod_o (diag_ii_o[i])
     );
-
-    assign sum = (OuterWidth + 1)'(square_re) + (OuterWidth + 1)'(square_im)
-        + (OuterWidth + 1)'(Round);
-
-    logic signed [UpdateWidth-1:0] diag_q;
-
-    always_ff @(posedge clk) begin
-      if (first_q[1]) begin
-        diag_q <= UpdateWidth'(sum >>> 14);
-      end
-    end
-
-    assign diag_o[i] = diag_q;
   end
 
-  // OFF-DIAGONAL, group g serves entry g in the first pass and entry g + Half in the second
-  for (genvar g = 0; g < Half; g++) begin : g_group
+  // OFF-DIAGONAL, group g serves entry g in the first pass and entry g + Groups in the second
+  for (genvar g = 0; g < Groups; g++) begin : g_group
     localparam int unsigned RowA = entry_row(g);
     localparam int unsigned ColA = entry_col(g);
-    localparam int unsigned RowB = entry_row(g + Half);
-    localparam int unsigned ColB = entry_col(g + Half);
+    localparam int unsigned RowB = entry_row(g + Groups);
+    localparam int unsigned ColB = entry_col(g + Groups);
 
     logic signed [RowWidth-1:0] left_re;
     logic signed [RowWidth-1:0] left_im;
     logic signed [RowWidth-1:0] right_re;
     logic signed [RowWidth-1:0] right_im;
-    logic signed [OuterWidth-1:0] prod_rr;
-    logic signed [OuterWidth-1:0] prod_ii;
-    logic signed [OuterWidth-1:0] prod_ri;
-    logic signed [OuterWidth-1:0] prod_ir;
-    logic signed [OuterWidth:0] sum_re;
-    logic signed [OuterWidth:0] sum_im;
     logic pass_valid;
     logic unused_rr_valid;
     logic unused_ii_valid;
@@ -153,7 +131,7 @@ module hx_qr_schur
         .a_i    (left_re),
         .b_i    (right_re),
         .valid_o(unused_rr_valid),
-        .prod_o (prod_rr)
+        .prod_o (group_rr_o[g])
     );
 
     hx_qr_mul #(
@@ -166,7 +144,7 @@ module hx_qr_schur
         .a_i    (left_im),
         .b_i    (right_im),
         .valid_o(unused_ii_valid),
-        .prod_o (prod_ii)
+        .prod_o (group_ii_o[g])
     );
 
     hx_qr_mul #(
@@ -179,7 +157,7 @@ module hx_qr_schur
         .a_i    (left_re),
         .b_i    (right_im),
         .valid_o(unused_ri_valid),
-        .prod_o (prod_ri)
+        .prod_o (group_ri_o[g])
     );
 
     hx_qr_mul #(
@@ -192,34 +170,8 @@ module hx_qr_schur
         .a_i    (left_im),
         .b_i    (right_re),
         .valid_o(unused_ir_valid),
-        .prod_o (prod_ir)
+        .prod_o (group_ir_o[g])
     );
-
-    assign sum_re = (OuterWidth + 1)'(prod_rr) + (OuterWidth + 1)'(prod_ii)
-        + (OuterWidth + 1)'(Round);
-    assign sum_im = (OuterWidth + 1)'(prod_ri) - (OuterWidth + 1)'(prod_ir)
-        + (OuterWidth + 1)'(Round);
-
-    logic signed [UpdateWidth-1:0] first_re_q;
-    logic signed [UpdateWidth-1:0] first_im_q;
-    logic signed [UpdateWidth-1:0] second_re_q;
-    logic signed [UpdateWidth-1:0] second_im_q;
-
-    always_ff @(posedge clk) begin
-      if (first_q[1]) begin
-        first_re_q <= UpdateWidth'(sum_re >>> 14);
-        first_im_q <= UpdateWidth'(sum_im >>> 14);
-      end
-      if (second_q[1]) begin
-        second_re_q <= UpdateWidth'(sum_re >>> 14);
-        second_im_q <= UpdateWidth'(sum_im >>> 14);
-      end
-    end
-
-    assign off_re_o[g] = first_re_q;
-    assign off_im_o[g] = first_im_q;
-    assign off_re_o[g+Half] = second_re_q;
-    assign off_im_o[g+Half] = second_im_q;
   end
 
   // ASSERTIONS
