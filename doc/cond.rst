@@ -261,4 +261,4 @@ the ratio of the estimate to the SVD value was 0.762 at the 5th
 percentile, 0.948 at the median and 0.988 at the 95th.
 
 Synthesis of hx_cond alone at the slow corner for the 2.5 ns clock gives
-about 226,000 cells, 24,000 of them flops, and meets the clock.
+about 227,000 cells, 24,000 of them flops, and meets the clock.
