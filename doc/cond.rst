@@ -235,6 +235,28 @@ stage holds one multiplier of at most 18x19 bits, or two adds.
 A rejected job skips both units and the column scaling. res_ready_o is low
 while rst_ni is low and in the first cycle after it rises.
 
+Verification
+------------
+
+The testbench in ``dv/unit/cond`` drives res_i from C++ and compares every
+context with the model (``hx::cond``) bit for bit. It also carries its own
+reading of this document and fails when the two references disagree. The
+run covers:
+
+- every stream count with a zero column, with a square channel and as a
+  rejected job;
+- kappa_th at, one below and one above the estimate;
+- results of the model's QR, correlated and with zero columns;
+- a random mix of Rayleigh, correlated, zero-column, twin-column, scaled
+  and arbitrary Gram matrices, with random gaps on res_valid_i and random
+  ctx_ready_i;
+- a reset with jobs inside, with traffic offered from the first cycle after
+  it, and the handshakes checked low during reset;
+- latency and interval at 8, 4 and 2 streams, and the accuracy run against
+  the SVD of each channel.
+
+Flops start from random values, and the assertions of every module are on.
+
 Results
 -------
 
