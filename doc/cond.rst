@@ -145,8 +145,8 @@ For k = 0 to n−1:
 #. For j > k: s_j = sat48(s_j + sat48(sh(conj(r_kj)·mx_k, ex_k − 16))).
 #. qx_k = mx_k.re² + mx_k.im².
 
-The choice of b_k makes |x_k| the larger of its two candidates, and a tie
-(s_k.re = 0) takes +1.
+The choice of b_k makes the magnitude of x_k the larger of its two
+candidates, and a tie (s_k.re = 0) takes +1.
 
 A pivot is never below λmin, and the largest diagonal entry is at least 1
 on the normalised scale, so a job marked singular has κ of at least √2¹⁵
