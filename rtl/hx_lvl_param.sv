@@ -49,7 +49,8 @@ module hx_lvl_param
     end
   end
 
-  hx_lvl_slot_t slot_q[NumSlots];
+  // packed, so that synthesis keeps the slot copies in flops
+  hx_lvl_slot_t [NumSlots-1:0] slot_q;
 
   // DESCRIPTOR BEAT
   // verilator lint_off UNUSEDSIGNAL
@@ -94,14 +95,14 @@ module hx_lvl_param
 
   // REAL COLUMN
   hx_r_t col_diag;
-  hx_cplx_r_t [MaxStreams-2:0] col_off;
+  hx_cplx_r_t [MaxStreams-1:0] col_off;  // the top entry is never above the diagonal
   logic [3:0] level;
   hx_rr_t [MaxLevels-1:1] rcol;
   logic signed [RWidth:0] diag_round;
   logic [RrWidth-1:0] rr;
 
   assign col_diag = col_payload_q[RWidth-1:0];
-  assign col_off  = col_payload_q[BcastWidth-1:RWidth];
+  assign col_off  = {{(2 * RWidth){1'b0}}, col_payload_q[BcastWidth-1:RWidth]};
   assign level    = slot_q[col_slot_q].level;
 
   always_comb begin
