@@ -255,10 +255,12 @@ cycle     work
           0 to 13 (hx_off_index order) start
 11        outer products of off-diagonal entries 14 to 27 start on the same
           multipliers
-12        complex sums and rounding of the first pass
-13        Schur subtraction of the diagonal and the first pass, sums of the
-          second pass
-0         Schur subtraction of the second pass (cycle 0 of the next step,
+12        Schur differences of the diagonal and the first pass, each formed
+          in one sum as (A · 2^14 − t + 2^13 − 1) >> 14, which equals
+          A − rnd(t, 14)
+13        saturation and write of the first pass, differences of the second
+          pass
+0         saturation and write of the second pass (cycle 0 of the next step,
           which reads only the diagonal)
 ========  ==================================================================
 
@@ -325,13 +327,11 @@ Limitations
 -----------
 
 * Synthesis of hx_qr alone at the slow corner (ASAP7 RVT, 2500 ps, the
-  block's port constraints) estimates the clock met with 4 ps of slack, on
-  the Schur subtraction (cycles 13 and 0). That margin is inside the error
-  of the estimate, so this stage is the first to split if layout misses. It
-  gives 437,992 cells, 50,991 of them registers, and an area of
-  54,469 µm². The structural check of synthesis (latches, combinational
-  loops, undriven and multiply driven nets) passes. Place and route has not
-  been run.
+  block's port constraints) estimates the clock met with 7 ps of slack, on
+  the Q1 accumulation. It gives 434,799 cells, 51,055 of them registers,
+  and an area of 54,324 µm². The structural check of synthesis (latches,
+  combinational loops, undriven and multiply driven nets) passes. Place and
+  route has not been run.
 * The unit holds 140 two-stage multipliers (72 in the Schur outer products
   of hx_qr_schur, 17 on the pivot row, 48 in the Q1 columns and three in the
   reciprocal square roots) and 144 16x16 products in the Gram array.
