@@ -18,11 +18,11 @@ channels are in flight at once.
 * The factor stage (hx_qr_factor) runs a pivoted Cholesky on A = G + σ²I.
   The pivot of step k is the remaining column with the smallest diagonal of
   the Schur complement, which is the residual column norm of the sorted MMSE
-  QR, so the pivot order is the sorted MMSE order. Row k of R is the pivot row of the
-  Schur complement times 1/r_kk. Row k of Q1^H follows from the substitution
-  q_k = (h_pk − Σ_{l<k} q_l r_{l,pk}) / r_kk, which runs one step behind the
-  pivot chain on its own multipliers (hx_qr_qcol). hx_qr_out puts the
-  result in detection order and rounds it into the output register.
+  QR, so the pivot order is the sorted MMSE order. Row k of R is the pivot
+  row of the Schur complement times 1/r_kk. Row k of Q1^H follows from the
+  substitution q_k = (h_pk − Σ_{l<k} q_l r_{l,pk}) / r_kk, which runs one
+  step behind the pivot chain on its own multipliers (hx_qr_qcol). hx_qr_out
+  puts the result in detection order and rounds it into the output register.
 
 R of [H; σI]P and the Cholesky factor of P^T (H^H H + σ²I) P are the same
 matrix when the diagonal is positive, and the Givens sequence that zeroes
@@ -264,14 +264,14 @@ cycle     work
           which reads only the diagonal)
 ========  ==================================================================
 
-Column k of Q1 starts on cycle 2 of step k. It forms one term
-q[l] · rr[l][p] per cycle for seven cycles (terms with l ≥ k are skipped),
-combines its real and imaginary products a cycle later and accumulates it the
-cycle after, then rounds, scales by y and rounds again, and
-is written on cycle 2 of the next step, in time for its own term there. The
-result is registered in the cycle after the last column is written, when the
-output register is empty or being read, and the factor stage takes its next
-channel from the cycle after that.
+Column k of Q1 starts on cycle 2 of step k. It forms one term q[l] ·
+rr[l][p] per cycle for seven cycles (terms with l ≥ k are skipped), combines
+its real and imaginary products a cycle later and accumulates it the cycle
+after, then rounds, scales by y and rounds again, and is written on cycle 2
+of the next step, in time for its own term there. The result is registered
+in the cycle after the last column is written, when the output register is
+empty or being read, and the factor stage takes its next channel from the
+cycle after that.
 
 With no backpressure the unit testbench measures, from the cycle of the
 chan_valid_i and chan_ready_o handshake to the first cycle of res_valid_o:
