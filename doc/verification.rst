@@ -34,6 +34,11 @@ Every cycle the testbench:
 - checks that s_axis_tready, m_axis_tvalid, pready and irq are low while
   rst_ni is low and until the second rising edge after it rises.
 
+The model detects a job when its TLAST arrives, while the block may send a
+vector's LLRs before that. Such beats wait in the testbench until the model has
+produced them and are then compared in order, and a CNT_VECTORS read in the
+meantime is corrected by the packets that have left early.
+
 Besides the bit-exact comparison with the model, the testbench keeps its own
 reading of the packet rules. It tracks the staging registers and the sets
 through the APB writes it sees accepted, takes the set contents when a header
@@ -170,3 +175,6 @@ Running
 ``dv/tb/suite.txt``, and ends with the line ``N passed, M failed``. Failures
 listed in ``dv/tests/known_issues.txt`` are reported as known and do not fail
 the run. ``make perf`` runs ``dv/tb/perf.txt``. Logs are in ``build/tb/``.
+A single test runs as ``build/tb/obj/Vhx_detector +test=NAME +seed=N``, with
+``+trace`` to print every handshake and ``+keep_going`` to report every error
+and run to the end.
