@@ -245,13 +245,16 @@ bundle only in a cycle with ``leaf_room_i`` high. The root is accepted when
 the first engine's count is 2 or less.
 
 The count is formed one cycle before it is read. It is 7 while the bank is
-loading, is full or emits a bundle whose K_out is not yet decided, the number
-of emission cycles left while it emits a decided bundle, and 0 when the bank is
-idle. Because a record that the previous engine chooses in the cycle the count
-is formed arrives before the count is read, each engine tells the next one,
-a cycle ahead, that a record and its bundle's final record are coming. A bundle
-of one record (every root, and any list cut to one survivor) then moves the
-next bundle to the other bank before the count is formed.
+loading, is full or emits a bundle whose K_out was not registered a cycle
+earlier, the number of emission cycles left while it emits a decided bundle,
+and 0 when the bank is idle. Because a record that the previous engine chooses
+in the cycle the count is formed arrives before the count is read, each engine
+tells the next one, a cycle ahead, that a record is coming. An engine starts a
+bundle only after the final record of the one before, so the receiving engine
+takes an announced record as the final record of its bundle and counts for the
+other bank. A bundle of one record (every root, and any list cut to one
+survivor) then moves the next bundle to the other bank before the count is
+formed.
 
 At 8x8 with fixed K = 10 the chain takes a root every 10 cycles and the first
 leaf record leaves 199 cycles after its root is taken (4 + 15 x 13). With 4x4
@@ -311,7 +314,6 @@ in_rec_i          in    hx_rec_t    the record; ``res[Position]`` is read
 in_bnd_i          in    hx_bnd_t    bundle sideband
 in_res_i          in    hx_resv_t   ``res`` of the record two cycles earlier
 in_next_valid_i   in    logic       a record arrives in the next cycle
-in_next_last_i    in    logic       and it is its bundle's final record
 in_free_o         out   hx_free_t   cycles until the next bundle's bank is
                                     free, 7 when unknown
 out_*             out               the same signals toward the next engine

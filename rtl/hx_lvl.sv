@@ -20,7 +20,6 @@ module hx_lvl
     input  hx_bnd_t         in_bnd_i,
     input  hx_resv_t        in_res_i,          // residuals of the record two cycles earlier
     input  logic            in_next_valid_i,   // a record arrives in the next cycle
-    input  logic            in_next_last_i,
     output hx_free_t        in_free_o,
     // records to the next engine
     output logic            out_valid_o,
@@ -30,7 +29,6 @@ module hx_lvl
     output hx_bnd_t         out_bnd_o,
     output hx_resv_t        out_res_o,         // residuals of the record two cycles earlier
     output logic            out_next_valid_o,
-    output logic            out_next_last_o,
     input  hx_free_t        out_free_i,
     // statistics
     output logic      [1:0] stat_nodes_o,
@@ -428,18 +426,17 @@ module hx_lvl
   hx_free_t free_q;
   hx_cnt_t remaining;
 
-  logic arrive_bank_next;
-  logic in_bundle_next;
-
   // The count is read one cycle after it is formed, when the record that the
-  // previous engine is choosing now has arrived, so that record is counted in.
+  // previous engine is choosing now has arrived. The previous engine starts a
+  // bundle only after its last record, so an announced record is taken as the
+  // last of its bundle and the next bundle as bound for the other bank.
   assign arrive_bank_d = (in_valid_i && in_last_i) ? !arrive_bank_q : arrive_bank_q;
   assign in_bundle_d = in_valid_i ? !in_last_i : in_bundle_q;
-  assign arrive_bank_next = (in_next_valid_i && in_next_last_i) ? !arrive_bank_d : arrive_bank_d;
-  assign in_bundle_next = in_next_valid_i ? !in_next_last_i : in_bundle_d;
-  assign target_bank = in_bundle_next ? !arrive_bank_next : arrive_bank_next;
-  assign total_known_d = emit_through || kout_known;
-  assign total_d = total;
+  assign target_bank = (in_next_valid_i || in_bundle_d) ? !arrive_bank_d : arrive_bank_d;
+
+  // the count uses K_out as registered, to keep the minimum finder off this path
+  assign total_known_d = emit_through || (kout_held_known && !start);
+  assign total_d = (emit_through || kout_held < emit_info.count) ? emit_info.count : kout_held;
   assign remaining = total_d - hx_cnt_t'(emit_index_d);
 
   // a bank is taken from its first record's arrival, which one-record bundles make visible
@@ -534,7 +531,6 @@ module hx_lvl
   assign out_last_o       = out_ctl_q.last;
   assign out_bnd_o        = out_ctl_q.bnd;
   assign out_next_valid_o = active;
-  assign out_next_last_o  = emit_last;
 
   // STATISTICS
   assign stat_nodes_o     = 2'(|bank_load) + 2'(win && !sic && bank_win_more[emit_bank_q]);

@@ -35,7 +35,6 @@ module hx_tree
   hx_resv_t chain_res[Engines+1];
   hx_free_t chain_free[Engines+1];
   logic chain_next_valid[Engines+1];
-  logic chain_next_last[Engines+1];
   logic [1:0] nodes[Engines];
   logic decision[Engines];
   hx_cnt_t decision_k[Engines];
@@ -61,7 +60,6 @@ module hx_tree
   assign chain_bnd[0] = root_bnd_i;
   assign chain_res[0] = root_res_q[1];
   assign chain_next_valid[0] = 1'b0;
-  assign chain_next_last[0] = 1'b0;
 
   // ENGINES
   for (genvar e = 0; e < Engines; e++) begin : g_engine
@@ -79,7 +77,6 @@ module hx_tree
         .in_bnd_i        (chain_bnd[e]),
         .in_res_i        (chain_res[e]),
         .in_next_valid_i (chain_next_valid[e]),
-        .in_next_last_i  (chain_next_last[e]),
         .in_free_o       (chain_free[e]),
         .out_valid_o     (chain_valid[e+1]),
         .out_first_o     (chain_first[e+1]),
@@ -88,7 +85,6 @@ module hx_tree
         .out_bnd_o       (chain_bnd[e+1]),
         .out_res_o       (chain_res[e+1]),
         .out_next_valid_o(chain_next_valid[e+1]),
-        .out_next_last_o (chain_next_last[e+1]),
         .out_free_i      (chain_free[e+1]),
         .stat_nodes_o    (nodes[e]),
         .stat_decision_o (decision[e]),

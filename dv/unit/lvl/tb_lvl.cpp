@@ -84,10 +84,14 @@ Slot make_slot(uint8_t tag) {
   d.tag = tag;
   d.streams = static_cast<uint8_t>(rand_int(1, 8));
   d.antennas = 8;
-  for (int i = 0; i < hx::kMaxStreams; ++i) d.mod_det[i] = static_cast<uint8_t>(rand_int(0, 4));
+  // QPSK columns more often, so that lists are capped at small PAM sizes
+  for (int i = 0; i < hx::kMaxStreams; ++i) {
+    d.mod_det[i] = static_cast<uint8_t>(chance(0.3) ? 0 : rand_int(0, 4));
+  }
   d.k_policy = static_cast<uint8_t>(rand_int(0, 3));
-  d.k_fixed = static_cast<uint8_t>(rand_int(1, 16));
-  d.chan_k = static_cast<uint8_t>(rand_int(1, 16));
+  // K of 1 and 2 a quarter of the time: single-survivor lists and capped levels follow them
+  d.k_fixed = static_cast<uint8_t>(chance(0.25) ? rand_int(1, 2) : rand_int(1, 16));
+  d.chan_k = static_cast<uint8_t>(chance(0.25) ? rand_int(1, 2) : rand_int(1, 16));
   d.k_gamma_low = static_cast<uint8_t>(rand_int(1, 16));
   d.k_gamma_mid = static_cast<uint8_t>(rand_int(1, 16));
   d.k_gamma_high = static_cast<uint8_t>(rand_int(1, 16));
@@ -149,7 +153,9 @@ Bundle make_bundle(const Slot& s, uint8_t slot, uint8_t first_index) {
   Bundle b;
   const int n = s.desc.streams;
   const int levels = 2 * n;
-  const int members = perf_mode ? lvlref::bundle_members(n) : rand_int(1, lvlref::bundle_members(n));
+  // full bundles half the time, so that the late positions of one engine's bench are reached
+  const int members = perf_mode || chance(0.5) ? lvlref::bundle_members(n)
+                                               : rand_int(1, lvlref::bundle_members(n));
   b.slot = slot;
   b.bnd.slot = slot;
   b.bnd.tag = s.desc.tag;
@@ -408,7 +414,6 @@ int main(int argc, char** argv) {
       top->in_first_i = in_valid && drive_index == 0;
       top->in_last_i = in_last;
       top->in_next_valid_i = carry_on || start;
-      top->in_next_last_i = carry_on ? drive_index + 2 == driving.size() : start && next_list.size() == 1;
       hx::Record head = in_rec;
       head.res.fill(0);
       head.res[kPos] = in_rec.res[kPos];
