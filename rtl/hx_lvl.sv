@@ -533,9 +533,18 @@ module hx_lvl
   assign out_next_valid_o = active;
 
   // STATISTICS
-  assign stat_nodes_o     = 2'(|bank_load) + 2'(win && !sic && bank_win_more[emit_bank_q]);
-  assign stat_decision_o  = decision;
-  assign stat_k_o         = decision_k;
+  // Registered here, because the K decision sits behind the minimum finder.
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stat_nodes_o    <= '0;
+      stat_decision_o <= 1'b0;
+      stat_k_o        <= '0;
+    end else begin
+      stat_nodes_o    <= 2'(|bank_load) + 2'(win && !sic && bank_win_more[emit_bank_q]);
+      stat_decision_o <= decision;
+      stat_k_o        <= decision_k;
+    end
+  end
 
   // ASSERTIONS
   hx_ped_t last_ped_q;

@@ -625,7 +625,11 @@ int main(int argc, char** argv) {
   for (int i = 0; i < 8 && errors == 0; ++i) {
     top->clk = 0;
     top->eval();
-#ifndef HX_TB_ENGINE
+#ifdef HX_TB_ENGINE
+    got.nodes += top->stat_nodes_o;
+    got.decisions += top->stat_decision_o;
+    got.k_sum += top->stat_decision_o ? top->stat_k_o : 0;
+#else
     if (top->stat_o & 1u << 24) {
       const uint32_t stat = top->stat_o;
       got.nodes += (stat >> 14) & 0x3ff;
