@@ -242,7 +242,8 @@ cycles after the start. The next engine reports that time as a count of
 cycles (0 to 7, where 7 also means unknown), and the engine starts when it is
 3 or less. A bundle then leaves without a stall. The last engine starts a
 bundle only in a cycle with ``leaf_room_i`` high. The root is accepted when
-the first engine's count is 2 or less.
+the first engine's count is 2 or less. The count resets to 7, so the root port
+is closed during reset and in the first cycle after it.
 
 The count is formed one cycle before it is read. It is 7 while the bank is
 loading, is full or emits a bundle whose K_out was not registered a cycle
@@ -318,15 +319,16 @@ in_free_o         out   hx_free_t   cycles until the next bundle's bank is
                                     free, 7 when unknown
 out_*             out               the same signals toward the next engine
 out_free_i        in    hx_free_t   the next engine's count
-stat_nodes_o      out   2 bits      child PEDs computed this cycle
-stat_decision_o   out   logic       a K decision this cycle
+stat_nodes_o      out   2 bits      child PEDs computed in the previous cycle
+stat_decision_o   out   logic       a K decision in the previous cycle
 stat_k_o          out   hx_cnt_t    its K_out
 ================  ====  ==========  ===========================================
 
 Tree ports
 ----------
 
-``stat_o`` is registered, so it reports the events of the previous cycle.
+The engines register their statistics and the tree registers their sum, so
+``stat_o`` reports the events of two cycles earlier.
 
 =============  ====  ==========  ============================================
 port           dir   type        meaning
