@@ -147,7 +147,47 @@ struct Bundle {
   uint8_t slot = 0;
   hx::Bundle bnd;
   hx::Record root;
+  std::vector<hx::Record> direct;  // the engine's input list itself, for directed cases
 };
+
+// Last level with SIC: parents at PED 1.0 and 1.1 whose first children, both
+// symbol 1, come to 3.0 and 1.2, so SIC must still put the second one first.
+Slot sic_inverted_slot(uint8_t tag) {
+  Slot s;
+  hx::SlotDesc& d = s.desc;
+  d.tag = tag;
+  d.streams = 8;
+  d.antennas = 8;
+  d.mod_det.fill(hx::k16Qam);
+  d.k_policy = hx::kKFixed;
+  d.k_fixed = 10;
+  d.chan_k = 10;
+  d.k_gamma_low = 10;
+  d.k_gamma_mid = 5;
+  d.k_gamma_high = 2;
+  d.sic_en = true;
+  for (int b = 0; b < hx::kMaxStreams; ++b) s.r.diag[b] = 8192;  // rr = 512
+  s.columns = lvlref::real_columns(d.streams, s.r);
+  return s;
+}
+
+Bundle sic_inverted_bundle(uint8_t slot, uint8_t tag) {
+  Bundle b;
+  b.slot = slot;
+  b.bnd.slot = slot;
+  b.bnd.tag = tag;
+  b.bnd.members = 1;
+  b.bnd.levels = 16;
+  hx::Record first;
+  first.live = true;
+  first.ped = 16384;           // 1.0
+  first.res[15] = 693 * 16;    // d = 181, square 32761, child PED 3.0
+  hx::Record second = first;
+  second.ped = 18022;          // 1.1
+  second.res[15] = 552 * 16;   // d = 40, square 1600, child PED 1.2
+  b.direct = {first, second};
+  return b;
+}
 
 Bundle make_bundle(const Slot& s, uint8_t slot, uint8_t first_index) {
   Bundle b;
@@ -328,17 +368,39 @@ int main(int argc, char** argv) {
       }
     }
     const double room_p = perf_mode || phase % 3 == 0 ? 1.0 : (phase % 3 == 1 ? 0.7 : 0.3);
+#ifdef HX_TB_ENGINE
+    if (kPos == hx::kMaxLevels - 1 && phase == 0) {
+      slots[0] = sic_inverted_slot(0);
+      bench.beats.erase(bench.beats.begin(), bench.beats.begin() + 9);
+      const std::vector<hx::Bcast> beats = slot_beats(slots[0], 0);
+      bench.beats.insert(bench.beats.begin(), beats.begin(), beats.end());
+    }
+#endif
     for (int i = 0; i < bundles_per_phase; ++i) {
       const int s = rand_int(0, kSlots - 1);
       Bundle b = make_bundle(slots[s], static_cast<uint8_t>(s), static_cast<uint8_t>(i % 64));
-      pending.push_back(b);
-      const Slot& sl = slots[s];
 #ifdef HX_TB_ENGINE
+      if (kPos == hx::kMaxLevels - 1 && phase == 0 && i < 4) {
+        b = sic_inverted_bundle(0, slots[0].desc.tag);
+      }
+      pending.push_back(b);
+      const Slot& bs = slots[b.slot];
       std::vector<hx::Record> list{b.root};
-      for (int e = 0; e < kPos; ++e) list = lvlref::engine(e, sl.desc, sl.columns, b.bnd, list, nullptr);
-      expected.push_back(lvlref::engine(kPos, sl.desc, sl.columns, b.bnd, list, &want));
+      if (!b.direct.empty()) {
+        list = b.direct;
+      } else {
+        for (int e = 0; e < kPos; ++e) list = lvlref::engine(e, bs.desc, bs.columns, b.bnd, list, nullptr);
+      }
+      expected.push_back(lvlref::engine(kPos, bs.desc, bs.columns, b.bnd, list, &want));
+      if (!b.direct.empty() && (expected.back().size() != 2 || expected.back()[0].ped != 19622 ||
+                                expected.back()[1].ped != 49145)) {
+        std::printf("ERROR: the directed SIC case does not give PEDs 1.2 and 3.0 in order\n");
+        ++errors;
+      }
 #else
       hx::TreeStats model_stats;
+      pending.push_back(b);
+      const Slot& sl = slots[s];
       expected.push_back(hx::tree(sl.desc, hx::r_columns(sl.desc, sl.r), b.root, b.bnd, &model_stats));
       lvlref::Stats ref_stats;
       const auto ref_list = lvlref::tree(sl.desc, sl.columns, b.root, b.bnd, &ref_stats);
@@ -399,8 +461,12 @@ int main(int argc, char** argv) {
         pending.pop_front();
         const Slot& sl = slots[b.slot];
         next_list = {b.root};
-        for (int e = 0; e < kPos; ++e) {
-          next_list = lvlref::engine(e, sl.desc, sl.columns, b.bnd, next_list, nullptr);
+        if (!b.direct.empty()) {
+          next_list = b.direct;
+        } else {
+          for (int e = 0; e < kPos; ++e) {
+            next_list = lvlref::engine(e, sl.desc, sl.columns, b.bnd, next_list, nullptr);
+          }
         }
         next_bnd = b.bnd;
         if (std::getenv("TB_TRACE")) {
