@@ -363,9 +363,20 @@ R with exact ties, a zero rr and full-scale values, noise that saturates PEDs,
 part-filled bundles and ``leaf_room_i`` low up to 70% of cycles. Each run
 prints how many SIC levels, γ levels, capped levels, tied survivors,
 passenger-only records, pass-through levels, rr = 0 levels and saturated
-survivors it saw, and fails when one of them is zero. Two further runs check
-the 199-cycle latency and the 10-cycle bundle interval at 8x8 and with 4x4
-bundles at fixed K = 10.
+survivors it saw, and fails when one of them is zero. Further runs reset the
+chain and the engines in mid-traffic, check that nothing leaves during or
+after the reset and go on with new slots from the first cycle after it, and
+check the 199-cycle latency and the 10-cycle bundle interval at 8x8 and with
+4x4 bundles at fixed K = 10. The engine at position 15 also gets the SIC case
+of parents at PED 1.0 and 1.1 whose first children come to 3.0 and 1.2, which
+must leave as 1.2 and then 3.0.
+
+The chain testbench was also built with the simulator, and its random run and
+the 8x8 contract run pass there as well. Synthesis of one engine (position 8)
+at the slow corner with a 2,500 ps clock gave 128,022 cells, of them 40,259
+registers, and 19,562 um2, and met the clock by an estimate of the layout with
+5 ps to spare. The two register files of the engine were built from flops in
+that run.
 
 The engines assert that survivors leave in PED order, that a PED never falls
 along a path, that live records come first and number K_out, that a bundle
