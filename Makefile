@@ -108,7 +108,8 @@ RUNNER := $(PYTHON) dv/tb/run_tests.py --jobs $(JOBS) --known $(KNOWN_ISSUES)
 test:
 	$(RUNNER) --out $(TB_DIR)/test \
 	  --units "$(UNIT_TESTS)" --make "$(MAKE)" \
-	  --build "$(MAKE) tb-build" --bin $(TB_BIN) --suite dv/tb/suite.txt
+	  --build "$(MAKE) tb-build" --bin $(TB_BIN) --suite dv/tb/suite.txt \
+	  --cover dv/tb/cover_points.txt
 
 perf:
 	$(RUNNER) --out $(TB_DIR)/perf \

@@ -128,7 +128,9 @@ A missed target fails its test. Until it is met, the test is listed in
 Cover points
 ------------
 
-Each test prints its cover counts at the end. The points are:
+Each test prints its cover counts at the end, and ``make test`` sums them over
+the suite into ``build/tb/test/cover.txt`` and names every point of
+``dv/tb/cover_points.txt`` that no run reached. The points are:
 
 - ``status_0`` to ``status_7``: every status code at the output;
 - ``streams_1`` to ``streams_8`` and ``shape_NxM``: stream and antenna counts;
@@ -136,8 +138,8 @@ Each test prints its cover counts at the end. The points are:
   policies with SIC off and on;
 - ``commit_taken`` and ``commit_refused``;
 - ``apb_pslverr``, ``apb_first_cycle_after_reset`` and ``apb_read_meets_input``;
-- ``sigma2_clamped``, ``noise_free_beat``, ``vector_out``, ``status_out`` and
-  ``reset``.
+- ``sigma2_clamped``, ``noise_free_beat``, ``vector_before_job_end``,
+  ``vector_out``, ``status_out`` and ``reset``.
 
 Design review cases
 -------------------

@@ -107,6 +107,27 @@ def measures_of(log):
     return found
 
 
+def cover_of(log):
+    counts = {}
+    try:
+        with open(log, encoding="utf-8", errors="replace") as handle:
+            for line in handle:
+                if line.startswith("cover:"):
+                    for item in line.split()[1:]:
+                        name, _, value = item.partition("=")
+                        counts[name] = counts.get(name, 0) + int(value or 0)
+    except OSError:
+        pass
+    return counts
+
+
+def read_points(path):
+    if not path:
+        return []
+    with open(path, encoding="utf-8") as handle:
+        return [line.strip() for line in handle if line.strip() and not line.startswith("#")]
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
@@ -117,6 +138,7 @@ def main():
     parser.add_argument("--build", default="")
     parser.add_argument("--bin", default="")
     parser.add_argument("--suite", default="")
+    parser.add_argument("--cover", default="")
     args = parser.parse_args()
 
     known = read_known(args.known)
@@ -150,10 +172,13 @@ def main():
             results.append(future.result())
 
     passed, failed, known_failed, measures = [], [], [], []
+    cover = {}
     for name, code, seconds, log in sorted(results, key=lambda item: item[0]):
         base = name.split("/")[0]
         reason = known.get(name) or known.get(base)
         measures += [f"{name}: {m}" for m in measures_of(log)]
+        for point, count in cover_of(log).items():
+            cover[point] = cover.get(point, 0) + count
         if code == 0:
             passed.append(name)
             note = "  (listed as a known issue, now passes)" if reason else ""
@@ -171,6 +196,16 @@ def main():
             print(f"  {line}")
         with open(os.path.join(args.out, "measures.txt"), "w", encoding="utf-8") as handle:
             handle.write("\n".join(measures) + "\n")
+
+    if cover:
+        with open(os.path.join(args.out, "cover.txt"), "w", encoding="utf-8") as handle:
+            for point in sorted(cover):
+                handle.write(f"{point} {cover[point]}\n")
+        missed = [point for point in read_points(args.cover) if not cover.get(point)]
+        print(f"\ncover points: {len(read_points(args.cover)) - len(missed)} of "
+              f"{len(read_points(args.cover))} hit (counts in {args.out}/cover.txt)")
+        if missed:
+            print(f"cover points never hit: {' '.join(missed)}")
 
     if known_failed:
         print(f"\n{len(known_failed)} known issues failed as listed in {args.known}")
