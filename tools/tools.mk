@@ -64,4 +64,5 @@ test-poppy:
 	$(POPPY) verilate $(TB_VFLAGS) --Mdir $(POPPY_DIR) -j $(JOBS) \
 	  $(addprefix $(CURDIR)/,$(TB_SRCS) $(MODEL_SRCS)) > $(POPPY_DIR)/build.log 2>&1 \
 	  || { tail -n 60 $(POPPY_DIR)/build.log; exit 1; }
-	$(RUNNER) --out $(POPPY_DIR)/run --bin $(POPPY_BIN) --suite dv/tb/suite.txt
+	$(RUNNER) --out $(POPPY_DIR)/run --bin $(POPPY_BIN) --suite dv/tb/suite.txt \
+	  --cover dv/tb/cover_points.txt
