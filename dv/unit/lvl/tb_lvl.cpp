@@ -148,6 +148,7 @@ struct Bundle {
   hx::Bundle bnd;
   hx::Record root;
   std::vector<hx::Record> direct;  // the engine's input list itself, for directed cases
+  bool reload_before = false;  // load the late slot contents before issuing this bundle
 };
 
 // Last level with SIC: parents at PED 1.0 and 1.1 whose first children, both
@@ -299,6 +300,7 @@ int main(int argc, char** argv) {
   uint64_t last_leaf_start = 0;
   uint64_t gaps = 0;
   uint64_t resets = 0;
+  uint64_t reloads = 0;
   lvlref::Stats want;
   lvlref::Stats got;
   uint64_t errors = 0;
@@ -376,15 +378,24 @@ int main(int argc, char** argv) {
       bench.beats.insert(bench.beats.begin(), beats.begin(), beats.end());
     }
 #endif
+    // The last slot gets new contents halfway through the phase, while bundles of
+    // the other slots are in flight; the first half does not use it.
+    constexpr int kLateSlot = kSlots - 1;
+    const bool reload = !perf_mode;
+    const int half = reload ? bundles_per_phase / 2 : 0;
+    const Slot late = make_slot(static_cast<uint8_t>(200 + phase));
+    std::array<Slot, kSlots> gen_slots = slots;
     for (int i = 0; i < bundles_per_phase; ++i) {
-      const int s = rand_int(0, kSlots - 1);
-      Bundle b = make_bundle(slots[s], static_cast<uint8_t>(s), static_cast<uint8_t>(i % 64));
+      if (reload && i == half) gen_slots[kLateSlot] = late;
+      const int s = rand_int(0, i < half ? kSlots - 2 : kSlots - 1);
+      Bundle b = make_bundle(gen_slots[s], static_cast<uint8_t>(s), static_cast<uint8_t>(i % 64));
+      b.reload_before = reload && i == half;
 #ifdef HX_TB_ENGINE
       if (kPos == hx::kMaxLevels - 1 && phase == 0 && i < 4) {
         b = sic_inverted_bundle(0, slots[0].desc.tag);
       }
       pending.push_back(b);
-      const Slot& bs = slots[b.slot];
+      const Slot& bs = gen_slots[b.slot];
       std::vector<hx::Record> list{b.root};
       if (!b.direct.empty()) {
         list = b.direct;
@@ -400,7 +411,7 @@ int main(int argc, char** argv) {
 #else
       hx::TreeStats model_stats;
       pending.push_back(b);
-      const Slot& sl = slots[s];
+      const Slot& sl = gen_slots[s];
       expected.push_back(hx::tree(sl.desc, hx::r_columns(sl.desc, sl.r), b.root, b.bnd, &model_stats));
       lvlref::Stats ref_stats;
       const auto ref_list = lvlref::tree(sl.desc, sl.columns, b.root, b.bnd, &ref_stats);
@@ -443,6 +454,13 @@ int main(int argc, char** argv) {
     uint64_t last_progress = bench.cycle;
 
     while ((!pending.empty() || !expected.empty()) && errors == 0) {
+      if (!pending.empty() && pending.front().reload_before) {
+        pending.front().reload_before = false;
+        slots[kLateSlot] = late;
+        for (const hx::Bcast& b : slot_beats(late, kLateSlot)) bench.beats.push_back(b);
+        wait_load = 4;
+        ++reloads;
+      }
       bench.set_bcast();
       const bool may_issue = wait_load == 0 && bench.beats.empty();
       if (wait_load > 0 && bench.beats.empty()) --wait_load;
@@ -754,6 +772,11 @@ int main(int argc, char** argv) {
       std::printf("ERROR: the run never exercised %s\n", name);
       ++errors;
     }
+  }
+  std::printf("  slot loads in mid-traffic %llu\n", static_cast<unsigned long long>(reloads));
+  if (reloads == 0 && !perf_mode && !reset_mode) {
+    std::printf("ERROR: no slot was loaded in mid-traffic\n");
+    ++errors;
   }
   if (reset_mode) {
     std::printf("  resets in mid-traffic     %llu\n", static_cast<unsigned long long>(resets));
