@@ -293,11 +293,13 @@ compared again, against its next contender. The survivor's deeper residuals
 are read from the parent bank in the cycle after the win and updated by
 shift-and-add in the two cycles that follow.
 
-The controller gates the emit side of its engine (contender registers,
-comparison matrix, survivor registers and residual update) through the
-clock-gate wrapper whenever the engine has no bundle to emit, carries a
-pass-through bundle, or has sent its last survivor. The first-child pipeline,
-the bank loading and the handshake counters stay on the free-running clock.
+Each bank's contender and matrix registers, and the register that holds the
+winning survivor, run on clocks that the K controller gates through the
+clock-gate wrapper. A bank's clock runs only in cycles that load a parent into
+it or take a survivor from it, so it stops when the engine is idle, during
+pass-through bundles and once the bank's survivors have left. The first-child
+pipeline, the parent and passenger arrays, the residual update and the
+handshake counters stay on the free-running clock.
 
 Engine ports
 ------------
@@ -360,7 +362,9 @@ positions 1, 6 and 15 against ``tree_ref``, with the producer following the
 start rule and a random count from the next engine. Runs use random slots
 (every stream count, modulation and K policy, K from 1 to 16, SIC on and off),
 R with exact ties, a zero rr and full-scale values, noise that saturates PEDs,
-part-filled bundles and ``leaf_room_i`` low up to 70% of cycles. Each run
+part-filled bundles, a slot loaded again halfway through each run while
+bundles of the other slots are in flight, and ``leaf_room_i`` low up to 70%
+of cycles. Each run
 prints how many SIC levels, γ levels, capped levels, tied survivors,
 passenger-only records, pass-through levels, rr = 0 levels and saturated
 survivors it saw, and fails when one of them is zero. Further runs reset the
@@ -374,7 +378,7 @@ must leave as 1.2 and then 3.0.
 The chain testbench was also built with the simulator, and its random run and
 the 8x8 contract run pass there as well. Synthesis of one engine (position 8)
 at the slow corner with a 2,500 ps clock gave 128,022 cells, of them 40,259
-registers, and 19,562 um2, and met the clock by an estimate of the layout with
+registers, and 19,562 µm², and met the clock by an estimate of the layout with
 5 ps to spare. The two register files of the engine were built from flops in
 that run.
 
