@@ -84,7 +84,6 @@ module hx_lvl
   assign in_parent = in_valid_i && !in_through
                      && (load_param.first ? (in_index == '0) : in_rec_i.live);
 
-
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
       arrive_bank_q <= 1'b0;
