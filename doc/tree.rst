@@ -64,24 +64,24 @@ s = 2u - (P-1). ``path[e]`` holds u.
 Fixed point
 -----------
 
-The engine forms distances from two rounded values, so that every later step
-is an exact integer addition:
+The engine forms distances at the full precision of the record and the
+context, so that no symbol spacing is lost at large constellations:
 
-* level residual z, signed Q8.11 (20 bits): zr = floor((z + 8) / 16), 17 bits,
-  in units of 2^-7;
-* diagonal R(j,j), signed Q6.11: rr = max(0, floor((R(j,j) + 8) / 16)), 14
-  bits, in units of 2^-7, at most 8192.
+* level residual z, signed Q8.11 (20 bits), used as it is;
+* diagonal rr = max(0, R(j,j)), from the signed Q6.11 entry, 17 bits.
 
-Both roundings are an add of 8 and an arithmetic shift right by 4. For a symbol
-value s the distance is d(s) = zr - rr * s, exact in 20 signed bits, and its
-increment is
+For a symbol value s the distance is d(s) = z - rr * s, exact in units of
+2^-11 (25 signed bits), and its increment is
 
-* d(s)^2 when |d(s)| < 4096,
+* (d(s)^2 + 2^7) >> 8 when |d(s)| < 2^16,
 * 2^24 - 1 otherwise.
 
-The increment is an unsigned U10.14 value, because (2^-7)^2 = 2^-14. A child's
-PED is min(parent PED + increment, 2^24 - 1), so a PED saturates at 2^24 - 1
-and never wraps.
+The increment is an unsigned U10.14 value: d(s)^2 is in units of 2^-22, and
+the shift rounds it half up to 2^-14. Both cases are min(2^24 - 1,
+(d(s)^2 + 2^7) >> 8). A child's PED is min(parent PED + increment, 2^24 - 1),
+so a PED saturates at 2^24 - 1 and never wraps. Because the rounding is
+monotonic in |d(s)|, a side's increments never fall as it moves away from the
+first child.
 
 First child
 -----------
@@ -89,10 +89,10 @@ First child
 The first child of a parent is the nearest symbol, clipped to the PAM range,
 with a tie on a midpoint going to the lower symbol:
 
-    u0 = number of k in 0 .. P-2 with zr > rr * (2k - P + 2)
+    u0 = number of k in 0 .. P-2 with z > rr * (2k - P + 2)
 
-and s0 = 2 u0 - (P-1). With rr = 0 every midpoint is 0, so u0 is P-1 for
-zr > 0 and 0 otherwise.
+and s0 = 2 u0 - (P-1), compared at full precision. With rr = 0 every
+midpoint is 0, so u0 is P-1 for z > 0 and 0 otherwise.
 
 Enumeration order
 -----------------
@@ -272,18 +272,21 @@ The first-child pipeline slices every live parent in one cycle against the
 P - 1 midpoints and, in parallel, subtracts every odd multiple of rr, so the
 slicer's count selects d(s0), d(s0+2) and d(s0-2) from the subtractor bank.
 The multiples of rr are kept per slot. The next stage squares the three
-distances in 12 bits and the third adds the parent PED and loads the slot's
+distances in 16 bits and the third adds the parent PED and loads the slot's
 first child, its two side heads and its row of the comparison matrix.
 
 Each slot holds a current contender and the next one, so one slot can win in
 consecutive cycles. Each side holds its head's PED, symbol, next-level
-residual and first difference. Along a side, the increment follows
+residual and the exact square of its head's distance with its first
+difference. Along a side the exact square follows
 
-    inc(s + 2g) = inc(s) + f,   f(next) = f + 8 rr^2
+    D(s + 2g) = D(s) + F,   F(next) = F + 8 rr^2
 
-where g is +1 up and -1 down, and the first differences start at
-inc(s0+2) - inc(s0) + 8 rr^2 and inc(s0-2) - inc(s0) + 8 rr^2. A side whose
-PED reaches 2^24 - 1 stays there, because |d| never falls along a side. The
+in units of 2^-22, where g is +1 up and -1 down, and the first differences
+start at D(s0+2) - D(s0) + 8 rr^2 and D(s0-2) - D(s0) + 8 rr^2. The
+increment is taken from D by the rounding shift above, so it needs no
+multiplier. A side whose D reaches 2^32 stays saturated, because |d| never
+falls along a side. The
 next-level residual steps by -2 R(j-1,j) g, kept unsaturated in 24 bits and
 clipped when the record leaves.
 
