@@ -38,19 +38,18 @@ struct Child {
   int u;
 };
 
-int64_t round7(int64_t x) { return (x + 8) >> 4; }
-
+// Distance d in units of 2^-11, increment in U10.14 rounded half up
 uint32_t child_ped(uint32_t parent_ped, int64_t d) {
-  uint64_t inc = (d > -4096 && d < 4096) ? uint64_t(d * d) : kPedMax;
+  uint64_t inc = std::min<uint64_t>((uint64_t(d * d) + (1u << 7)) >> 8, kPedMax);
   return uint32_t(std::min<uint64_t>(parent_ped + inc, kPedMax));
 }
 
 // Children of one parent in rank order: first child, then the zigzag merge
-std::vector<Child> children(uint32_t parent_ped, int64_t zr, int64_t rr, int pam, int parent) {
+std::vector<Child> children(uint32_t parent_ped, int64_t z, int64_t rr, int pam, int parent) {
   int u0 = 0;
   for (int k = 0; k <= pam - 2; ++k)
-    if (zr > rr * (2 * k - pam + 2)) ++u0;
-  auto ped_of = [&](int u) { return child_ped(parent_ped, zr - rr * (2 * u - (pam - 1))); };
+    if (z > rr * (2 * k - pam + 2)) ++u0;
+  auto ped_of = [&](int u) { return child_ped(parent_ped, z - rr * (2 * u - (pam - 1))); };
 
   std::vector<Child> list;
   list.push_back({ped_of(u0), parent, 0, u0});
@@ -117,12 +116,9 @@ std::vector<Record> tree(const SlotDesc& desc, const RColumns& cols, const Recor
     const int q = int(passengers.size());
 
     // first children and sibling lists
-    const int64_t rr = std::max<int64_t>(0, round7(cols.r[j][j]));
+    const int64_t rr = std::max<int64_t>(0, cols.r[j][j]);
     std::vector<std::vector<Child>> lists;
-    for (int p = 0; p < k_in; ++p) {
-      int64_t zr = round7(parents[p].res[e]);
-      lists.push_back(children(parents[p].ped, zr, rr, pam, p));
-    }
+    for (int p = 0; p < k_in; ++p) lists.push_back(children(parents[p].ped, parents[p].res[e], rr, pam, p));
 
     // SIC
     bool sic = false;

@@ -122,10 +122,9 @@ void check_peds(const Setup& s, const Record& root, const Run& run, int members)
         int64_t z = root.res[e];
         for (int l = j + 1; l < levels; ++l) z -= int64_t(s.cols.r[j][l]) * symbol[l];
         symbol[j] = 2 * r.path[e] - (pam - 1);
-        int64_t zr = (z + 8) >> 4;
-        int64_t rr = std::max<int64_t>(0, (s.cols.r[j][j] + 8) >> 4);
-        int64_t d = zr - rr * symbol[j];
-        ped = std::min<uint64_t>(ped + (std::abs(d) < 4096 ? uint64_t(d * d) : kPedMax), kPedMax);
+        int64_t rr = std::max<int64_t>(0, s.cols.r[j][j]);
+        int64_t d = z - rr * symbol[j];
+        ped = std::min<uint64_t>(ped + std::min<uint64_t>((uint64_t(d * d) + 128) >> 8, kPedMax), kPedMax);
       }
       CHECK(ped == (m == members - 1 ? r.ped : r.pass_ped[m]));
     }
@@ -260,6 +259,51 @@ void test_gamma_bands() {
   }
 }
 
+// One stream with R(j,j) = 81, about a 1024-QAM diagonal after column
+// scaling, so that the distances depend on the residual's low bits
+void test_exact_distance() {
+  SlotDesc desc;
+  desc.streams = 1;
+  desc.k_policy = kKFixed;
+  desc.k_fixed = 16;
+  RMat rmat;
+  rmat.diag[0] = 81;
+  RColumns cols = r_columns(desc, rmat);
+  Bundle bundle;
+  bundle.members = 1;
+  bundle.levels = 2;
+  Record root;
+  root.live = true;
+  root.res[0] = 1000;
+  root.res[1] = -50;
+
+  // QPSK: increments 3299 and 4565 on the first level, 4 and 67 on the second
+  desc.mod_det[0] = kQpsk;
+  auto records = tree(desc, cols, root, bundle);
+  CHECK(records.size() == 4);
+  const uint32_t peds[4] = {3303, 3366, 4569, 4632};
+  const uint8_t first[4] = {1, 1, 0, 0};
+  const uint8_t second[4] = {0, 1, 0, 1};
+  for (int x = 0; x < 4 && x < int(records.size()); ++x) {
+    CHECK(records[x].live);
+    CHECK(records[x].ped == peds[x]);
+    CHECK(records[x].path[0] == first[x]);
+    CHECK(records[x].path[1] == second[x]);
+  }
+
+  // 16-QAM, z on the midpoint between s = 1 and s = 3: the lower symbol is
+  // the first child and wins the tie on PED by rank
+  desc.mod_det[0] = k16Qam;
+  desc.k_fixed = 1;
+  root.res[0] = 162;
+  root.res[1] = 0;
+  records = tree(desc, cols, root, bundle);
+  CHECK(records.size() == 1);
+  CHECK(records[0].ped == 52);
+  CHECK(records[0].path[0] == 2);
+  CHECK(records[0].path[1] == 1);
+}
+
 // Two 16-QAM candidates, both with negative z. Record 1 has the higher PED
 // but the larger bias, so it holds the least z and must win the hard
 // decision, which a metric floored at zero would give to record 0.
@@ -305,6 +349,7 @@ int main() {
   test_saturation(rng);
   test_zero_column(rng);
   test_gamma_bands();
+  test_exact_distance();
   test_signed_metric();
   std::printf("%s: tree and LLR model checks\n", failures ? "FAIL" : "PASS");
   return failures ? 1 : 0;
