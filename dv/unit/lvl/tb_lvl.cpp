@@ -2,6 +2,9 @@
 // against tree_ref, or the whole chain (hx_tree) against the model's tree, which
 // tree_ref must match as well.
 #include <verilated.h>
+#if VM_COVERAGE
+#include <verilated_cov.h>
+#endif
 
 #include <algorithm>
 #include <cstdint>
@@ -260,6 +263,7 @@ std::string describe(const hx::Record& r) {
 int main(int argc, char** argv) {
   Verilated::commandArgs(argc, argv);
   uint64_t seed = 1;
+  std::string coverage_file = "coverage.dat";
   int bundles_per_phase = 60;
   int phases = 6;
   for (int i = 1; i < argc; ++i) {
@@ -268,6 +272,7 @@ int main(int argc, char** argv) {
     if (a.rfind("+bundles=", 0) == 0) bundles_per_phase = std::stoi(a.substr(9));
     if (a.rfind("+phases=", 0) == 0) phases = std::stoi(a.substr(8));
     if (a == "+reset") reset_mode = true;
+    if (a.rfind("+coverage=", 0) == 0) coverage_file = a.substr(10);
     if (a.rfind("+perf=", 0) == 0) {
       perf_mode = true;
       perf_streams = std::stoi(a.substr(6));
@@ -793,6 +798,9 @@ int main(int argc, char** argv) {
               static_cast<unsigned long long>(sat_records),
               static_cast<unsigned long long>(bench.cycle));
   top->final();
+#if VM_COVERAGE
+  Verilated::threadContextp()->coveragep()->write(coverage_file.c_str());
+#endif
   delete top;
   return errors ? 1 : 0;
 }
