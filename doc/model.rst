@@ -113,7 +113,9 @@ detector_test             reset values, register access rules, staging and
                           count and modulation
 tree_test                 bundles against single vectors, K cap, SIC lists,
                           PED saturation, zero columns, LLR signs against the
-                          hard decision, ascending PEDs out of the tree
+                          hard decision, ascending PEDs out of the tree,
+                          hand-computed distances and first children, a hard
+                          decision between two negative metrics
 model_check.py            the double-precision K-best at full K against
                           exhaustive ML, full-K decisions against exhaustive
                           ML on 2x2 QPSK
@@ -125,8 +127,12 @@ model_check.py            the double-precision K-best at full K against
 
 An ML decision counts as equal when the model picks the ML symbol vector, or
 one whose ML metric ‖y − Hs‖² exceeds the minimum by at most 0.25σ². The
-model's metric resolution is σ²/32 at the reset LLR scale, and the tree
-rounds distances to 2^-7, so exact ties below that cannot be resolved.
+LLR metric resolves σ²/32 at the reset LLR scale, and the tree rounds each
+PED increment to 2^-14, so exact ties below that cannot be resolved. For a
+decision beyond the tolerance the check also reports whether the
+double-precision K-best at the same K made it. Such a decision is a miss of
+the search and not of the arithmetic, because 16 survivors cannot hold all
+256 leaves of 2x2 16-QAM.
 We hold R to 2^-9 and HP − Q1 R to 2^-8, the limits of ``qr.rst``, and
 Q1^H to 2^-11, tighter than its 2^-10. Only channels where no two pivot
 candidates lie within 2% of each other are compared.
@@ -148,43 +154,28 @@ figure                                        target           measured        m
 κ within a factor of two of SVD, 10,000 8x8   95%              99.76%          ``kappa``
 κ, 1,000 8x8 correlated (ρ = 0.7)             (none)           98.8%           ``kappa``
 2x2 QPSK full K against ML, 3,200 vectors     equal            0 beyond        ``model-check``
-                                                               0.25σ², 12
-                                                               near ties
-2x2 16-QAM full K against ML, 3,200 vectors   equal            141 beyond      ``model-check``
+                                                               0.25σ², 1 near
+                                                               tie
+2x2 16-QAM full K against ML, 3,200 vectors   equal            1 beyond        ``model-check``
                                                                0.25σ², worst
-                                                               2.02σ²
+                                                               0.29σ², 14
+                                                               near ties
 QR R, worst error against floating point      2^-9             3.5e-4          ``model-check``
 QR Q1^H, worst error against floating point   2^-11            2.4e-4          ``model-check``
 QR, worst entry of HP − Q1 R                  2^-8             4.8e-4          ``model-check``
-8x8 16-QAM, K = 10, gap at BER 10^-2          0.5 dB           0.01 dB         ``ber``
-4x4 256-QAM, K = 10, gap at BER 10^-2         0.5 dB           2.05 dB         ``ber``
-noise-free 1024-QAM vectors, 60               all correct      14 wrong        ``model-check``
+8x8 16-QAM, K = 10, gap at BER 10^-2          0.5 dB           0.00 dB         ``ber``
+4x4 256-QAM, K = 10, gap at BER 10^-2         0.5 dB           0.03 dB         ``ber``
+noise-free vectors, every shape, 300          all correct      all correct     ``model-check``
 ============================================  ===============  ==============  ===============
 
-Specification faults
---------------------
+Failing check
+-------------
 
-The model follows the documents as written, and three of its checks fail on
-two points of the arithmetic.
-
-* The LLR metric of ``llr.rst`` clamps z at zero. The corrected metric
-  PED − σ²‖s_unit‖² equals ‖y − Hs‖² minus the energy of [y; 0] outside
-  the column space of [H; σI], so it is negative for good candidates
-  whenever that energy is larger than their distance. The clamp then gives several
-  candidates z = 0, and the lowest record index wins the hard decision. On
-  2x2 16-QAM at 14 dB, 247 of 3,200 decisions differ from ML (141 by more
-  than 0.25σ²). With z kept signed, 57 differ and one by more than 0.25σ²
-  (0.29σ²). Note that 16 survivors cannot hold all 256 leaves of 2x2 16-QAM,
-  so a few misses remain at any precision (the double-precision K-best at
-  K = 16 differs from ML on 13 of 12,800 vectors at this SNR).
-* ``tree.rst`` rounds the level residual and R(j,j) to 2^-7 before the
-  distance. After column scaling a 1024-QAM diagonal is about 80 codes in
-  Q6.11, five after that rounding, so the distance error at the outer symbols
-  exceeds half a symbol spacing. Noise-free 1024-QAM vectors are detected
-  wrongly, and the 4x4 256-QAM BER gap misses 0.5 dB. With the residual and
-  the diagonal kept in Q8.11 and Q6.11 and the square shifted into PED units,
-  the same ``make ber`` run gives a gap of 0.04 dB at 4x4 256-QAM and 0.00 dB
-  at 8x8 16-QAM (a modified build outside the repository, clamp unchanged).
+The 2x2 16-QAM comparison with exhaustive ML fails on one vector of 3,200,
+whose decision is 0.29σ² above the ML metric. The double-precision K-best at
+K = 16 makes the same decision on the same quantized input, so the miss
+belongs to the search and not to the fixed-point arithmetic. The check stays
+as it is and fails.
 
 Open points
 -----------
@@ -192,24 +183,11 @@ Open points
 These are places where the documents leave a choice, with the choice the
 model makes.
 
-* A header with TLAST is rejected. It reports the lowest failing header
-  code, or SHORT, and takes no set reference. TLAST on a channel or noise
-  beat rejects a job whose header was accepted, so it keeps its reference
-  (``holds_ref``) until its status beat.
-* The status beat of a rejected job has delivered and clamped zero and
-  declared equal to the header's count field, even when that is out of range.
 * STATUS counts a job in flight from its header, rejected or not, until its
   status beat is accepted. BUSY is set while a job is in flight or a packet
   has started.
 * ERR is raised for every status beat with a code other than OK, including
-  one whose log push is dropped, which also raises LOG_OVF.
-* A rejected job's ``hx_job_t.cfg`` holds the named set's fields as they
-  were when the header arrived.
-* ``tree.rst`` copies the ``res`` positions of a record that no level
-  updates, but also says a leaf record has ``res`` zero. The model clears
-  ``res`` of every record out of the last engine.
-* ``units.rst`` gives bits [36a+35:36a+18] for r(a,b) of a BcRcol beat,
-  which holds only its I part. The model follows ``tree.rst``: I in bits
-  [36a+35:36a+18] and Q in [36a+53:36a+36].
+  one whose log push is dropped, which also raises LOG_OVF. This follows
+  ``front.rst``, where ``interface.rst`` names only the log push.
 * The detection slot in ``hx_bnd_t`` is taken in turn over accepted jobs,
   modulo 8. It changes no output.
