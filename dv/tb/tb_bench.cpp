@@ -3,7 +3,6 @@
 #include <algorithm>
 #include <cinttypes>
 #include <cstdio>
-#include <sstream>
 
 #include "Vhx_detector.h"
 #include "hx_detector_regs.h"
@@ -53,8 +52,8 @@ hx::Cfg cfg_from_words(const std::array<uint32_t, 8>& words) {
 
 }  // namespace
 
-Bench::Bench(uint64_t seed, const std::string& test, int argc, char** argv)
-    : context_(new VerilatedContext), rng_(seed), test_(test) {
+Bench::Bench(uint64_t seed, int argc, char** argv)
+    : context_(new VerilatedContext), rng_(seed) {
   context_->commandArgs(argc, argv);
   context_->fatalOnError(true);
   for (int index = 1; index < argc; ++index) {
@@ -62,9 +61,6 @@ Bench::Bench(uint64_t seed, const std::string& test, int argc, char** argv)
     keep_going_ |= std::string(argv[index]) == "+keep_going";
   }
   dut_.reset(new Vhx_detector(context_.get()));
-  staging_ = hx::Cfg{};
-
-  // the reset values the interface gives the staging registers
   // Verilator applies an asynchronous reset only on an edge of the reset net, so from a random
   // start the block is known only after the first clock edge in reset. Assertions and the
   // reset-output check begin after that edge.
@@ -89,10 +85,6 @@ void Bench::fail(const std::string& message) {
   if (errors_ <= kMaxReportedErrors || keep_going_) {
     std::printf("ERROR cycle %" PRIu64 ": %s\n", cycle_, message.c_str());
   }
-}
-
-void Bench::note(const std::string& message) {
-  std::printf("cycle %" PRIu64 ": %s\n", cycle_, message.c_str());
 }
 
 // STIMULUS
@@ -126,38 +118,27 @@ void Bench::send(JobSpec job) {
 }
 
 ApbOutcome Bench::apb_write(uint32_t addr, uint32_t data, uint8_t strb, bool compare) {
-  apb_phase_ = ApbPhase::kSetup;
-  apb_addr_ = addr;
-  apb_data_ = data;
-  apb_strb_ = strb;
-  apb_write_ = true;
-  apb_compare_ = compare;
-  apb_done_ = false;
-  const uint64_t start = cycle_;
-  while (!apb_done_) {
-    tick();
-    if (cycle_ - start > 64) {
-      fail("APB write to " + std::to_string(addr) + " never completed");
-      apb_phase_ = ApbPhase::kIdle;
-      break;
-    }
-  }
-  return apb_seen_;
+  return apb_access(true, addr, data, strb, compare);
 }
 
 ApbOutcome Bench::apb_read(uint32_t addr, bool compare) {
+  return apb_access(false, addr, 0, 0, compare);
+}
+
+// one access, with the traffic on both streams going on meanwhile
+ApbOutcome Bench::apb_access(bool write, uint32_t addr, uint32_t data, uint8_t strb, bool compare) {
   apb_phase_ = ApbPhase::kSetup;
+  apb_write_ = write;
   apb_addr_ = addr;
-  apb_data_ = 0;
-  apb_strb_ = 0;
-  apb_write_ = false;
+  apb_data_ = data;
+  apb_strb_ = strb;
   apb_compare_ = compare;
   apb_done_ = false;
   const uint64_t start = cycle_;
   while (!apb_done_) {
     tick();
     if (cycle_ - start > 64) {
-      fail("APB read of " + std::to_string(addr) + " never completed");
+      fail("APB access to " + std::to_string(addr) + " never completed");
       apb_phase_ = ApbPhase::kIdle;
       break;
     }

@@ -44,7 +44,7 @@ struct Cover {
 
 class Bench {
  public:
-  Bench(uint64_t seed, const std::string& test, int argc, char** argv);
+  Bench(uint64_t seed, int argc, char** argv);
   ~Bench();
 
   Rng& rng() { return rng_; }
@@ -52,7 +52,6 @@ class Bench {
   int errors() const { return errors_; }
   Cover& cover() { return cover_; }
   void fail(const std::string& message);
-  void note(const std::string& message);
 
   // BACKGROUND TRAFFIC SETTINGS
   double in_gap = 0.0;     // chance per cycle that the source withholds tvalid
@@ -102,6 +101,7 @@ class Bench {
     std::vector<uint64_t> in_cycles;
   };
 
+  ApbOutcome apb_access(bool write, uint32_t addr, uint32_t data, uint8_t strb, bool compare);
   void tick();
   void drive_inputs();
   void sample_and_check_reset_outputs();
@@ -118,7 +118,6 @@ class Bench {
   std::unique_ptr<Vhx_detector> dut_;
   hx::Detector model_;
   Rng rng_;
-  std::string test_;
   uint64_t cycle_ = 0;
   int errors_ = 0;
   Cover cover_;

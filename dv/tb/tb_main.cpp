@@ -30,7 +30,7 @@ int main(int argc, char** argv) {
     return 2;
   }
 
-  tb::Bench bench(seed, test, argc, argv);
+  tb::Bench bench(seed, argc, argv);
   found->second(bench, full);
   bench.drain();
   bench.final_checks();
