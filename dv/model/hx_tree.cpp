@@ -81,7 +81,7 @@ int clamp_k(int k) { return std::clamp(k, 1, kMaxK); }
 }  // namespace
 
 std::vector<Record> tree(const SlotDesc& desc, const RColumns& cols, const Record& root, const Bundle& bundle,
-                         TreeStats* stats) {
+                         TreeStats* stats, int search_k) {
   const int levels = 2 * desc.streams;
   const int members = bundle.members;
   std::vector<Record> in{root};
@@ -173,6 +173,7 @@ std::vector<Record> tree(const SlotDesc& desc, const RColumns& cols, const Recor
           break;
       }
       k_out = std::min(clamp_k(requested), int(pool.size()));
+      if (search_k > 0) k_out = std::min(std::min(search_k, kMaxSearchK), int(pool.size()));
     }
 
     if (stats) {

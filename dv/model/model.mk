@@ -9,9 +9,9 @@ MODEL_PYTHON ?= python3
 # Package constants that the probe does not read are not a fault of the probe.
 MODEL_VLT_WAIVERS := -Wno-UNUSEDPARAM
 
-.PHONY: model-check ber kappa model-lib
+.PHONY: model-check model-check-k16 ber kappa model-lib
 
-UNIT_TESTS += model-check
+UNIT_TESTS += model-check model-check-k16
 
 $(MODEL_BUILD)/libhx_model.a: $(MODEL_SRCS) $(MODEL_HDRS)
 	@mkdir -p $(MODEL_BUILD)/obj
@@ -48,6 +48,10 @@ model-check: $(MODEL_BUILD)/pack_selftest $(MODEL_BUILD)/probe/pack_probe $(MODE
 	$(MODEL_BUILD)/tree_test || status=1; \
 	$(MODEL_RUN_PY) dv/scripts/model_check.py || status=1; \
 	exit $$status
+
+# The block's K cap against exhaustive ML, on the inputs of the full-K check
+model-check-k16: $(MODEL_BUILD)/hx_model_cli
+	$(MODEL_RUN_PY) dv/scripts/model_check.py --only ml-k16
 
 kappa: $(MODEL_BUILD)/hx_model_cli
 	$(MODEL_RUN_PY) dv/scripts/kappa.py

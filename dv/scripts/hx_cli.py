@@ -20,11 +20,14 @@ def sigma2_code(sigma2):
 
 
 def job_text(h, y, sigma2, mods, k=10, policy=0, k_low=2, k_high=12, kappa_th=0x0A00, sic=0,
-             ltv=12288, htv=49152, scale=0x20, clip=64, command="job"):
-    """One job for the model's command-line driver. h is m x n, y is v x m."""
+             ltv=12288, htv=49152, scale=0x20, clip=64, command="job", search_k=None):
+    """One job for the model's command-line driver. h is m x n, y is v x m.
+    search_k keeps that many survivors at every level in place of the K
+    decision, a model-only search that may exceed the block's K cap."""
     m, n = h.shape
     count = 0 if y is None else y.shape[0]
-    fields = [command, n, m, sigma2_code(sigma2), policy, k, k_low, k_high, kappa_th, sic,
+    head = [command] if search_k is None else ["wide", search_k]
+    fields = head + [n, m, sigma2_code(sigma2), policy, k, k_low, k_high, kappa_th, sic,
               ltv, htv, scale, clip, count] + list(mods)
     hr, hi = quantize(h.T)
     for c in range(n):

@@ -25,24 +25,56 @@ def quantized(h, y):
     return (hr + 1j * hi) / 2048.0, (yr + 1j * yi) / 2048.0
 
 
-def ml_equality(rng, mod, channels, vectors, snr_db):
-    """Full-K model decisions against exhaustive ML on 2x2. A decision that
-    differs counts as equal only when its ML metric is within ML_TOLERANCE
-    of the minimum, the resolution of the model's fixed-point metric. For a
-    decision beyond it, the message also tells whether the double-precision
-    K-best with the same K made the same decision, which marks a miss of the
-    K-best search rather than of the fixed-point arithmetic."""
+def draw_2x2(rng, mod, channels, vectors, sigma2):
+    """Rayleigh 2x2 channels with vectors of random symbols and noise."""
+    mods = [mod] * 2
+    drawn = []
+    for _ in range(channels):
+        h = fl.rayleigh(rng, 2, 2)
+        idx = fl.random_symbols(rng, mods, vectors)
+        y = fl.symbols_unit(mods, idx) @ h.T + fl.awgn(rng, (vectors, 2), sigma2)
+        drawn.append((h, y))
+    return drawn
+
+
+def ml_sigma2(snr_db):
+    return 2 * 10 ** (-snr_db / 10)
+
+
+# The reference check and the two ML comparisons draw from one generator, in
+# this order, so that their inputs depend on the seed alone.
+ML_CASES = {"qpsk": (0, 6), "16qam": (1, 14)}
+
+
+def draw_ml_inputs(seed, channels=50, vectors=64):
+    rng = np.random.default_rng(seed)
+    drawn = {"reference": draw_2x2(rng, 1, 20, 64, 0.05)}
+    for name, (mod, snr_db) in ML_CASES.items():
+        drawn[name] = draw_2x2(rng, mod, channels, vectors, ml_sigma2(snr_db))
+    return drawn
+
+
+def ml_equality(drawn, mod, snr_db, k, wide):
+    """Model decisions at K = k against exhaustive ML on 2x2. With wide set,
+    the tree keeps k survivors at every level through the model-only search
+    width, otherwise the job goes through the block's K decision with fixed
+    K = k. A decision that differs counts as equal only when its ML metric is
+    within ML_TOLERANCE of the minimum, the resolution of the model's
+    fixed-point metric. For a decision beyond it, the message also tells
+    whether the double-precision K-best with the same K made the same
+    decision, which marks a miss of the K-best search rather than of the
+    fixed-point arithmetic."""
     n = m = 2
     mods = [mod] * n
-    sigma2 = n * 10 ** (-snr_db / 10)
+    sigma2 = ml_sigma2(snr_db)
     jobs, inputs = [], []
-    for _ in range(channels):
-        h = fl.rayleigh(rng, m, n)
-        idx = fl.random_symbols(rng, mods, vectors)
-        y = fl.symbols_unit(mods, idx) @ h.T + fl.awgn(rng, (vectors, m), sigma2)
+    for h, y in drawn:
         hq, yq = quantized(h, y)
-        jobs.append(hx_cli.job_text(hq, yq, sigma2, mods, k=16))
-        kbest = fl.float_kbest_detect(hq, yq, hx_cli.sigma2_code(sigma2) / 2**18, mods, 16)
+        if wide:
+            jobs.append(hx_cli.job_text(hq, yq, sigma2, mods, search_k=k))
+        else:
+            jobs.append(hx_cli.job_text(hq, yq, sigma2, mods, k=k))
+        kbest = fl.float_kbest_detect(hq, yq, hx_cli.sigma2_code(sigma2) / 2**18, mods, k)
         inputs.append((hq, yq, fl.exhaustive_ml(hq, yq, mods), kbest))
     results = hx_cli.parse(hx_cli.run(jobs), n, m)
     exact = beyond = beyond_kbest = total = 0
@@ -60,26 +92,26 @@ def ml_equality(rng, mod, channels, vectors, snr_db):
             if gap > ML_TOLERANCE * sigma2:
                 beyond += 1
                 beyond_kbest += int(np.array_equal(index, kbest[v]))
+    expected = sum(y.shape[0] for _, y in drawn)
     name = {0: "QPSK", 1: "16-QAM"}[mod]
-    check(total == channels * vectors and beyond == 0,
-          f"2x2 {name} full-K decisions equal exhaustive ML at {snr_db} dB: {exact} of {total} "
+    search = f"full K ({k} survivors)" if wide else f"fixed K = {k}"
+    check(total == expected and beyond == 0,
+          f"2x2 {name} decisions at {search} equal exhaustive ML at {snr_db} dB: {exact} of {total} "
           f"differ, {beyond} by more than {ML_TOLERANCE} sigma^2 (worst {worst:.3f} sigma^2, "
           f"{beyond_kbest} of them also the double-precision K-best's decision)")
 
 
-def reference_self_check(rng, channels, vectors):
+def reference_self_check(drawn):
     """The double-precision K-best at full K, with the bias correction, must
     equal exhaustive ML, so that the BER reference is the intended detector."""
     mods = [1, 1]
-    differ = 0
-    for _ in range(channels):
-        h = fl.rayleigh(rng, 2, 2)
-        idx = fl.random_symbols(rng, mods, vectors)
-        y = fl.symbols_unit(mods, idx) @ h.T + fl.awgn(rng, (vectors, 2), 0.05)
+    differ = total = 0
+    for h, y in drawn:
         full = fl.float_kbest_detect(h, y, 0.05, mods, 256)
         differ += int(np.sum(np.any(full != fl.exhaustive_ml(h, y, mods), axis=(1, 2))))
+        total += y.shape[0]
     check(differ == 0, f"double-precision K-best at full K equals exhaustive ML on 2x2 16-QAM "
-          f"({differ} of {channels * vectors} differ)")
+          f"({differ} of {total} differ)")
 
 
 def qr_accuracy(rng, channels):
@@ -152,22 +184,56 @@ def kappa_ratio(rng, channels, rho=None):
     return within, est, exact
 
 
-def main():
-    parser = argparse.ArgumentParser()
-    parser.add_argument("--seed", type=int, default=2026)
-    args = parser.parse_args()
-    rng = np.random.default_rng(args.seed)
+def check_ml_full_k(drawn):
+    # 2x2 QPSK has 16 leaves and 2x2 16-QAM 256
+    ml_equality(drawn["qpsk"], 0, ML_CASES["qpsk"][1], k=16, wide=True)
+    ml_equality(drawn["16qam"], 1, ML_CASES["16qam"][1], k=256, wide=True)
 
-    reference_self_check(rng, channels=20, vectors=64)
-    ml_equality(rng, 0, channels=50, vectors=64, snr_db=6)
-    ml_equality(rng, 1, channels=50, vectors=64, snr_db=14)
-    qr_accuracy(rng, channels=20)
-    within, _, _ = kappa_ratio(rng, 1000)
+
+def check_ml_k16(drawn):
+    # the same inputs through the block's K decision at its cap
+    ml_equality(drawn["qpsk"], 0, ML_CASES["qpsk"][1], k=16, wide=False)
+    ml_equality(drawn["16qam"], 1, ML_CASES["16qam"][1], k=16, wide=False)
+
+
+def check_qr(seed):
+    qr_accuracy(np.random.default_rng([seed, 1]), channels=20)
+
+
+def check_kappa(seed):
+    within, _, _ = kappa_ratio(np.random.default_rng([seed, 2]), 1000)
     check(within >= 0.95, f"kappa within a factor of two of SVD on {100 * within:.1f}% "
           "of 1,000 8x8 channels")
 
-    print(f"{'FAIL' if failures else 'PASS'}: model against floating point "
-          f"({len(failures)} failing)")
+
+CHECKS = ["reference", "ml-full-k", "ml-k16", "qr", "kappa"]
+DEFAULT_CHECKS = ["reference", "ml-full-k", "qr", "kappa"]
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--seed", type=int, default=2026)
+    parser.add_argument("--only", nargs="+", choices=CHECKS, default=DEFAULT_CHECKS,
+                        help="checks to run, by default all but ml-k16")
+    args = parser.parse_args()
+
+    drawn = draw_ml_inputs(args.seed)
+    for name in CHECKS:
+        if name not in args.only:
+            continue
+        if name == "reference":
+            reference_self_check(drawn["reference"])
+        elif name == "ml-full-k":
+            check_ml_full_k(drawn)
+        elif name == "ml-k16":
+            check_ml_k16(drawn)
+        elif name == "qr":
+            check_qr(args.seed)
+        else:
+            check_kappa(args.seed)
+
+    print(f"{'FAIL' if failures else 'PASS'}: model against floating point, "
+          f"{' '.join(n for n in CHECKS if n in args.only)} ({len(failures)} failing)")
     return 1 if failures else 0
 
 

@@ -1,4 +1,7 @@
+#include <cstdio>
+#include <fstream>
 #include <iostream>
+#include <sstream>
 #include <string>
 
 #include "hx_model.h"
@@ -10,7 +13,11 @@
 //       llr_scale llr_clip count mod[0..n-1] h[c][a].(i q) y[v][a].(i q)
 //
 // "cond" in place of "job" takes the same fields with count 0 and prints only
-// the context line.
+// the context line. "wide W" in place of "job" runs the tree with W survivors
+// at every level in place of the K decision, which the block cannot do.
+//
+// With the arguments "case FILE" it replays a case file of dv/tests/cases
+// through Detector and prints the expected m_axis beats (see doc/model.rst).
 
 using namespace hx;
 
@@ -31,13 +38,83 @@ void print_ctx(const Ctx& c) {
   std::cout << "ctx " << c.kappa << ' ' << int(c.chan_k) << ' ' << int(c.singular) << '\n';
 }
 
+// CASE FILES
+int run_case(const char* path) {
+  std::ifstream file(path);
+  if (!file) {
+    std::cerr << "cannot open " << path << '\n';
+    return 1;
+  }
+  Detector det;
+  size_t contexts = 0;
+  std::string line;
+  int number = 0;
+  while (std::getline(file, line)) {
+    ++number;
+    std::istringstream words(line);
+    std::string kind;
+    if (!(words >> kind) || kind[0] == '#') continue;
+    bool ok = true;
+    if (kind == "W") {
+      uint32_t addr = 0, data = 0;
+      ok = bool(words >> std::hex >> addr >> data);
+      if (ok && det.apb_write(addr, data).pslverr) {
+        std::cerr << path << ':' << number << ": APB write returned pslverr\n";
+        return 1;
+      }
+    } else if (kind == "I") {
+      int last = 0;
+      std::string data;
+      ok = bool(words >> last >> data) && data.size() == 64 && (last == 0 || last == 1);
+      uint32_t beat[8] = {};
+      for (int w = 0; ok && w < 8; ++w) {
+        size_t used = 0;
+        beat[7 - w] = uint32_t(std::stoul(data.substr(8 * w, 8), &used, 16));
+        ok = used == 8;
+      }
+      if (ok) det.in_beat(beat, last != 0);
+    } else {
+      ok = false;
+    }
+    if (!ok) {
+      std::cerr << path << ':' << number << ": cannot read line\n";
+      return 1;
+    }
+
+    // contexts as jobs are detected, then the beats they released
+    for (; contexts < det.contexts().size(); ++contexts) {
+      const Ctx& c = det.contexts()[contexts];
+      std::printf("K %04x %d %d\n", unsigned(c.kappa), int(c.chan_k), int(c.singular));
+    }
+    while (det.out_pending()) {
+      OutBeat b = det.pop_out();
+      std::printf("O %d %04x %04x %08x%08x%08x%08x\n", int(b.tlast), unsigned(b.tuser), unsigned(b.tkeep),
+                  b.tdata[3], b.tdata[2], b.tdata[1], b.tdata[0]);
+    }
+  }
+  return 0;
+}
+
 }  // namespace
 
-int main() {
+int main(int argc, char** argv) {
+  if (argc == 3 && std::string(argv[1]) == "case") return run_case(argv[2]);
+  if (argc != 1) {
+    std::cerr << "usage: hx_model_cli [case FILE]\n";
+    return 1;
+  }
+
   std::ios::sync_with_stdio(false);
   std::string word;
   while (std::cin >> word) {
-    if (word != "job" && word != "cond") {
+    int search_k = 0;
+    if (word == "wide") {
+      std::cin >> search_k;
+      if (!std::cin || search_k < 1 || search_k > kMaxSearchK) {
+        std::cerr << "bad search width\n";
+        return 1;
+      }
+    } else if (word != "job" && word != "cond") {
       std::cerr << "unknown command " << word << '\n';
       return 1;
     }
@@ -99,7 +176,7 @@ int main() {
       std::vector<Vec> group(vectors.begin() + first, vectors.begin() + last);
       Bundle bundle;
       Record root = rotate(ctx, desc, group, 0, uint8_t(first), last == count, bundle);
-      auto records = tree(desc, cols, root, bundle);
+      auto records = tree(desc, cols, root, bundle, nullptr, search_k);
       auto decisions = hard_decisions(desc, records, bundle);
       auto llrs = llr(desc, records, bundle);
       for (int i = 0; i < int(llrs.size()); ++i) {

@@ -341,6 +341,45 @@ void test_signed_metric() {
 
 }  // namespace
 
+// The model-only search width keeps every leaf of 2x2 16-QAM for every member
+void test_search_width(std::mt19937& rng) {
+  Cfg cfg;
+  cfg.k_fixed = 16;
+  Setup s = make_setup(rng, 2, 2, k16Qam, 0.05, cfg);
+  const int members = bundle_members(2);
+  auto vecs = random_vectors(rng, members, 2, 1.0);
+  Bundle bundle;
+  Record root = rotate(s.ctx, s.desc, vecs, 0, 0, true, bundle);
+
+  Run wide;
+  wide.records = tree(s.desc, s.cols, root, bundle, &wide.stats, kMaxSearchK);
+  wide.llrs = llr(s.desc, wide.records, bundle);
+  wide.decisions = hard_decisions(s.desc, wide.records, bundle);
+  CHECK(wide.records.size() == 256);
+  for (int m = 0; m < members; ++m) {
+    std::vector<int> leaves;
+    for (const Record& r : wide.records) {
+      bool present = m == members - 1 ? r.live : ((r.pass_live >> m) & 1);
+      if (!present) continue;
+      int leaf = 0;
+      for (int e = 0; e < 4; ++e) leaf = 4 * leaf + r.path[4 * m + e];
+      leaves.push_back(leaf);
+    }
+    std::sort(leaves.begin(), leaves.end());
+    CHECK(leaves.size() == 256 && std::unique(leaves.begin(), leaves.end()) == leaves.end());
+  }
+  check_peds(s, root, wide, members);
+  check_order(wide);
+  check_signs(s, wide);
+
+  // zero keeps the block's K decision
+  Run capped = detect(s, vecs);
+  auto same = tree(s.desc, s.cols, root, bundle, nullptr, 0);
+  CHECK(capped.records.size() == 16);
+  CHECK(same.size() == capped.records.size());
+  for (size_t x = 0; x < same.size() && x < capped.records.size(); ++x) CHECK(same[x] == capped.records[x]);
+}
+
 int main() {
   std::mt19937 rng(3);
   test_bundles_match_single_vectors(rng);
@@ -351,6 +390,7 @@ int main() {
   test_gamma_bands();
   test_exact_distance();
   test_signed_metric();
+  test_search_width(rng);
   std::printf("%s: tree and LLR model checks\n", failures ? "FAIL" : "PASS");
   return failures ? 1 : 0;
 }
