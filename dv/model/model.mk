@@ -9,7 +9,7 @@ MODEL_PYTHON ?= python3
 # Package constants that the probe does not read are not a fault of the probe.
 MODEL_VLT_WAIVERS := -Wno-UNUSEDPARAM
 
-.PHONY: model-check model-check-k16 ber kappa model-lib
+.PHONY: model-check model-check-k16 model-cases ber kappa model-lib
 
 UNIT_TESTS += model-check model-check-k16
 
@@ -47,11 +47,23 @@ model-check: $(MODEL_BUILD)/pack_selftest $(MODEL_BUILD)/probe/pack_probe $(MODE
 	$(MODEL_BUILD)/detector_test || status=1; \
 	$(MODEL_BUILD)/tree_test || status=1; \
 	$(MODEL_RUN_PY) dv/scripts/model_check.py || status=1; \
+	$(MODEL_RUN_PY) dv/tests/cases/gen_cases.py --check || status=1; \
 	exit $$status
 
 # The block's K cap against exhaustive ML, on the inputs of the full-K check
 model-check-k16: $(MODEL_BUILD)/hx_model_cli
 	$(MODEL_RUN_PY) dv/scripts/model_check.py --only ml-k16
+
+# Expected m_axis beats of every directed case file
+MODEL_CASES := $(wildcard dv/tests/cases/*.txt)
+
+model-cases: $(MODEL_BUILD)/hx_model_cli
+	@mkdir -p $(MODEL_BUILD)/cases
+	@for case in $(MODEL_CASES); do \
+	  out=$(MODEL_BUILD)/cases/$$(basename $$case .txt).out; \
+	  $(MODEL_BUILD)/hx_model_cli case $$case > $$out || exit 1; \
+	  echo "model-cases: $$out"; \
+	done
 
 kappa: $(MODEL_BUILD)/hx_model_cli
 	$(MODEL_RUN_PY) dv/scripts/kappa.py
