@@ -91,6 +91,8 @@ reconfig             8x8 1024-QAM and 1x2 QPSK alternating between adjacent
 commit_race          commits to a set while its jobs are in flight, taken or
                      refused as the model decides
 sigma_zero           noise codes 0, 1, 15, 16 and 17 and the clamp flag
+low_snr              SNR from −10 to 0 dB at 8x8 1024-QAM, 4x4 256-QAM and 2x2
+                     64-QAM with large K, so that partial distances saturate
 clip_input           full-scale channels and vectors clipped at the input format
 zero_column          channels with a zero column, with the channel-K policy
 reset_mid            reset at a random point of traffic, an APB read in the first

@@ -410,6 +410,18 @@ void test_sigma_zero(Bench& bench, bool) {
   bench.drain();
 }
 
+// very low SNR drives partial distances into saturation
+void test_low_snr(Bench& bench, bool) {
+  traffic_noise(bench);
+  setup(bench, 0, make_cfg(8, 8, hx::k1024Qam, 16));
+  setup(bench, 1, make_cfg(4, 4, hx::k256Qam, 12));
+  setup(bench, 2, make_cfg(2, 2, hx::k64Qam, 16));
+  for (uint8_t set : {0, 1, 2, 0}) {
+    send_jobs(bench, set, 1, vectors(4, bench.rng().range(-10, 0)));
+  }
+  bench.drain();
+}
+
 void test_clip_input(Bench& bench, bool) {
   traffic_noise(bench);
   setup(bench, 0, make_cfg(8, 8, hx::k1024Qam, 16));
@@ -602,6 +614,7 @@ const std::map<std::string, TestFunction>& tests() {
       {"reconfig", test_reconfig},
       {"commit_race", test_commit_race},
       {"sigma_zero", test_sigma_zero},
+      {"low_snr", test_low_snr},
       {"clip_input", test_clip_input},
       {"zero_column", test_zero_column},
       {"reset_mid", test_reset_mid},
