@@ -55,12 +55,19 @@ can feed the model the same item it feeds the RTL:
     Record rotate(const Ctx&, const SlotDesc&, const std::vector<Vec>& members,
                   uint8_t slot, uint8_t first_index, bool job_end, Bundle&);
     std::vector<Record> tree(const SlotDesc&, const RColumns&, const Record& root,
-                             const Bundle&, TreeStats* = nullptr);
+                             const Bundle&, TreeStats* = nullptr, int search_k = 0);
     std::vector<LlrVec> llr(const SlotDesc&, const std::vector<Record>&, const Bundle&);
 
 ``tree()`` returns the records out of the last engine in order, with the
 passenger fields of every member. ``TreeStats`` adds up the visited nodes,
 K decisions and chosen K as ``stat_o`` would over the bundle.
+
+``search_k`` exists for the model checks only. When it is above zero, every
+engine keeps that many survivors (at most ``kMaxSearchK`` = 256, and never
+more than the children it has) in place of its K decision. This lets a 2x2
+16-QAM search keep all 256 leaves, which the block cannot do because its K is
+capped at 16. ``Detector`` always passes zero, so the register path keeps the
+cap.
 
 Detector
 ~~~~~~~~
@@ -90,7 +97,79 @@ Command-line driver
 
 ``dv/model/test/hx_model_cli.cpp`` reads jobs as integers on stdin and prints
 the QR result, κ, channel K and, for every vector, the hard decision and the
-LLRs. The Python checks use it through ``dv/scripts/hx_cli.py``.
+LLRs. The Python checks use it through ``dv/scripts/hx_cli.py``. A job line
+that starts with ``wide W`` in place of ``job`` runs the tree with
+``search_k`` = W.
+
+Called as ``hx_model_cli case FILE``, it replays a case file through
+``Detector`` and prints the expected m_axis beats, described below.
+
+Directed case files
+-------------------
+
+``dv/tests/cases/`` holds stimulus files for the top-level testbench. They are
+written by ``gen_cases.py`` in the same folder, and each says so in its first
+line. Run ``python3 dv/tests/cases/gen_cases.py`` to rewrite them. A case file
+is plain text with one APB write or one s_axis beat a line, in hex. Lines that
+start with ``#`` are comments.
+
+==========================  ======================================================
+line                        meaning
+==========================  ======================================================
+``W aaa dddddddd``          APB write of pwdata ``d`` to paddr ``a``, pstrb 4'b1111
+``I l <64 hex digits>``     s_axis beat, TLAST = ``l``, tdata most significant
+                            digit first
+==========================  ======================================================
+
+Lines are applied in file order. The files write and commit every set they use
+before the first beat, so the expected output does not depend on when the
+beats are accepted. The testbench can drive the beats back to back or with
+gaps and backpressure.
+
+The driver prints one line for every context formed and every m_axis beat, in
+the order the model produces them.
+
+==========================================  =====================================
+line                                        meaning
+==========================================  =====================================
+``K kkkk c s``                              context of a detected job, before its
+                                            beats: κ code, channel K, singular
+                                            flag
+``O l uuuu kkkk <32 hex digits>``           m_axis beat: TLAST, tuser, tkeep,
+                                            tdata most significant digit first
+==========================================  =====================================
+
+``make model-cases`` writes the output of every case file to
+``build/model/cases/<case>.out``.
+
+======================  ==========================================================
+case                    stimulus
+======================  ==========================================================
+bias_1x1_16qam          1x1 16-QAM, h = 1, σ² = 0.1, vectors (2.1 + 1.0j)/√10 and
+                        (−2.1 − 2.1j)/√10
+pass_through_8x8_6x8    one 8x8 16-QAM vector, then one 6x8 16-QAM vector, fixed
+                        K = 10, so the six-stream bundle passes engines 12 to 15
+                        behind the 8x8 bundle
+kappa_zero_column       8x8 QPSK, seven orthogonal columns of energy 8 (Hadamard
+                        columns) and one zero column, σ² = 1, channel K policy,
+                        four vectors
+backlog_1x2_then_8x8    eight jobs of 64 1x2 1024-QAM vectors, then an 8x8 16-QAM
+                        job of 16 vectors, fixed K = 10
+======================  ==========================================================
+
+``gen_cases.py --check`` runs inside ``make model-check``. It regenerates each
+file and compares it with the committed one, replays it through the driver,
+and checks that every job ends with an OK status beat after all its vectors.
+It also checks the two expectations that the model alone can settle:
+
+* In bias_1x1_16qam the LLR signs, in the order I sign, I amplitude, Q sign,
+  Q amplitude, are − + − − for the first vector and + + + + for the second.
+  The amplitude bit of the outer levels is 0, so a positive amplitude LLR
+  favours the outer level. On the I axis of the first vector the regularised
+  metric without the correction is 0.131 at the inner level and 0.171 at the
+  outer one, so the case fails if the correction is missing.
+* In kappa_zero_column the job's context has κ = 16'hFFFF, the singular flag
+  set and channel K equal to K_high (12).
 
 Checks
 ------
@@ -115,24 +194,37 @@ tree_test                 bundles against single vectors, K cap, SIC lists,
                           PED saturation, zero columns, LLR signs against the
                           hard decision, ascending PEDs out of the tree,
                           hand-computed distances and first children, a hard
-                          decision between two negative metrics
+                          decision between two negative metrics, every leaf
+                          of 2x2 16-QAM kept at ``search_k`` = 256
 model_check.py            the double-precision K-best at full K against
-                          exhaustive ML, full-K decisions against exhaustive
-                          ML on 2x2 QPSK
-                          and 16-QAM, QR order and accuracy against
+                          exhaustive ML, model decisions at full K (through
+                          ``search_k``) against exhaustive ML on 2x2 QPSK and
+                          16-QAM, QR order and accuracy against
                           double-precision sorted MMSE QR on Rayleigh and
                           Kronecker-correlated channels, κ on 1,000 8x8
                           channels
+gen_cases.py --check      the directed case files, as described above
 ========================  ======================================================
+
+``make model-check-k16`` runs ``model_check.py --only ml-k16`` on its own. It
+sends the same 2x2 QPSK and 16-QAM inputs as the full-K check through the
+block's own K decision at fixed K = 16, under the same pass rule. It is a
+separate target because 16 survivors cannot hold all 256 leaves of 2x2
+16-QAM, so its misses belong to the search that the block implements. Both
+targets are in the unit test list of ``make test``.
+
+The reference check and both ML comparisons draw their inputs from one
+generator in a fixed order, so the inputs depend only on the seed
+(``--seed``, default 2026) and not on which checks run. The QR and κ checks
+each have a generator of their own.
 
 An ML decision counts as equal when the model picks the ML symbol vector, or
 one whose ML metric ‖y − Hs‖² exceeds the minimum by at most 0.25σ². The
 LLR metric resolves σ²/32 at the reset LLR scale, and the tree rounds each
 PED increment to 2^-14, so exact ties below that cannot be resolved. For a
 decision beyond the tolerance the check also reports whether the
-double-precision K-best at the same K made it. Such a decision is a miss of
-the search and not of the arithmetic, because 16 survivors cannot hold all
-256 leaves of 2x2 16-QAM.
+double-precision K-best at the same K made it, which marks a miss of the
+search and not of the arithmetic.
 We hold R to 2^-9 and HP − Q1 R to 2^-8, the limits of ``qr.rst``, and
 Q1^H to 2^-11, tighter than its 2^-10. Only channels where no two pivot
 candidates lie within 2% of each other are compared.
@@ -153,16 +245,23 @@ figure                                        target           measured        m
 ============================================  ===============  ==============  ===============
 κ within a factor of two of SVD, 10,000 8x8   95%              99.76%          ``kappa``
 κ, 1,000 8x8 correlated (ρ = 0.7)             (none)           98.8%           ``kappa``
-2x2 QPSK full K against ML, 3,200 vectors     equal            0 beyond        ``model-check``
-                                                               0.25σ², 1 near
+2x2 QPSK full K (16) against ML, 3,200        equal            0 beyond        ``model-check``
+vectors                                                        0.25σ², 1 near
                                                                tie
-2x2 16-QAM full K against ML, 3,200 vectors   equal            1 beyond        ``model-check``
-                                                               0.25σ², worst
+2x2 16-QAM full K (256) against ML, 3,200     equal            0 beyond        ``model-check``
+vectors                                                        0.25σ², worst
+                                                               0.021σ², 10
+                                                               near ties
+2x2 QPSK fixed K = 16 against ML, same        equal            0 beyond        ``model-check-k16``
+inputs                                                         0.25σ², 1 near
+                                                               tie
+2x2 16-QAM fixed K = 16 against ML, same      equal            1 beyond        ``model-check-k16``
+inputs                                                         0.25σ², worst
                                                                0.29σ², 14
                                                                near ties
 QR R, worst error against floating point      2^-9             3.5e-4          ``model-check``
-QR Q1^H, worst error against floating point   2^-11            2.4e-4          ``model-check``
-QR, worst entry of HP − Q1 R                  2^-8             4.8e-4          ``model-check``
+QR Q1^H, worst error against floating point   2^-11            2.1e-4          ``model-check``
+QR, worst entry of HP − Q1 R                  2^-8             4.9e-4          ``model-check``
 8x8 16-QAM, K = 10, gap at BER 10^-2          0.5 dB           0.00 dB         ``ber``
 4x4 256-QAM, K = 10, gap at BER 10^-2         0.5 dB           0.03 dB         ``ber``
 noise-free vectors, every shape, 300          all correct      all correct     ``model-check``
@@ -171,11 +270,12 @@ noise-free vectors, every shape, 300          all correct      all correct     `
 Failing check
 -------------
 
-The 2x2 16-QAM comparison with exhaustive ML fails on one vector of 3,200,
-whose decision is 0.29σ² above the ML metric. The double-precision K-best at
-K = 16 makes the same decision on the same quantized input, so the miss
-belongs to the search and not to the fixed-point arithmetic. The check stays
-as it is and fails.
+``make model-check-k16`` fails. At fixed K = 16 the 2x2 16-QAM comparison with
+exhaustive ML misses on one vector of 3,200, whose decision is 0.29σ² above
+the ML metric. The double-precision K-best at K = 16 makes the same decision
+on the same quantized input, and at full K the model stays within 0.021σ² of
+the ML metric on every input, so the miss belongs to the K = 16 search and not
+to the fixed-point arithmetic. The check stays as it is and fails.
 
 Open points
 -----------
