@@ -72,6 +72,8 @@ Each failing test is listed with its reason in `dv/tests/known_issues.txt`.
 - Noise-free vectors at 1024-QAM and at some five- to eight-stream shapes
   give LLR signs that differ from the bits sent (test noise_free), in the
   model and the RTL alike.
+- At SNR from −10 to 0 dB some LLRs of the RTL are 0 where the model gives
+  the clip value (test low_snr).
 - The visited-node, K-sum and K-decision counters of the RTL differ from the
   model after traffic (test regs_traffic).
 - The model's own noise-free check and its comparison with exhaustive ML on
