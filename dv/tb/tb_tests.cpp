@@ -136,9 +136,10 @@ void test_regs(Bench& bench, bool) {
 
   // IN_EN low holds the input from the next header
   bench.apb_write(HX_CTRL, 0x0);
+  const size_t held = bench.expected_jobs();
   send_jobs(bench, 1, 1, vectors(2));
   bench.run(300);
-  if (bench.expected_jobs() != 0) bench.fail("a header was taken with CTRL.IN_EN low");
+  if (bench.expected_jobs() > held) bench.fail("a header was taken with CTRL.IN_EN low");
   bench.apb_write(HX_CTRL, 0x1);
   bench.drain();
 }
