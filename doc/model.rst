@@ -64,10 +64,10 @@ K decisions and chosen K as ``stat_o`` would over the bundle.
 
 ``search_k`` exists for the model checks only. When it is above zero, every
 engine keeps that many survivors (at most ``kMaxSearchK`` = 256, and never
-more than the children it has) in place of its K decision. This lets a 2x2
-16-QAM search keep all 256 leaves, which the block cannot do because its K is
-capped at 16. ``Detector`` always passes zero, so the register path keeps the
-cap.
+more than the children it has) in place of its K decision, and SIC is not
+applied. This lets a 2x2 16-QAM search keep all 256 leaves, which the block
+cannot do because its K is capped at 16. ``Detector`` always passes zero, so
+the register path keeps the cap.
 
 Detector
 ~~~~~~~~

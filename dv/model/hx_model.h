@@ -411,9 +411,9 @@ RColumns r_columns(const SlotDesc&, const RMat&);
 std::vector<Bcast> broadcast(const Ctx&, uint8_t slot);
 Record rotate(const Ctx&, const SlotDesc&, const std::vector<Vec>& members, uint8_t slot,
               uint8_t first_index, bool job_end, Bundle& bundle);
-// A search_k above zero is for model checks only. It replaces the K decision of
-// every engine by that many survivors, up to kMaxSearchK, so that a small
-// shape can keep every leaf. The block itself never goes past kMaxK.
+// A search_k above zero is for model checks only. It replaces the K decision
+// and SIC of every engine by that many survivors, up to kMaxSearchK, so that a
+// small shape can keep every leaf. The block itself never goes past kMaxK.
 constexpr int kMaxSearchK = 256;
 std::vector<Record> tree(const SlotDesc&, const RColumns&, const Record& root, const Bundle&,
                          TreeStats* stats = nullptr, int search_k = 0);

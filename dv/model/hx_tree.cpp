@@ -122,7 +122,7 @@ std::vector<Record> tree(const SlotDesc& desc, const RColumns& cols, const Recor
 
     // SIC
     bool sic = false;
-    if (desc.sic_en && k_in >= 2) {
+    if (desc.sic_en && k_in >= 2 && search_k == 0) {
       int best = 0;
       for (int p = 1; p < k_in; ++p)
         if (key_less(lists[p][0], lists[best][0])) best = p;

@@ -378,6 +378,11 @@ void test_search_width(std::mt19937& rng) {
   CHECK(capped.records.size() == 16);
   CHECK(same.size() == capped.records.size());
   for (size_t x = 0; x < same.size() && x < capped.records.size(); ++x) CHECK(same[x] == capped.records[x]);
+
+  // SIC does not prune the wide search
+  Setup with_sic = s;
+  with_sic.desc.sic_en = true;
+  CHECK(tree(with_sic.desc, with_sic.cols, root, bundle, nullptr, kMaxSearchK).size() == 256);
 }
 
 int main() {
