@@ -13,19 +13,22 @@ MODEL_VLT_WAIVERS := -Wno-UNUSEDPARAM
 
 UNIT_TESTS += model-check model-check-k16
 
+# Unit targets run as parallel make calls that can rebuild the same files, so
+# every output is written under a private name and renamed into place.
 $(MODEL_BUILD)/libhx_model.a: $(MODEL_SRCS) $(MODEL_HDRS)
-	@mkdir -p $(MODEL_BUILD)/obj
+	@mkdir -p $(MODEL_BUILD)
+	objs=$$(mktemp -d $(MODEL_BUILD)/obj.XXXXXX); \
 	for src in $(MODEL_SRCS); do \
-	  $(MODEL_CXX) $(MODEL_CXXFLAGS) -fPIC -c $$src -o $(MODEL_BUILD)/obj/$$(basename $$src .cpp).o || exit 1; \
-	done
-	rm -f $@
-	ar rcs $@ $(MODEL_BUILD)/obj/*.o
+	  $(MODEL_CXX) $(MODEL_CXXFLAGS) -fPIC -c $$src -o $$objs/$$(basename $$src .cpp).o || { rm -rf $$objs; exit 1; }; \
+	done; \
+	ar rcs $$objs/lib.a $$objs/*.o && mv -f $$objs/lib.a $@; \
+	status=$$?; rm -rf $$objs; exit $$status
 
 $(MODEL_BUILD)/%: $(MODEL_DIR)/test/%.cpp $(MODEL_BUILD)/libhx_model.a
-	$(MODEL_CXX) $(MODEL_CXXFLAGS) $< $(MODEL_BUILD)/libhx_model.a -o $@
+	$(MODEL_CXX) $(MODEL_CXXFLAGS) $< $(MODEL_BUILD)/libhx_model.a -o $@.$$$$ && mv -f $@.$$$$ $@
 
 $(MODEL_BUILD)/hx_model_cli: $(MODEL_DIR)/test/hx_model_cli.cpp $(MODEL_BUILD)/libhx_model.a
-	$(MODEL_CXX) $(MODEL_CXXFLAGS) $< $(MODEL_BUILD)/libhx_model.a -o $@
+	$(MODEL_CXX) $(MODEL_CXXFLAGS) $< $(MODEL_BUILD)/libhx_model.a -o $@.$$$$ && mv -f $@.$$$$ $@
 
 $(MODEL_BUILD)/probe/pack_probe: $(MODEL_DIR)/test/hx_pack_probe.sv $(MODEL_DIR)/test/pack_probe_main.cpp \
     $(MODEL_DIR)/hx_pack.cpp $(MODEL_HDRS) rtl/hx_pkg.sv
