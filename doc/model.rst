@@ -275,7 +275,9 @@ exhaustive ML misses on one vector of 3,200, whose decision is 0.29σ² above
 the ML metric. The double-precision K-best at K = 16 makes the same decision
 on the same quantized input, and at full K the model stays within 0.021σ² of
 the ML metric on every input, so the miss belongs to the K = 16 search and not
-to the fixed-point arithmetic. The check stays as it is and fails.
+to the fixed-point arithmetic. The check stays as it is and fails. With
+``--seed`` 1, 2 and 3 the same check passes, with a worst decision 0.13σ²
+above the ML metric, and the full-K check passes within 0.033σ².
 
 Open points
 -----------
