@@ -182,3 +182,30 @@ the run. ``make perf`` runs ``dv/tb/perf.txt``. Logs are in ``build/tb/``.
 A single test runs as ``build/tb/obj/Vhx_detector +test=NAME +seed=N``, with
 ``+trace`` to print every handshake and ``+keep_going`` to report every error
 and run to the end.
+
+Mutants
+-------
+
+Thirty one-line faults check that the tests catch what they claim to. The
+table ``dv/mutants/table.csv`` holds each fault as its file, line, old text,
+new text and the test that should catch it. These are deliberate test bugs,
+applied only to copies of the sources under ``build/mutants/``, never to the
+product.
+
+- ``dv/mutants/draw.sh`` drew the lines once with ``shuf`` from a fixed random
+  source, over every unit source in ``rtl/`` except the packages and the top.
+  Half of them come from control logic (conditions, handshakes, states,
+  pointers and counters), the rest from the datapath. Loop headers, generate
+  conditions, reset branches and assertions are not drawn.
+- Each line's fault is picked from a fixed list of operators (``==`` and
+  ``!=``, ``&&`` and ``||``, ``+`` and ``-``, ``<`` to ``<=``, constants 0 and
+  1, a dropped ``!`` or ``~``, and a few more in ``dv/mutants/mutate.py``).
+- The test is the unit's own bench where one lists the file, and a top-level
+  test otherwise.
+- ``make mutants`` (``dv/mutants/run.sh``) copies the sources, applies one
+  fault, checks that the copy still passes Verilator's lint, and runs the
+  test. A mutant is killed when the test fails. A copy that does not build or
+  a wall-clock time-out is reported apart and is not a kill, while the
+  testbench's own cycle watchdog is.
+- A later draw only adds rows (``draw.sh --add N``). A row leaves the table
+  only if its line is gone or it does not build.
