@@ -10,7 +10,7 @@ module hx_lvl_bank
     input  hx_slot_load_t                 load_data_i,
     input  logic                          win_i,
     input  logic                          refill_i,     // low under SIC
-    input  logic          [DiffWidth-1:0] step_i,
+    input  logic          [StepWidth-1:0] step_i,
     input  hx_rr_t                        rnext_i,
     input  logic          [          5:0] pam_i,
     output hx_sidx_t                      win_slot_o,
@@ -25,6 +25,7 @@ module hx_lvl_bank
   hx_cand_t nxt_q[MaxK];
   hx_side_t up_q[MaxK];
   hx_side_t down_q[MaxK];
+  hx_ped_t base_q[MaxK];
   logic [MaxK-1:0] before_q[MaxK];  // before_q[a][b]: slot a leaves ahead of slot b
   hx_cnt_t hist_q[Symbols];
   // Only the best first child's PED and symbol are compared.
@@ -72,11 +73,11 @@ module hx_lvl_bank
     refill_down = down_q[win_slot];
     if (take_up) begin
       refill_nxt = side_cand(up_q[win_slot]);
-      refill_up  = side_step(up_q[win_slot], 1'b1, step_i, rnext_i, pam_i);
+      refill_up  = side_step(up_q[win_slot], 1'b1, base_q[win_slot], step_i, rnext_i, pam_i);
     end else begin
       refill_nxt = side_cand(down_q[win_slot]);
       if (down_q[win_slot].exists) begin
-        refill_down = side_step(down_q[win_slot], 1'b0, step_i, rnext_i, pam_i);
+        refill_down = side_step(down_q[win_slot], 1'b0, base_q[win_slot], step_i, rnext_i, pam_i);
       end
     end
     if (!refill_i) begin
@@ -128,6 +129,7 @@ module hx_lvl_bank
 
   always_ff @(posedge clk) begin
     if (load_i) begin
+      base_q[load_slot_i] <= load_data_i.base;
       nxt_q[load_slot_i]  <= load_data_i.nxt;
       up_q[load_slot_i]   <= load_data_i.up;
       down_q[load_slot_i] <= load_data_i.down;

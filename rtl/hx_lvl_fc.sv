@@ -18,34 +18,31 @@ module hx_lvl_fc
 
   localparam int unsigned GridSize = MaxMult + 1;  // odd values -31 to 31
   localparam int unsigned Midpoints = GridSize - 1;
-  localparam int unsigned SquareIn = SqWidth / 2;
+  localparam int unsigned Reach = 5;  // the first child and two symbols on each side
+
+  typedef logic signed [DistWidth-1:0] dist_t;
 
   // SLICER
-  logic signed [ResWidth:0] res_round;
-  logic signed [RoundWidth-1:0] zr;
   logic [Midpoints-1:0] above;
   logic [5:0] thermo;
   logic [5:0] offset;
   logic [5:0] index_wide;
   hx_sym_t sym0;
   logic [4:0] grid0;
-  logic signed [DistWidth-1:0] distance[GridSize];
-
-  assign res_round = (ResWidth + 1)'(res_i) + (ResWidth + 1)'(8);
-  assign zr = RoundWidth'(res_round >>> 4);
+  dist_t distance[GridSize];
 
   // midpoint g sits at rr * (2g - 30)
   always_comb begin
     for (int g = 0; g < int'(Midpoints); g++) begin
-      logic signed [MultWidth+1:0] point;
+      dist_t point;
       if (g > 15) begin
-        point = (MultWidth + 2)'(param_i.mult[2*g-30]);
+        point = DistWidth'(param_i.mult[2*g-30]);
       end else if (g < 15) begin
-        point = -(MultWidth + 2)'(param_i.mult[30-2*g]);
+        point = -DistWidth'(param_i.mult[30-2*g]);
       end else begin
         point = '0;
       end
-      above[g] = (MultWidth + 2)'(zr) > point;
+      above[g] = DistWidth'(res_i) > point;
     end
   end
 
@@ -76,24 +73,36 @@ module hx_lvl_fc
   always_comb begin
     for (int k = 0; k < int'(GridSize); k++) begin
       if (k >= 16) begin
-        distance[k] = DistWidth'(zr) - DistWidth'(param_i.mult[2*k-31]);
+        distance[k] = DistWidth'(res_i) - DistWidth'(param_i.mult[2*k-31]);
       end else begin
-        distance[k] = DistWidth'(zr) + DistWidth'(param_i.mult[31-2*k]);
+        distance[k] = DistWidth'(res_i) + DistWidth'(param_i.mult[31-2*k]);
       end
     end
   end
 
+  // distances of s0 - 4, s0 - 2, s0, s0 + 2 and s0 + 4, with their existence
+  dist_t near[Reach];
+  logic [Reach-1:0] near_exists;
+
+  always_comb begin
+    for (int n = 0; n < int'(Reach); n++) begin
+      int grid;
+      int sym;
+      grid = int'(grid0) + n - 2;
+      sym = int'(sym0) + n - 2;
+      near_exists[n] = sym >= 0 && sym < int'(param_i.pam);
+      near[n] = (grid >= 0 && grid < int'(GridSize)) ? distance[grid] : '0;
+    end
+  end
+
   logic f1_valid_q;
-  logic signed [DistWidth-1:0] d0_q;
-  logic signed [DistWidth-1:0] dup_q;
-  logic signed [DistWidth-1:0] ddown_q;
-  logic up_exists_q;
-  logic down_exists_q;
+  dist_t near_q[Reach];
+  logic [Reach-1:0] near_exists_q;
   hx_sym_t sym0_q;
   hx_ped_t ped_f1_q;
   logic [5:0] pam_f1_q;
   hx_rr_t rnext_f1_q;
-  logic [DiffWidth-1:0] step_f1_q;
+  logic [StepWidth-1:0] step_f1_q;
 
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -105,11 +114,8 @@ module hx_lvl_fc
 
   always_ff @(posedge clk) begin
     if (valid_i) begin
-      d0_q          <= distance[grid0];
-      dup_q         <= (grid0 == 5'd31) ? '0 : distance[grid0+5'd1];
-      ddown_q       <= (grid0 == 5'd0) ? '0 : distance[grid0-5'd1];
-      up_exists_q   <= 6'(sym0) < param_i.pam - 6'd1;
-      down_exists_q <= sym0 != '0;
+      near_q        <= near;
+      near_exists_q <= near_exists;
       sym0_q        <= sym0;
       ped_f1_q      <= ped_i;
       pam_f1_q      <= param_i.pam;
@@ -119,101 +125,98 @@ module hx_lvl_fc
   end
 
   // SQUARES
-  function automatic logic [SqWidth:0] square(input logic signed [DistWidth-1:0] dist_in);
+  // Each square carries the rounding bias 2^7, which the multiplier adds for free.
+  typedef struct packed {
+    logic big;  // |d| of 2^16 or more
+    logic [SqWidth-1:0] square;
+  } square_t;
+
+  function automatic square_t square_of(input dist_t dist_in);
+    square_t result;
     logic [DistWidth-1:0] magnitude;
     magnitude = dist_in[DistWidth-1] ? DistWidth'(-dist_in) : DistWidth'(dist_in);
-    if (magnitude >= DistWidth'(2 ** SquareIn)) begin
-      return {1'b1, SqWidth'(0)};
-    end
-    return {1'b0, SqWidth'(magnitude[SquareIn-1:0] * magnitude[SquareIn-1:0])};
+    result.big = magnitude >= DistWidth'(2 ** SquareIn);
+    result.square = SqWidth'(magnitude[SquareIn-1:0] * magnitude[SquareIn-1:0]) + SqWidth'(128);
+    return result;
   endfunction
 
   logic signed [SymWidth+1:0] value0;
   assign value0 = (SymWidth + 2)'({sym0_q, 1'b0}) - (SymWidth + 2)'(pam_f1_q - 6'd1);
 
-  logic [SqWidth:0] inc0_q;  // {saturated, square}
-  logic [SqWidth:0] incup_q;
-  logic [SqWidth:0] incdown_q;
+  square_t square_q[Reach];
   hx_next_t prod0_q;
-  logic up_exists_f2_q;
-  logic down_exists_f2_q;
+  logic [Reach-1:0] exists_f2_q;
   hx_sym_t sym0_f2_q;
   hx_ped_t ped_f2_q;
-  logic [5:0] pam_f2_q;
   hx_rr_t rnext_f2_q;
-  logic [DiffWidth-1:0] step_f2_q;
+  logic [StepWidth-1:0] step_f2_q;
 
   always_ff @(posedge clk) begin
     if (f1_valid_q) begin
-      inc0_q           <= square(d0_q);
-      incup_q          <= square(dup_q);
-      incdown_q        <= square(ddown_q);
-      prod0_q          <= NextWidth'(rnext_f1_q * value0);
-      up_exists_f2_q   <= up_exists_q;
-      down_exists_f2_q <= down_exists_q;
-      sym0_f2_q        <= sym0_q;
-      ped_f2_q         <= ped_f1_q;
-      pam_f2_q         <= pam_f1_q;
-      rnext_f2_q       <= rnext_f1_q;
-      step_f2_q        <= step_f1_q;
+      for (int n = 0; n < int'(Reach); n++) begin
+        square_q[n] <= square_of(near_q[n]);
+      end
+      prod0_q     <= NextWidth'(rnext_f1_q * value0);
+      exists_f2_q <= near_exists_q;
+      sym0_f2_q   <= sym0_q;
+      ped_f2_q    <= ped_f1_q;
+      rnext_f2_q  <= rnext_f1_q;
+      step_f2_q   <= step_f1_q;
     end
   end
 
   // SLOT START VALUES
-  // The first child's square is only subtracted, its saturation flag is handled by the caller.
-  // verilator lint_off UNUSEDSIGNAL
-  function automatic hx_side_t side_head(input logic exists, input logic [SqWidth:0] inc,
-                                         input logic [SqWidth:0] inc0, input hx_ped_t ped,
-                                         input logic [DiffWidth-1:0] step, input hx_sym_t sym,
-                                         input hx_next_t next);
+  // side head at offset n from the first child, with the square step to the one beyond it
+  function automatic hx_side_t side_at(input logic [2:0] n, input logic [2:0] inner,
+                                       input hx_next_t next);
     hx_side_t side;
-    logic [PedWidth:0] sum_wide;
-    sum_wide = {1'b0, ped} + {1'b0, inc[SqWidth-1:0]};
-    side.exists = exists;
-    side.big = inc[SqWidth] || (sum_wide >= (PedWidth + 1)'(PedMax));
-    side.sum = side.big ? PedMax : sum_wide[PedWidth-1:0];
-    side.diff = side.big ? '0 : DiffWidth'(inc[SqWidth-1:0]) - DiffWidth'(inc0[SqWidth-1:0]) + step;
-    side.sym = sym;
+    side.exists = exists_f2_q[n];
+    side.big = square_q[n].big;
+    side.square = square_q[n].square;
+    side.ped = child_ped(ped_f2_q, square_q[n].big, {1'b0, square_q[n].square});
+    side.diff = square_q[n].big ? '0
+              : DiffWidth'(square_q[n].square) - DiffWidth'(square_q[inner].square)
+                + DiffWidth'(step_f2_q);
+    side.sym = sym0_f2_q + hx_sym_t'(n) - hx_sym_t'(2);
     side.next = next;
     return side;
   endfunction
-  // verilator lint_on UNUSEDSIGNAL
 
   hx_next_t next0;
   hx_next_t twice_r;
   hx_cand_t cur;
   hx_side_t up_head;
+  hx_side_t up_after;
   hx_side_t down_head;
-  logic [PedWidth:0] ped0_wide;
+  hx_side_t down_after;
 
-  assign next0 = NextWidth'(next_i) - prod0_q;
+  assign next0   = NextWidth'(next_i) - prod0_q;
   assign twice_r = NextWidth'(rnext_f2_q) <<< 1;
-  assign ped0_wide = {1'b0, ped_f2_q} + {1'b0, inc0_q[SqWidth-1:0]};
 
   always_comb begin
     cur.valid = 1'b1;
-    cur.ped = (inc0_q[SqWidth] || ped0_wide >= (PedWidth + 1)'(PedMax)) ? PedMax
-            : ped0_wide[PedWidth-1:0];
+    cur.ped = child_ped(ped_f2_q, square_q[2].big, {1'b0, square_q[2].square});
     cur.sym = sym0_f2_q;
     cur.next = next0;
-    up_head = side_head(up_exists_f2_q, incup_q, inc0_q, ped_f2_q, step_f2_q, sym0_f2_q + 1'b1,
-                        next0 - twice_r);
-    down_head = side_head(down_exists_f2_q, incdown_q, inc0_q, ped_f2_q, step_f2_q,
-                          sym0_f2_q - 1'b1, next0 + twice_r);
+    up_head = side_at(3, 2, next0 - twice_r);
+    up_after = side_at(4, 3, next0 - (twice_r <<< 1));
+    down_head = side_at(1, 2, next0 + twice_r);
+    down_after = side_at(0, 1, next0 + (twice_r <<< 1));
   end
 
   // the lookahead contender comes from the better side, which then steps on
   always_comb begin
+    load_o.base = ped_f2_q;
     load_o.cur  = cur;
     load_o.up   = up_head;
     load_o.down = down_head;
     if (pick_up(up_head, down_head)) begin
       load_o.nxt = side_cand(up_head);
-      load_o.up  = side_step(up_head, 1'b1, step_f2_q, rnext_f2_q, pam_f2_q);
+      load_o.up  = up_after;
     end else begin
       load_o.nxt = side_cand(down_head);
       if (down_head.exists) begin
-        load_o.down = side_step(down_head, 1'b0, step_f2_q, rnext_f2_q, pam_f2_q);
+        load_o.down = down_after;
       end
     end
   end

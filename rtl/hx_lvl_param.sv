@@ -98,7 +98,6 @@ module hx_lvl_param
   hx_cplx_r_t [MaxStreams-1:0] col_off;  // the top entry is never above the diagonal
   logic [3:0] level;
   hx_rr_t [MaxLevels-1:1] rcol;
-  logic signed [RWidth:0] diag_round;
   logic [RrWidth-1:0] rr;
 
   assign col_diag = col_payload_q[RWidth-1:0];
@@ -126,8 +125,7 @@ module hx_lvl_param
     end
   end
 
-  assign diag_round = (RWidth + 1)'(col_diag) + (RWidth + 1)'(8);
-  assign rr = diag_round[RWidth] ? '0 : diag_round[RrWidth+3:4];
+  assign rr = col_diag[RWidth-1] ? '0 : col_diag[RrWidth-1:0];
 
   logic scale_valid_q;
   hx_slot_t scale_slot_q;
@@ -175,7 +173,7 @@ module hx_lvl_param
     end
     if (scale_valid_q) begin
       slot_q[scale_slot_q].rr    <= rr_q;
-      slot_q[scale_slot_q].step  <= DiffWidth'({rr_square, 3'b000});
+      slot_q[scale_slot_q].step  <= StepWidth'({rr_square, 3'b000});
       slot_q[scale_slot_q].rnext <= rcol_q[1];
       slot_q[scale_slot_q].rcol  <= rcol_q;
       for (int unsigned k = 1; k <= MaxMult; k++) begin

@@ -8,12 +8,14 @@ package hx_lvl_pkg;
   localparam int unsigned CountWidth = $clog2(MaxK + 1);  // 0 to 16 records
   localparam int unsigned BankAddrWidth = SlotIdxWidth + 1;
   localparam int unsigned MaxMult = 31;  // largest odd symbol value
-  localparam int unsigned RoundWidth = 17;  // rounded residual, 7 fraction bits
-  localparam int unsigned RrWidth = 14;  // rounded diagonal, 7 fraction bits
-  localparam int unsigned MultWidth = 18;  // rr times 1 to 31
-  localparam int unsigned DistWidth = 20;  // zr - rr * s
-  localparam int unsigned SqWidth = 24;  // squared distance below 2^24
-  localparam int unsigned DiffWidth = 31;  // first difference of a side
+  localparam int unsigned RrWidth = RWidth - 1;  // diagonal, negative values cut to zero
+  localparam int unsigned MultWidth = RrWidth + 5;  // rr times 1 to 31
+  localparam int unsigned DistWidth = MultWidth + 2;  // z - rr * s
+  localparam int unsigned SquareIn = 16;  // |d| below 2^16 keeps the increment below 2^24
+  localparam int unsigned SqWidth = 2 * SquareIn + 1;  // d^2 + 2^7, units of 2^-22
+  localparam int unsigned StepWidth = 2 * RrWidth + 3;  // 8 rr^2
+  localparam int unsigned DiffWidth = StepWidth + 1;  // first difference of a side's square
+  localparam logic [SqWidth:0] SqBig = (SqWidth + 1)'(2 ** 32 + 128);  // d^2 = 2^32, biased
   localparam int unsigned NextWidth = 25;  // unsaturated next-level residual
   localparam int unsigned RealRWidth = RWidth + 1;  // real R entry, -Im included
   localparam int unsigned FreeWidth = 3;  // bank-free count, 7 also unknown
@@ -38,9 +40,9 @@ package hx_lvl_pkg;
     logic first;  // member's root level
     logic [3:0] base;  // member's first engine position
     logic [5:0] pam;  // PAM size P
-    logic [RrWidth-1:0] rr;  // rounded R(j,j)
+    logic [RrWidth-1:0] rr;  // R(j,j), zero when negative
     logic [MaxMult:1][MultWidth-1:0] mult;  // rr * k
-    logic [DiffWidth-1:0] step;  // 8 rr^2
+    logic [StepWidth-1:0] step;  // 8 rr^2
     hx_rr_t rnext;  // R(j-1,j)
     hx_rr_t [MaxLevels-1:1] rcol;  // R(j-d,j) for d = 1 .. j, zero beyond
     hx_kpol_e k_policy;
@@ -90,15 +92,17 @@ package hx_lvl_pkg;
 
   typedef struct packed {
     logic exists;
-    logic big;  // PED has reached saturation
-    hx_ped_t sum;  // parent PED plus squared distance
-    logic [DiffWidth-1:0] diff;  // increment to the following symbol
+    logic big;  // |d| has reached 2^16, the increment is saturated
+    hx_ped_t ped;
+    logic [SqWidth-1:0] square;  // d^2 + 2^7 of the head, while not big
+    logic [DiffWidth-1:0] diff;  // the square's step to the following symbol
     hx_sym_t sym;
     hx_next_t next;
   } hx_side_t;
 
   // everything a loaded parent slot starts with
   typedef struct packed {
+    hx_ped_t  base;  // the parent's PED
     hx_cand_t cur;
     hx_cand_t nxt;
     hx_side_t up;
@@ -109,7 +113,18 @@ package hx_lvl_pkg;
   // Helpers take whole contenders and sides and read only the fields they need.
   // verilator lint_off UNUSEDSIGNAL
   function automatic hx_ped_t side_ped(input hx_side_t side);
-    return side.big ? PedMax : side.sum;
+    return side.ped;
+  endfunction
+
+  // parent PED plus the rounded increment of a biased square, saturated
+  function automatic hx_ped_t child_ped(input hx_ped_t base, input logic big,
+                                        input logic [SqWidth:0] square);
+    logic [PedWidth:0] sum;
+    sum = {1'b0, base} + (PedWidth + 1)'(square >> 8);
+    if (big || square >= SqBig || sum >= (PedWidth + 1)'(PedMax)) begin
+      return PedMax;
+    end
+    return sum[PedWidth-1:0];
   endfunction
 
   function automatic hx_cand_t side_cand(input hx_side_t side);
@@ -127,21 +142,22 @@ package hx_lvl_pkg;
   endfunction
 
   // one step outward along a side
-  function automatic hx_side_t side_step(input hx_side_t side, input logic up,
-                                         input logic [DiffWidth-1:0] step, input hx_rr_t rnext,
+  function automatic hx_side_t side_step(input hx_side_t side, input logic up, input hx_ped_t base,
+                                         input logic [StepWidth-1:0] step, input hx_rr_t rnext,
                                          input logic [5:0] pam);
     hx_side_t next;
-    logic [DiffWidth:0] sum_wide;
+    logic [DiffWidth:0] square_wide;
     logic [DiffWidth:0] diff_wide;
     hx_next_t twice_r;
 
-    sum_wide  = {{(DiffWidth + 1 - PedWidth) {1'b0}}, side.sum} + {1'b0, side.diff};
-    diff_wide = {1'b0, side.diff} + {1'b0, step};
-    twice_r   = NextWidth'(rnext) <<< 1;
+    square_wide = (DiffWidth + 1)'(side.square) + (DiffWidth + 1)'(side.diff);
+    diff_wide   = (DiffWidth + 1)'(side.diff) + (DiffWidth + 1)'(step);
+    twice_r     = NextWidth'(rnext) <<< 1;
 
-    next.big  = side.big || (sum_wide >= (DiffWidth + 1)'(PedMax));
-    next.sum  = next.big ? PedMax : sum_wide[PedWidth-1:0];
-    next.diff = diff_wide[DiffWidth] ? '1 : diff_wide[DiffWidth-1:0];
+    next.big    = side.big || (square_wide >= (DiffWidth + 1)'(SqBig));
+    next.square = square_wide[SqWidth-1:0];
+    next.ped    = child_ped(base, next.big, square_wide[SqWidth:0]);
+    next.diff   = diff_wide[DiffWidth] ? '1 : diff_wide[DiffWidth-1:0];
     if (up) begin
       next.sym = side.sym + 1'b1;
       next.exists = side.exists && ({1'b0, side.sym} + 6'd1 < pam);
