@@ -68,7 +68,7 @@ struct Slot {
 int32_t r_value(Style style, bool diag) {
   switch (style) {
     case Style::kCoarse: return 16 * (diag ? rand_int(1, 24) : rand_int(-12, 12));
-    case Style::kTiny: return diag ? rand_int(0, 9) : rand_int(-40, 40);
+    case Style::kTiny: return diag ? (chance(0.5) ? 0 : rand_int(1, 9)) : rand_int(-40, 40);
     case Style::kHuge: return diag ? rand_int(60000, 131071) : rand_int(-131072, 131071);
     default: return diag ? rand_int(1000, 14000) : rand_int(-6000, 6000);
   }

@@ -12,11 +12,6 @@ constexpr int64_t kPedMax = (1 << 24) - 1;
 constexpr int64_t kResMax = (1 << 19) - 1;
 constexpr int64_t kResMin = -(1 << 19);
 
-int64_t floor_shift4(int64_t value) {
-  // arithmetic shift, floor for negative values
-  return value >= 0 ? value / 16 : -((-value + 15) / 16);
-}
-
 int64_t sat_res(int64_t value) { return std::clamp(value, kResMin, kResMax); }
 
 int clamp_k(int k) { return k == 0 ? 1 : std::min(k, 16); }
@@ -109,22 +104,23 @@ std::vector<hx::Record> engine(int position, const hx::SlotDesc& desc,
   }
   const int kin = static_cast<int>(parents.size());
   const int pam = hx::pam_size(desc.mod_det[j / 2]);
-  const int64_t rr = std::max<int64_t>(0, floor_shift4(int64_t{columns.r[j][j]} + 8));
+  const int64_t rr = std::max<int64_t>(0, columns.r[j][j]);
 
   // children in zigzag order per parent
   std::vector<Child> all;
   std::vector<Child> firsts;
   for (int slot = 0; slot < kin; ++slot) {
-    const int64_t zr = floor_shift4(int64_t{parents[slot].rec->res[position]} + 8);
+    const int64_t z = parents[slot].rec->res[position];
     int u0 = 0;
     for (int k = 0; k <= pam - 2; ++k) {
-      if (zr > rr * (2 * k - pam + 2)) {
+      if (z > rr * (2 * k - pam + 2)) {
         ++u0;
       }
     }
+    // distance in units of 2^-11, increment rounded half up to 2^-14
     auto ped_of = [&](int u) {
-      const int64_t d = zr - rr * (2 * u - (pam - 1));
-      const int64_t inc = std::llabs(d) < 4096 ? d * d : kPedMax;
+      const int64_t d = z - rr * (2 * u - (pam - 1));
+      const int64_t inc = std::llabs(d) < (1 << 16) ? std::min((d * d + 128) >> 8, kPedMax) : kPedMax;
       return std::min(parents[slot].ped + inc, kPedMax);
     };
     std::vector<int> order{u0};
