@@ -270,10 +270,13 @@ Engines
 
 The first-child pipeline slices every live parent in one cycle against the
 P - 1 midpoints and, in parallel, subtracts every odd multiple of rr, so the
-slicer's count selects d(s0), d(s0+2) and d(s0-2) from the subtractor bank.
-The multiples of rr are kept per slot. The next stage squares the three
-distances in 16 bits and the third adds the parent PED and loads the slot's
-first child, its two side heads and its row of the comparison matrix.
+slicer's count selects d(s0) and d(s0 ± 2), d(s0 ± 4) from the subtractor
+bank. The multiples of rr are kept per slot. The next stage squares the five
+distances in 16 bits, each with the rounding bias 2^7 added in the
+multiplier. The third adds the parent PED and loads the slot's first child,
+its two side heads and its row of the comparison matrix. The squares of
+s0 ± 4 let the side that gives the lookahead contender step on in the same
+cycle without a second addition of squares.
 
 Each slot holds a current contender and the next one, so one slot can win in
 consecutive cycles. Each side holds its head's PED, symbol, next-level
@@ -286,9 +289,10 @@ in units of 2^-22, where g is +1 up and -1 down, and the first differences
 start at D(s0+2) - D(s0) + 8 rr^2 and D(s0-2) - D(s0) + 8 rr^2. The
 increment is taken from D by the rounding shift above, so it needs no
 multiplier. A side whose D reaches 2^32 stays saturated, because |d| never
-falls along a side. The
-next-level residual steps by -2 R(j-1,j) g, kept unsaturated in 24 bits and
-clipped when the record leaves.
+falls along a side. Each side also keeps its head's PED, which a step forms
+from the slot's parent PED and the new square. The next-level residual steps
+by -2 R(j-1,j) g, kept unsaturated in 25 bits and clipped when the record
+leaves.
 
 The minimum finder is a K x K matrix of registered comparisons. A slot wins
 when it is below every other slot, and only the winner's row and column are
