@@ -384,9 +384,11 @@ must leave as 1.2 and then 3.0.
 
 The chain testbench was also built with the simulator, and its random run and
 the 8x8 contract run pass there as well. Synthesis of one engine (position 8)
-at the slow corner with a 2,500 ps clock gave 128,022 cells, of them 40,259
-registers, and 19,562 µm², and met the clock by an estimate of the layout with
-5 ps to spare. The two register files of the engine were built from flops in
+at the slow corner with a 2,500 ps clock, and 1,000 ps of input and output
+delay on every port, gave 143,645 cells, of them 43,335 registers, and
+21,720 µm², and met the clock by an estimate of the layout with 46 ps to
+spare. Its latest path runs from the bundle's slot at the input through the
+slot table to the slicer. The two register files of the engine were built from flops in
 that run.
 
 The engines assert that survivors leave in PED order, that a PED never falls
