@@ -72,9 +72,13 @@ module hx_lvl_out
 
 
   // DEEPER RESIDUALS
+  // The products are formed in the cycle after the win and subtracted with
+  // saturation in the next, one multiply or one add a stage.
   logic signed [SymWidth+1:0] out_value;
-  hx_next_t [MaxLevels-1:0] update_d;
-  hx_next_t [MaxLevels-1:0] update_q;
+  hx_resv_t base_d;
+  hx_next_t [MaxLevels-1:0] product_d;
+  hx_resv_t base_q;
+  hx_next_t [MaxLevels-1:0] product_q;
   logic update_valid_q;
   hx_resv_t res_q;
 
@@ -82,15 +86,11 @@ module hx_lvl_out
 
   always_comb begin
     for (int p = 0; p < int'(MaxLevels); p++) begin
-      update_d[p] = '0;
-      if (ctl_i.through) begin
-        update_d[p] = NextWidth'(parent_i.res[p]);
-      end else if (ctl_i.live) begin
-        update_d[p] = NextWidth'(parent_i.res[p]);
-        if (p > int'(Position) && p - int'(Position) <= int'(param_i.level)) begin
-          update_d[p] = NextWidth'(parent_i.res[p])
-                        - NextWidth'(param_i.rcol[p-int'(Position)] * out_value);
-        end
+      base_d[p]    = (ctl_i.through || ctl_i.live) ? parent_i.res[p] : '0;
+      product_d[p] = '0;
+      if (!ctl_i.through && ctl_i.live && p > int'(Position)
+          && p - int'(Position) <= int'(param_i.level)) begin
+        product_d[p] = NextWidth'(param_i.rcol[p-int'(Position)] * out_value);
       end
     end
   end
@@ -105,11 +105,12 @@ module hx_lvl_out
 
   always_ff @(posedge clk) begin
     if (ctl_i.valid) begin
-      update_q <= update_d;
+      base_q    <= base_d;
+      product_q <= product_d;
     end
     if (update_valid_q) begin
       for (int p = 0; p < int'(MaxLevels); p++) begin
-        res_q[p] <= sat_res(update_q[p]);
+        res_q[p] <= sat_res(NextWidth'(base_q[p]) - product_q[p]);
       end
     end
   end
