@@ -69,15 +69,8 @@ than that mean, because the two shapes overlap, so that pair bounds nothing.
 
 Each failing test is listed with its reason in `dv/tests/known_issues.txt`.
 
-- Noise-free vectors at 1024-QAM and at some five- to eight-stream shapes
-  give LLR signs that differ from the bits sent (test noise_free), in the
-  model and the RTL alike.
-- At SNR from −10 to 0 dB some LLRs of the RTL are 0 where the model gives
-  the clip value (test low_snr).
 - The visited-node, K-sum and K-decision counters of the RTL differ from the
   model after traffic (test regs_traffic).
-- The model's own noise-free check and its comparison with exhaustive ML on
-  2x2 16-QAM at 14 dB fail (make model-check).
 - Synthesis misses the 2.5 ns clock by 446 ps at the slow corner, on a path
   from a level engine's emit bank to the tree's statistics output, and a third
   of the gates are the level engines' register files built from flops.
