@@ -382,6 +382,12 @@ check the 199-cycle latency and the 10-cycle bundle interval at 8x8 and with
 of parents at PED 1.0 and 1.1 whose first children come to 3.0 and 1.2, which
 must leave as 1.2 and then 3.0.
 
+A line-coverage build of the chain, run on the three random seeds, one reset
+run and the 4x4 contract run, reached every line of the tree's RTL in at
+least one engine. Counted per engine instance, 496 of 530 lines (93%) were
+reached in every instance that has them; the rest are pass-through and
+member-restart lines at positions that a seed never drives that way.
+
 The chain testbench was also built with the simulator, and its random run and
 the 8x8 contract run pass there as well. Synthesis of one engine (position 8)
 at the slow corner with a 2,500 ps clock, and 1,000 ps of input and output
