@@ -385,8 +385,10 @@ must leave as 1.2 and then 3.0.
 A line-coverage build of the chain, run on the three random seeds, one reset
 run and the 4x4 contract run, reached every line of the tree's RTL in at
 least one engine. Counted per engine instance, 496 of 530 lines (93%) were
-reached in every instance that has them; the rest are pass-through and
-member-restart lines at positions that a seed never drives that way.
+reached in every instance that has them. The rest are lines that some
+positions never use (pass-through, member restart, bundles of more than one
+record at the first engine) and the bank's idle branch, which its gated clock
+never reaches.
 
 The chain testbench was also built with the simulator, and its random run and
 the 8x8 contract run pass there as well. Synthesis of one engine (position 8)
