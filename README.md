@@ -56,9 +56,9 @@ updated this table. Every figure comes from port activity.
 | bubble cycles per switch between two sets (8x8, 4x4, 2x2, 1x2) | ≤ 16 | 2.0 at most | `make perf` (perf_t4_switch) |
 | model BER against double-precision K-best | within 0.5 dB at 10^-2 | not yet measured | `make ber` |
 | κ within a factor of two of the SVD value | 95% of 10,000 channels | not yet measured | `make kappa` |
-| cells after synthesis, ASAP7 RVT slow corner | | 2,306,005 (522,515 registers) | `make synth` |
-| cell area after synthesis | | 335,949 µm² | `make synth` |
-| worst setup slack at 2.5 ns, synthesis estimate | ≥ 0 | −446 ps | `make synth` |
+| cells after synthesis, ASAP7 RVT slow corner | | 2,517,216 (593,486 registers) | `make synth` |
+| cell area after synthesis | | 369,519 µm² | `make synth` |
+| worst setup slack at 2.5 ns, synthesis estimate | ≥ 0 | −150 ps | `make synth` |
 
 The switch figure is the extra time of a run alternating between two sets
 against the mean of runs that stay on each set, per switch. For 8x8 1024-QAM
@@ -71,9 +71,8 @@ Each failing test is listed with its reason in `dv/tests/known_issues.txt`.
 
 - The visited-node, K-sum and K-decision counters of the RTL differ from the
   model after traffic (test regs_traffic).
-- Synthesis misses the 2.5 ns clock by 446 ps at the slow corner, on a path
-  from a level engine's emit bank to the tree's statistics output, and a third
-  of the gates are the level engines' register files built from flops.
+- Synthesis misses the 2.5 ns clock by 150 ps at the slow corner, on a path
+  from the last level engine's output register into the LLR generator.
 - The elaboration check warns of same-edge races on registers of the level
   engines, the LLR generator, the output formatter and the FIFO wrapper
   (log in `build/elab/`), which simulators may order differently.
