@@ -11,7 +11,9 @@ Design
 ------
 
 hx_llr works on the records as they arrive, one a cycle, and never stores a
-list. It has four pipeline stages:
+list. The leaf record and its sideband are registered at the input with no
+logic in front, because the last engine drives them from its output register
+across the whole tree. Four pipeline stages follow:
 
 #. symbol decode: the bit labels of every candidate in the record, placed in
    output order, the per-member bias sum W and the products PED·f;
@@ -203,12 +205,15 @@ Flow and timing
 A bundle holds one of the two bundle buffers from its first record until its
 last vector has been taken. ``leaf_room_o`` is high in a cycle when
 ``out_room_i`` is high and fewer than two bundles hold a buffer, counting a
-bundle whose first record is at the input in that cycle. The last engine
+bundle whose first record is at the input in that cycle and not counting a
+bundle whose last vector is taken in that cycle. The buffer can be offered
+that early because a new bundle writes it no earlier than five cycles after
+its first record. The last engine
 decides to start a bundle one cycle before its first record, so a first
 record may arrive only in a cycle after one with ``leaf_room_o`` high. An
 assertion checks this. No record is ever refused.
 
-The first vector of a bundle is offered in the fourth cycle after the cycle
+The first vector of a bundle is offered in the fifth cycle after the cycle
 of its final record, and the others follow one a cycle while
 ``llr_ready_i`` is high. At K = 10, bundles of 8x8, 4x4 and 2x2 vectors
 every ten cycles pass with no stall. A bundle of eight 1x2 vectors holds its
@@ -265,7 +270,7 @@ metrics, jobs with no delivered vectors, random m_axis backpressure, and
 resets in the middle of traffic followed by traffic in the first cycle. The
 testbench counts the negative hard decisions that a floor at zero would have
 tied, and fails if there are none or if no metric saturated.
-At full rate it checks the four-cycle and two-cycle latencies and that no
+At full rate it checks the five-cycle and two-cycle latencies and that no
 bundle start is refused at 8x8, 4x4 and 2x2. The same harness also passes
 in the simulator.
 Built with Verilator's line coverage, it covered 363 of the 377 lines of

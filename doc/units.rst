@@ -96,8 +96,9 @@ Budgets
 The latency budget at 8x8, K = 10, with the job's context resident and no
 backpressure, is the architecture's: 4 cycles for the front end and raw
 vector buffer, 10 for rotation, 4 from ŷ to the top engine's first survivor,
-K + 3 per further level (195), 9 for the remaining leaves, 4 for the LLR
-generator and 2 for the output formatter, 228 in all against 240.
+K + 3 per further level (195), 9 for the remaining leaves, 5 for the LLR
+generator (one more than the architecture's, for its input register) and 2
+for the output formatter, 229 in all against 240.
 
 ==========================  ===========================================================
 unit                        throughput

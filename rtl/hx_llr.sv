@@ -42,6 +42,15 @@ module hx_llr
   typedef logic [TermWidth-1:0] term_t;
   typedef logic [WeightWidth-1:0] weight_t;
 
+  // leaf record without the residuals
+  typedef struct packed {
+    logic live;
+    hx_sym_t [MaxLevels-1:0] path;
+    hx_ped_t ped;
+    logic [MaxStreams-1:0] pass_live;
+    hx_ped_t [MaxStreams-1:0] pass_ped;
+  } leaf_t;
+
   // bundle fields that travel with the records
   typedef struct packed {
     hx_tag_t tag;
@@ -110,6 +119,41 @@ module hx_llr
     end
   end
 
+  // INPUT REGISTER
+  // The leaf record is registered before any logic because the last engine
+  // drives it straight from its output register across the tree.
+  logic in_valid_q;
+  logic in_first_q;
+  logic in_last_q;
+  leaf_t in_rec_q;
+  // verilator lint_off UNUSEDSIGNAL
+  // the level count is only checked at the input
+  hx_bnd_t in_bnd_q;
+  // verilator lint_on UNUSEDSIGNAL
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_valid_q <= 1'b0;
+      in_first_q <= 1'b0;
+      in_last_q  <= 1'b0;
+    end else begin
+      in_valid_q <= leaf_valid_i;
+      in_first_q <= leaf_valid_i && leaf_first_i;
+      in_last_q  <= leaf_valid_i && leaf_last_i;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (leaf_valid_i) begin
+      in_rec_q.live <= leaf_rec_i.live;
+      in_rec_q.path <= leaf_rec_i.path;
+      in_rec_q.ped <= leaf_rec_i.ped;
+      in_rec_q.pass_live <= leaf_rec_i.pass_live;
+      in_rec_q.pass_ped <= leaf_rec_i.pass_ped;
+      in_bnd_q <= leaf_bnd_i;
+    end
+  end
+
   // SLOT TABLE
   logic [Pairs-1:0][DestWidth-1:0] pair_dest;
   hx_mod_e [Pairs-1:0] pair_mod;
@@ -124,7 +168,7 @@ module hx_llr
       .clk          (clk),
       .rst_ni       (rst_ni),
       .bcast_i      (bcast_i),
-      .rd_slot_i    (leaf_bnd_i.slot),
+      .rd_slot_i    (in_bnd_q.slot),
       .pair_dest_o  (pair_dest),
       .pair_mod_o   (pair_mod),
       .pair_member_o(pair_member),
@@ -174,8 +218,8 @@ module hx_llr
       bits = hx_mod_bits(pair_mod[pair]);
 
       // the odd position of a pair is the I axis, the even one the Q axis
-      label_i = axis_label(leaf_rec_i.path[2*pair+1], bits);
-      label_q = axis_label(leaf_rec_i.path[2*pair], bits);
+      label_i = axis_label(in_rec_q.path[2*pair+1], bits);
+      label_q = axis_label(in_rec_q.path[2*pair], bits);
       block = (10'(label_q) << bits) | 10'(label_i);
       mask = ~(10'h3FF << {bits, 1'b0});
 
@@ -190,8 +234,8 @@ module hx_llr
         end
       end
 
-      term_i = TermTable[pair_mod[pair]][leaf_rec_i.path[2*pair+1]];
-      term_q = TermTable[pair_mod[pair]][leaf_rec_i.path[2*pair]];
+      term_i = TermTable[pair_mod[pair]][in_rec_q.path[2*pair+1]];
+      term_q = TermTable[pair_mod[pair]][in_rec_q.path[2*pair]];
       for (int unsigned member = 0; member < Members; member++) begin
         if (pair_valid[pair] && (32'(pair_member[pair]) == member)) begin
           weight_d[member] = weight_d[member] + weight_t'(term_i) + weight_t'(term_q);
@@ -200,20 +244,20 @@ module hx_llr
     end
 
     for (int unsigned member = 0; member < Members; member++) begin
-      if (member + 1 == 32'(leaf_bnd_i.members)) begin
-        present_d[member] = leaf_rec_i.live;
-        ped = leaf_rec_i.ped;
+      if (member + 1 == 32'(in_bnd_q.members)) begin
+        present_d[member] = in_rec_q.live;
+        ped = in_rec_q.ped;
       end else begin
-        present_d[member] = (member + 1 < 32'(leaf_bnd_i.members)) && leaf_rec_i.pass_live[member];
-        ped = leaf_rec_i.pass_ped[member];
+        present_d[member] = (member + 1 < 32'(in_bnd_q.members)) && in_rec_q.pass_live[member];
+        ped = in_rec_q.pass_ped[member];
       end
       product_d[member] = ProductWidth'(ped) * ProductWidth'(slot_factor);
     end
 
-    meta_d.tag = leaf_bnd_i.tag;
-    meta_d.first_index = leaf_bnd_i.first_index;
-    meta_d.members = leaf_bnd_i.members;
-    meta_d.job_end = leaf_bnd_i.job_end;
+    meta_d.tag = in_bnd_q.tag;
+    meta_d.first_index = in_bnd_q.first_index;
+    meta_d.members = in_bnd_q.members;
+    meta_d.job_end = in_bnd_q.job_end;
     meta_d.vec_bytes = slot_bytes;
     meta_d.clip = slot_clip;
   end
@@ -236,14 +280,14 @@ module hx_llr
       s1_first_q <= 1'b0;
       s1_last_q  <= 1'b0;
     end else begin
-      s1_valid_q <= leaf_valid_i;
-      s1_first_q <= leaf_valid_i && leaf_first_i;
-      s1_last_q  <= leaf_valid_i && leaf_last_i;
+      s1_valid_q <= in_valid_q;
+      s1_first_q <= in_first_q;
+      s1_last_q  <= in_last_q;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (leaf_valid_i) begin
+    if (in_valid_q) begin
       s1_labels_q <= labels_d;
       s1_used_q <= used_d;
       s1_member_plane_q <= member_plane_d;
@@ -489,7 +533,10 @@ module hx_llr
   // ROOM
   // A bundle holds a buffer from its first record to its last vector. The
   // first record at the input is counted too, because the last engine
-  // decides a start one cycle before the record arrives.
+  // decides a start one cycle before the record arrives. A buffer whose last
+  // vector is taken in this cycle is offered at once, which is safe because
+  // a new bundle writes its buffer no earlier than five cycles after its
+  // first record.
   logic [1:0] held_q;
   logic starting;
 
@@ -503,7 +550,8 @@ module hx_llr
     end
   end
 
-  assign leaf_room_o = active_q && out_room_i && ({1'b0, held_q} + 3'(starting) < 3'(Buffers));
+  assign leaf_room_o = active_q && out_room_i &&
+      ({1'b0, held_q} + 3'(starting) < 3'(Buffers) + 3'(emit_release));
 
   // ASSERTIONS
   // The assertions sample rst_ni to disable themselves, which is not a second reset style.
@@ -553,7 +601,7 @@ module hx_llr
 
   a_first_record_full :
   assert property (@(posedge clk) disable iff (!rst_ni)
-      leaf_valid_i && leaf_first_i |-> present_d == Members'((1 << leaf_bnd_i.members) - 1))
+      in_first_q |-> present_d == Members'((1 << in_bnd_q.members) - 1))
   else $error("hx_llr: a member has no candidate in record 0");
 
   a_held_bound :

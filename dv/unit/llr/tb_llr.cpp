@@ -22,7 +22,7 @@ using hx::Words;
 
 constexpr uint64_t kSeed = 20261220;
 constexpr int kMaxReported = 20;
-constexpr int kLlrLatency = 4;
+constexpr int kLlrLatency = 5;
 constexpr int kOutLatency = 2;
 constexpr int kDescLead = 2;  // cycles from a BcDesc beat to the first record of its slot
 constexpr uint64_t kTimeout = 2000000;
@@ -604,7 +604,7 @@ class Bench {
       llr_latency_min = std::min<int>(llr_latency_min, int(latency));
       if (latency < kLlrLatency) fail("vector offered " + std::to_string(latency) + " cycles after the last record");
       if (exact_timing && latency != kLlrLatency) {
-        fail("vector offered " + std::to_string(latency) + " cycles after the last record, expected 4");
+        fail("vector offered " + std::to_string(latency) + " cycles after the last record, expected " + std::to_string(kLlrLatency));
       }
     }
     if (!dut_->llr_ready) return;
