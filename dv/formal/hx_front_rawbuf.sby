@@ -1,0 +1,25 @@
+[tasks]
+prove
+cover
+
+[options]
+prove: mode prove
+cover: mode cover
+cover: depth 24
+
+[engines]
+prove: abc pdr
+cover: smtbmc yices
+
+[script]
+read_slang --ignore-assertions hx_pkg.sv hx_sram_sp.sv hx_rf_1r1w.sv hx_fifo.sv hx_front_rawbuf.sv --top hx_front_rawbuf
+read_slang -DFORMAL hx_pkg.sv hx_front_rawbuf_fv.sv --top hx_front_rawbuf_fv
+prep -top hx_front_rawbuf_fv
+
+[files]
+../../build/formal/raw8/hx_pkg.sv
+../../rtl/hx_lib/hx_sram_sp.sv
+../../rtl/hx_lib/hx_rf_1r1w.sv
+../../rtl/hx_lib/hx_fifo.sv
+../../rtl/hx_front_rawbuf.sv
+hx_front_rawbuf_fv.sv
