@@ -133,18 +133,37 @@ module hx_front
     return (k == '0) || (k > hx_k_t'(MaxK));
   endfunction
 
-  always_comb begin
-    named = sets_i[header_q.set];
-
-    shape_bad = (named.streams == '0) || (named.streams > 4'(MaxField))
-        || (named.antennas < named.streams) || (named.antennas > 4'(MaxField))
-        || k_bad(named.k_fixed) || k_bad(named.k_low) || k_bad(named.k_high) ||
-        k_bad(named.k_gamma_low) || k_bad(named.k_gamma_mid) || k_bad(named.k_gamma_high);
+  // verilator lint_off UNUSEDSIGNAL
+  // the shape check reads only the stream, antenna, modulation and K fields
+  function automatic logic cfg_shape_bad(input hx_cfg_t cfg);
+    logic bad;
+    bad = (cfg.streams == '0) || (cfg.streams > 4'(MaxField))
+        || (cfg.antennas < cfg.streams) || (cfg.antennas > 4'(MaxField))
+        || k_bad(cfg.k_fixed) || k_bad(cfg.k_low) || k_bad(cfg.k_high) || k_bad(cfg.k_gamma_low) ||
+        k_bad(cfg.k_gamma_mid) || k_bad(cfg.k_gamma_high);
     for (int s = 0; s < MaxStreams; s++) begin
-      if ((4'(s) < named.streams) && (named.mod[s] > Mod1024)) begin
-        shape_bad = 1'b1;
+      if ((4'(s) < cfg.streams) && (cfg.mod[s] > Mod1024)) begin
+        bad = 1'b1;
       end
     end
+    return bad;
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  // Every set is checked in parallel and the result is selected by the
+  // header, because the take pulse reaches the commit refusal and pslverr in
+  // the same cycle.
+  logic [NumSets-1:0] set_shape_bad;
+
+  always_comb begin
+    for (int set = 0; set < NumSets; set++) begin
+      set_shape_bad[set] = cfg_shape_bad(sets_i[set]);
+    end
+  end
+
+  always_comb begin
+    named = sets_i[header_q.set];
+    shape_bad = set_shape_bad[header_q.set];
 
     if (!named.enable) begin
       header_status = StDisabled;
