@@ -102,16 +102,37 @@ module hx_regs
     endcase
   end
 
-  // A refused commit also returns pslverr.
+  // SETUP PHASE DECODE
+  // The address, direction and strobes are decoded in the setup phase and
+  // held for the access phase, which takes the decode off the paths from the
+  // APB inputs to prdata and pslverr. APB keeps them stable across the two
+  // phases.
+  waddr_t access_addr_q;
+  logic   access_bad_q;  // slave error whatever the set state
+  logic   access_commit_q;  // a well-formed write to COMMIT
+
   always_comb begin
     if (pwrite) begin
-      error = !strobe_ok || !writable_hit || cfg_rsp_i.refused;
+      error = !strobe_ok || !writable_hit;
     end else begin
       error = !(read_only_hit || writable_hit);
     end
   end
 
-  assign pslverr = access && error;
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      access_addr_q <= '0;
+      access_bad_q <= 1'b0;
+      access_commit_q <= 1'b0;
+    end else if (psel && !access) begin
+      access_addr_q <= word_addr;
+      access_bad_q <= error;
+      access_commit_q <= pwrite && strobe_ok && (word_addr == AddrCommit);
+    end
+  end
+
+  // A refused commit also returns pslverr.
+  assign pslverr = access && (access_bad_q || cfg_rsp_i.refused);
 
   logic write_ok;
   assign write_ok = write && strobe_ok && writable_hit;
@@ -120,7 +141,7 @@ module hx_regs
   always_comb begin
     cfg_req_o = '0;
     cfg_req_o.stg_write = write_ok && staging_hit;
-    cfg_req_o.commit = write_ok && (word_addr == AddrCommit);
+    cfg_req_o.commit = access && access_commit_q;
     cfg_req_o.word = word_addr[2:0];
     cfg_req_o.wdata = pwdata;
     cfg_req_o.rd_set = set_hit;
@@ -324,7 +345,7 @@ module hx_regs
 
   always_comb begin
     read_word = '0;
-    unique case (word_addr)
+    unique case (access_addr_q)
       AddrStatus: begin
         read_word[0] = (in_flight_q != '0);
         read_word[15:8] = in_flight_q;
@@ -374,6 +395,10 @@ module hx_regs
   a_held_word :
   assert property (@(posedge clk) disable iff (!rst_ni) read |-> held_word_q == held_word)
   else $error("hx_regs: held read word changed between setup and access");
+
+  a_setup_decode :
+  assert property (@(posedge clk) disable iff (!rst_ni) access |-> access_addr_q == word_addr)
+  else $error("hx_regs: address changed between setup and access");
 
   a_irq_level :
   assert property (@(posedge clk) disable iff (!rst_ni) irq_o == |(irq_status_q & irq_enable_q))
