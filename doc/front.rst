@@ -155,6 +155,10 @@ returns no error.
 * ID, CTRL, IRQ_ENABLE and the staging and set words are selected in the
   setup phase and held for the access phase, because only an APB write can
   change them. This keeps the set read-back mux off the paddr to prdata path.
+* The word address, the strobe check and the COMMIT decode are also taken in
+  the setup phase, so in the access phase prdata and pslverr depend on the
+  APB inputs only through psel, penable and pwrite and the commit set in
+  pwdata. The other words are still read as they stand in the access phase.
 * STATUS.BUSY is set while any job is in flight, from its header's
   acceptance to its done pulse, and bits 15:8 count those jobs.
 * Reading CNT_NODES_LO or CNT_KSUM_LO copies bits 63:32 of the counter as
