@@ -30,8 +30,8 @@ module hx_ctx_fv
   logic [FillWidth-1:0] fill;
 
   assign ctx_raw = stim[0];
-`ifdef HX_FV_RING
-  // The ring proof runs on accepted jobs only. Rejected jobs would need the count of
+`ifdef HX_FV_ACCEPTED
+  // The inductive proofs run on accepted jobs only. Rejected jobs would need the count of
   // accepted entries in the queue as a further invariant.
   assign reject_raw = 1'b0;
   assign done_raw   = stim[3];
@@ -132,9 +132,14 @@ module hx_ctx_fv
   hx_done_t done;
 
   always_comb begin
-`ifdef HX_FV_RING
+`ifdef HX_FV_ACCEPTED
     done_rejected = 1'b0;
+`ifdef HX_FV_RING
+    // the ring proof lets a job finish at any time after its context arrived
     done_legal = finished_q != arrived_q && !done_ahead;
+`else
+    done_legal = finished_q != arrived_q && !done_ahead && free_seq_q != dispatch_seq_q;
+`endif
 `else
     if (finished_q == arrived_q) begin
       // the job's context may be on offer already, and then its kind is fixed
@@ -306,10 +311,9 @@ module hx_ctx_fv
       ? 32'(u_dut.queue_count) == 32'(seq_t'(arrived_q - finished_q)) && u_dut.ahead_q == '0
       : u_dut.queue_count == '0 && 32'(u_dut.ahead_q) == 32'(done_lead);
 
-`ifdef HX_FV_RING
+`ifdef HX_FV_ACCEPTED
   always_ff @(posedge clk) begin
     if (rst_ni && !init_q) begin
-      assert (ring_ok);
       assert (32'(u_dut.write_ctx_q) == 32'(ring_seq_q[RingIndexWidth:0]));
       assert (32'(u_dut.free_ctx_q) == 32'(free_seq_q[RingIndexWidth:0]));
       assert (queue_matches);
@@ -320,6 +324,85 @@ module hx_ctx_fv
       assert (u_dut.rejected_q == '0 && !ctx_rejected_q);
       assert (u_dut.queue_count == u_dut.ring_count);
       assert (32'(done_lead) <= MaxAhead || done_lead[SeqWidth-1]);
+    end
+  end
+`endif
+
+`ifdef HX_FV_RING
+  always_ff @(posedge clk) begin
+    if (rst_ni && !init_q) begin
+      assert (ring_ok);
+    end
+  end
+`elsif HX_FV_SLOT
+  // SLOT STRENGTHENING
+  logic [RingIndexWidth:0] loads_started;
+  logic [RingIndexWidth:0] slots_open;
+  logic [RingIndexWidth:0] held_open;
+  logic [SlotWidth:0] dispatch_count;
+  logic [NumSlots-1:0] busy_expected;
+  logic [NumSlots-1:0] held_expected;
+  logic [NumSlots-1:0] slot_of_ok;
+  logic [NumSlots-1:0] entry_ok;
+  logic beat_expected;
+
+  logic started_q;  // a load has started since reset
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      started_q <= 1'b0;
+    end else if (u_dut.start) begin
+      started_q <= 1'b1;
+    end
+  end
+
+  assign loads_started = u_dut.load_ctx_q;
+  assign slots_open = loads_started - free_seq_q[RingIndexWidth:0];
+  assign held_open = load_seq_q[RingIndexWidth:0] - free_seq_q[RingIndexWidth:0];
+  assign dispatch_count = (SlotWidth + 1)'(load_seq_q - dispatch_seq_q);
+  assign beat_expected = u_dut.load_busy_q && u_dut.load_step_q >= 5'd3;
+
+  always_comb begin
+    for (int s = 0; s < NumSlots; s++) begin
+      busy_expected[s] = 32'(SlotWidth'(SlotWidth'(s) - u_dut.free_slot_q)) < 32'(slots_open);
+      held_expected[s] = 32'(SlotWidth'(SlotWidth'(s) - SlotWidth'(free_seq_q)))
+          < 32'(held_open);
+      slot_of_ok[s] = slot_of_q[s] == SlotWidth'(s) || !held_expected[s];
+      entry_ok[s] = s >= 32'(dispatch_count)
+          || (u_dut.u_dispatch.mem_q[SlotWidth'(dispatch_seq_q+seq_t'(s))].slot
+              == SlotWidth'(dispatch_seq_q + seq_t'(s))
+          && u_dut.u_dispatch.mem_q[SlotWidth'(dispatch_seq_q+seq_t'(s))].ctx
+              == ring_index_t'(dispatch_seq_q + seq_t'(s)));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst_ni && !init_q) begin
+      assert (slot_ok);
+      assert (!dispatch_take || dispatch_ok);
+      assert (loads_ok);
+      assert (u_dut.load_slot_q == SlotWidth'(loads_started));
+      assert (u_dut.free_slot_q == SlotWidth'(free_seq_q));
+      assert (loads_started == load_seq_q[RingIndexWidth:0] + 7'(u_dut.load_busy_q));
+      assert (!u_dut.load_busy_q || u_dut.load_step_q <= 5'd19);
+      assert (bcast.valid == beat_expected);
+      assert (!bcast.valid || (bcast.slot == u_dut.current_slot_q
+          && bcast.last == (u_dut.load_step_q == 5'd19)));
+      assert (!started_q || (u_dut.current_slot_q == SlotWidth'(loads_started - 1'b1)
+          && u_dut.current_ctx_q == ring_index_t'(loads_started - 1'b1)));
+      assert (32'(slots_open) <= NumSlots);
+      assert (started_q || (loads_started == '0 && !u_dut.load_busy_q));
+      assert (u_dut.slot_busy_q == busy_expected);
+      assert (slot_held_q == held_expected);
+      assert (slot_of_ok == '1);
+      assert (u_dut.u_dispatch.count_q == dispatch_count);
+      assert (u_dut.u_dispatch.rd_ptr_q == SlotWidth'(dispatch_seq_q));
+      assert (u_dut.u_dispatch.wr_ptr_q == SlotWidth'(load_seq_q));
+      assert (seq_t'(dispatch_seq_q - free_seq_q) <= seq_t'(load_seq_q - free_seq_q));
+      assert (entry_ok == '1);
+      assert (u_dut.load_ptr_q - u_dut.head_q == slots_open);
+      assert (u_dut.load_ctx_q - u_dut.free_ctx_q == slots_open);
+      assert (32'(slots_open) <= 32'(u_dut.ring_count));
     end
   end
 `else

@@ -1,0 +1,173 @@
+Formal proofs
+=============
+
+Four units carry proofs of the properties that random simulation reaches
+least often: ordering, single ownership of a resource, nothing lost or
+duplicated, and progress within a stated number of cycles. Each proof runs in
+SymbiYosys on a harness in ``dv/formal/`` that instantiates the unit unchanged,
+drives its inputs from one free stimulus word and turns that word into legal
+traffic by construction, so the only assumption is that reset is held in the
+first cycle. A free choice that must stay fixed for a run (a watched entry, a
+job pattern) is sampled from the stimulus while reset is held.
+
+Yosys reads SystemVerilog through ``read_slang``, which accepts immediate
+assertions and a clocked assertion of one expression only. Where a unit keeps
+concurrent assertions with implication outside ``ifndef SYNTHESIS``
+(``hx_cfg``, ``hx_front_rawbuf``, ``hx_out``), the unit is read with
+``--ignore-assertions`` and the harness is read on its own, so the harness sees
+only the unit's ports. ``hx_ctx`` guards its assertions, so it is read
+together with its harness, which then also refers to the store's pointers.
+
+Every harness also holds the same properties as concurrent SVA under
+``ifndef FORMAL``. ``dv/formal/hx_fv_tb.sv`` runs each harness in Verilator
+with ``--assert`` for 20,000 cycles of random stimulus, with one reset in
+mid-traffic, at the units' full sizes.
+
+Running
+-------
+
+The top Makefile includes ``dv/formal/formal.mk``, which provides:
+
+============  ==============================================================
+Target        Action
+============  ==============================================================
+formal        every ``.sby`` file, all tasks; fails on any result but PASS,
+              an undecided or timed-out task included
+formal-<u>    one unit, for example ``make formal-hx_out``
+formal-sim    the four harnesses in the simulator with their SVA
+============  ==============================================================
+
+Logs go to ``build/formal/<unit>.log`` and the work folders beside them. The
+proofs run several tasks of one file in parallel, and ``make -j2 formal``
+runs two files at once.
+
+Results
+-------
+
+Run times are wall-clock from one ``make -j2 formal`` on a 2-core machine,
+which took 2 minutes 50 seconds in all.
+
+======================  =====  ============  =========  =====  ======
+File                    Task   Engine        Depth      Time   Result
+======================  =====  ============  =========  =====  ======
+hx_cfg                  prove  abc pdr       unbounded  25 s   PASS
+hx_front_rawbuf         prove  abc pdr       unbounded  7 s    PASS
+hx_front_rawbuf_order   bmc    abc bmc3      16         13 s   PASS
+hx_out                  prove  abc pdr       unbounded  146 s  PASS
+hx_ctx                  ring   smtbmc yices  k = 4      6 s    PASS
+hx_ctx                  slot   smtbmc yices  k = 4      25 s   PASS
+hx_ctx                  bmc    abc bmc3      64         38 s   PASS
+======================  =====  ============  =========  =====  ======
+
+Every file but ``hx_front_rawbuf_order`` also has a cover task (smtbmc, 9 s to
+37 s) whose cover points reach a refused commit, a watched vector read after
+the pointers wrap, a blocked write, a status beat after three packets and a
+dispatch in the cycle of a rejected job's done pulse. A proof therefore does not
+pass on an empty set of traces.
+
+Configuration sets
+------------------
+
+``hx_cfg`` is proved at full size (eight sets, 8-bit reference counts). The
+harness keeps its own count per set from the take pulses and the done pulses
+with ``holds_ref``. It releases only sets it holds and keeps at most 255 jobs in
+flight per set.
+
+- A commit is refused exactly when the set it names has a nonzero count or
+  is taken by a header in the same cycle.
+- ``locked`` of every set equals "own count nonzero", so the unit's count
+  never underflows or wraps.
+- A set whose commit is refused is unchanged in the next cycle.
+- A set changes only in the cycle after an accepted commit to it.
+
+Not covered: the value an accepted commit writes (the staging word) and the
+read-back path.
+
+Raw vector buffer
+-----------------
+
+``hx_front_rawbuf`` is proved with ``RawDepth`` = 8 (two banks of four
+entries) behind its four-entry output FIFO, and its order is checked with
+``RawDepth`` = 4. ``formal.mk`` writes copies of ``hx_pkg.sv`` with only that
+value changed into ``build/formal/raw8/`` and ``build/formal/raw4/``. A bank
+conflict needs the output FIFO full and two vectors in the macros, so four
+entries are too few to reach the blocked-write case. One write is picked
+freely and followed to its read.
+
+- No vector is read unless one is stored, and at most ``RawDepth`` + 4 are
+  held (unbounded).
+- A stored vector is offered on ``rd_valid`` within two cycles whenever
+  ``rd_valid`` is low, whatever the writer does, so the read always wins a
+  bank conflict (unbounded).
+- A write that is held off while fewer than ``RawDepth`` vectors are held
+  proceeds in the next cycle, and with the reader ready ``wr_ready`` is never
+  low for more than two cycles in a row (unbounded).
+- The picked write leaves as the read of the same number, with its tag,
+  ``job_end`` and the first and last bit of the macro word intact
+  (bounded, 16 cycles, ``hx_front_rawbuf_order.sby``).
+
+The buffer never looks at the data and routes every bit of a word alike, so
+the compared bits stand for the word. The order property did not converge
+under pdr in five minutes at either depth, so it is bounded. In 16 cycles
+the write pointer of the four-entry buffer wraps and the output FIFO turns
+over. In simulation every vector carries its write number in the tag and the
+first sample, at ``RawDepth`` = 512, and every read is compared.
+
+Output formatter
+----------------
+
+``hx_out`` is proved with a vector FIFO of two entries (``-G VecDepth=2``);
+the simulation uses the default of four. Jobs follow a pattern of four
+delivered counts from 0 to 3, chosen freely, which repeats. Vectors carry
+their job's tag and index and ``job_end`` on the last, packets are 1 to 80
+LLRs long, and every record and vector is held until taken. A job's record is
+offered before any vector of the next job, as the front end pushes it at the
+job's TLAST.
+
+- Every status beat carries the next job's tag, follows exactly the job's
+  delivered number of packets and closes no packet early (unbounded).
+- Every vector packet belongs to the oldest open job, has the next index,
+  and no job gets more packets than it delivered (unbounded).
+- ``done_o.valid`` pulses exactly for accepted status beats, with the job's
+  record (unbounded).
+- While tvalid is high and tready low, the beat is held with tdata, tlast,
+  tkeep and tuser unchanged (unbounded).
+
+Not covered: that every record is eventually sent (no liveness bound), the
+LLR bytes and tkeep of vector beats, and counts above three.
+
+Context store
+-------------
+
+``hx_ctx`` is proved at full size (64 contexts, 64 queue entries, eight
+slots) with ``hx_sram_sp`` replaced by ``dv/formal/hx_sram_sp_cut.sv``, whose
+read data is free. The payload of contexts and broadcasts is therefore not
+checked by the proofs, and neither is the dispatch tag, which comes from the
+SRAM. One ring entry, chosen freely, is watched from the acceptance of the
+context written to it until that job's done pulse. The harness numbers jobs
+in context order and sends done pulses in that order. A rejected job may
+finish before its context arrives (at most 63 such jobs), and an accepted
+job only after its dispatch was taken.
+
+- The watched entry is never written while its job holds it.
+- No broadcast beat is sent to a slot that a loaded, unfinished job holds.
+- The n-th dispatch carries the n-th accepted context's ring index and the
+  slot that context was loaded into, after the load.
+- No more than eight loads are open, and the dispatch FIFO neither overflows
+  nor underflows.
+
+The first property (task ``ring``) and the other three (task ``slot``) are
+proved by k-induction with depth 4. The harness adds strengthening invariants
+for them that tie its counters to the store's pointers, the slot busy bits,
+the loader step and the dispatch FIFO entries. These two tasks run on
+accepted jobs only, because with rejected jobs in the queue the invariants
+would also need the number of accepted entries between head and tail. In the
+``ring`` task an accepted job may also finish before its dispatch, which only
+widens the traffic. The ``bmc`` task checks the last three properties with
+rejected jobs and early done pulses for 64 cycles. That holds about four
+context writes and two loads, so it does not reach slot reuse: a copy of the
+store that starts a load on a busy slot passes it and fails the ``slot`` task.
+
+The simulation run fills the ring to 64 entries and reuses every slot with
+rejected jobs mixed in. It checks all four properties, the dispatch tag, and
+that the queue records each job's kind as sent.
