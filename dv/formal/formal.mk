@@ -9,7 +9,7 @@ SBY ?= sby
 FORMAL_DIR := $(BUILD)/formal
 FORMAL_SRC := dv/formal
 FORMAL_UNITS := hx_cfg hx_front_rawbuf hx_out hx_ctx
-FORMAL_PROOFS := hx_cfg hx_front_rawbuf hx_front_rawbuf_order hx_out hx_ctx
+FORMAL_PROOFS := hx_fifo hx_cfg hx_front_rawbuf hx_front_rawbuf_order hx_out hx_ctx
 FORMAL_SIM_CYCLES ?= 20000
 FORMAL_SIM_SEED ?= 1
 

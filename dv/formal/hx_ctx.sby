@@ -5,6 +5,7 @@ bmc
 cover
 
 [options]
+timeout 600
 ring: mode prove
 ring: depth 4
 slot: mode prove

@@ -3,6 +3,7 @@ prove
 cover
 
 [options]
+timeout 600
 prove: mode prove
 prove: depth 12
 cover: mode cover
