@@ -365,8 +365,7 @@ module hx_ctx_fv
   always_comb begin
     for (int s = 0; s < NumSlots; s++) begin
       busy_expected[s] = 32'(SlotWidth'(SlotWidth'(s) - u_dut.free_slot_q)) < 32'(slots_open);
-      held_expected[s] = 32'(SlotWidth'(SlotWidth'(s) - SlotWidth'(free_seq_q)))
-          < 32'(held_open);
+      held_expected[s] = 32'(SlotWidth'(SlotWidth'(s) - SlotWidth'(free_seq_q))) < 32'(held_open);
       slot_of_ok[s] = slot_of_q[s] == SlotWidth'(s) || !held_expected[s];
       entry_ok[s] = s >= 32'(dispatch_count)
           || (u_dut.u_dispatch.mem_q[SlotWidth'(dispatch_seq_q+seq_t'(s))].slot
