@@ -15,55 +15,63 @@ assertions and a clocked assertion of one expression only. Where a unit keeps
 concurrent assertions with implication outside ``ifndef SYNTHESIS``
 (``hx_cfg``, ``hx_front_rawbuf``, ``hx_out``), the unit is read with
 ``--ignore-assertions`` and the harness is read on its own, so the harness sees
-only the unit's ports. ``hx_ctx`` guards its assertions, so it is read
+only the unit's ports and the unit's own assertions are left to simulation. ``hx_ctx`` guards its assertions, so it is read
 together with its harness, which then also refers to the store's pointers.
 
 Every harness also holds the same properties as concurrent SVA under
-``ifndef FORMAL``. ``dv/formal/hx_fv_tb.sv`` runs each harness in Verilator
+``ifndef FORMAL``, without the strengthening invariants of the induction
+proofs. ``dv/formal/hx_fv_tb.sv`` runs each harness in Verilator
 with ``--assert`` for 20,000 cycles of random stimulus, with one reset in
 mid-traffic, at the units' full sizes.
 
 Running
 -------
 
-The top Makefile includes ``dv/formal/formal.mk``, which provides:
+``dv/formal/formal.mk`` provides these targets to the top Makefile:
 
 ============  ==============================================================
 Target        Action
 ============  ==============================================================
 formal        every ``.sby`` file, all tasks; fails on any result but PASS,
-              an undecided or timed-out task included
+              an undecided task or one past its 600 s timeout included
 formal-<u>    one unit, for example ``make formal-hx_out``
 formal-sim    the four harnesses in the simulator with their SVA
 ============  ==============================================================
 
-Logs go to ``build/formal/<unit>.log`` and the work folders beside them. The
-proofs run several tasks of one file in parallel, and ``make -j2 formal``
-runs two files at once.
+Logs go to ``build/formal/<file>.log`` and the work folders beside them.
+``make -j2 formal`` runs two files at once. ``formal-sim`` took 20 seconds
+with ``-j2``.
 
 Results
 -------
 
 Run times are wall-clock from one ``make -j2 formal`` on a 2-core machine,
-which took 2 minutes 50 seconds in all.
+which took 4 minutes 7 seconds in all. The tasks of one file run in parallel,
+so the times include waiting for a core.
 
 ======================  =====  ============  =========  =====  ======
 File                    Task   Engine        Depth      Time   Result
 ======================  =====  ============  =========  =====  ======
-hx_cfg                  prove  abc pdr       unbounded  25 s   PASS
-hx_front_rawbuf         prove  abc pdr       unbounded  7 s    PASS
-hx_front_rawbuf_order   bmc    abc bmc3      16         13 s   PASS
-hx_out                  prove  abc pdr       unbounded  146 s  PASS
-hx_ctx                  ring   smtbmc yices  k = 4      6 s    PASS
-hx_ctx                  slot   smtbmc yices  k = 4      25 s   PASS
-hx_ctx                  bmc    abc bmc3      64         38 s   PASS
+hx_fifo                 prove  abc pdr       unbounded  10 s   PASS
+hx_cfg                  prove  abc pdr       unbounded  26 s   PASS
+hx_front_rawbuf         prove  abc pdr       unbounded  8 s    PASS
+hx_front_rawbuf_order   bmc    abc bmc3      16         14 s   PASS
+hx_out                  prove  abc pdr       unbounded  235 s  PASS
+hx_ctx                  ring   smtbmc yices  k = 4      5 s    PASS
+hx_ctx                  slot   smtbmc yices  k = 4      35 s   PASS
+hx_ctx                  bmc    abc bmc3      64         59 s   PASS
 ======================  =====  ============  =========  =====  ======
 
-Every file but ``hx_front_rawbuf_order`` also has a cover task (smtbmc, 9 s to
-37 s) whose cover points reach a refused commit, a watched vector read after
-the pointers wrap, a blocked write, a status beat after three packets and a
-dispatch in the cycle of a rejected job's done pulse. A proof therefore does not
-pass on an empty set of traces.
+Every file but ``hx_front_rawbuf_order`` also has a cover task (smtbmc, 8 s to
+86 s) whose cover points reach a full FIFO, a refused commit, a watched vector
+read after the buffer has wrapped, a blocked write, a status beat after three
+packets and a dispatch in the cycle of a rejected job's done pulse. A proof
+therefore does not pass on an empty set of traces.
+
+``hx_fifo.sby`` proves the shared FIFO wrapper (depth 3) returns every word
+once and in order. It has no simulator run of its own, because every unit
+harness of the raw vector buffer, the output formatter and the context store
+runs the FIFO inside its unit.
 
 Configuration sets
 ------------------
