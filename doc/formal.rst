@@ -119,7 +119,10 @@ the compared bits stand for the word. The order property did not converge
 under pdr in five minutes at either depth, so it is bounded. In 16 cycles
 the write pointer of the four-entry buffer wraps and the output FIFO turns
 over. In simulation every vector carries its write number in the tag and the
-first sample, at ``RawDepth`` = 512, and every read is compared.
+first sample, at ``RawDepth`` = 512, and every read is compared. The reader
+stops for the first quarter of every 4,096 cycles there, so the buffer fills
+(516 vectors held at the peak of the 20,000-cycle run) and writes meet a full
+buffer.
 
 Output formatter
 ----------------

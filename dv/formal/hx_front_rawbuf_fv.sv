@@ -27,8 +27,24 @@ module hx_front_rawbuf_fv
   seq_t read_seq_q;
 
   assign write_valid = stim[0];
-  assign read_ready = stim[1] || stim[2];
   assign pick = stim[3];
+`ifdef FORMAL
+  assign read_ready = stim[1] || stim[2];
+`else
+  // In simulation the reader stops for the first quarter of every 4,096 cycles, so that
+  // the buffer fills and writes meet a full buffer.
+  logic [11:0] phase_q;
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      phase_q <= '0;
+    end else begin
+      phase_q <= phase_q + 1'b1;
+    end
+  end
+
+  assign read_ready = (stim[1] || stim[2]) && phase_q[11:10] != '0;
+`endif
 
   always_comb begin
     write_data = stim[4+:$bits(hx_vec_t)];
@@ -200,6 +216,24 @@ module hx_front_rawbuf_fv
   assert property (@(posedge clk) disable iff (!rst_ni)
       !write_ready && 32'(stored) < RawDepth |=> write_ready)
   else $error("hx_front_rawbuf_fv: write blocked past one bank conflict");
+
+  // FILL REACHED
+  int unsigned stored_peak;
+  int unsigned reads;
+
+  always_ff @(posedge clk) begin
+    if (rst_ni) begin
+      if (32'(stored) > stored_peak) begin
+        stored_peak <= 32'(stored);
+      end
+      reads <= reads + 32'(read_accept);
+    end
+  end
+
+  final begin
+    $display("hx_front_rawbuf_fv: %0d vectors read, peak %0d held of %0d + 4", reads, stored_peak,
+             RawDepth);
+  end
   // verilator lint_on SYNCASYNCNET
 `endif
 
