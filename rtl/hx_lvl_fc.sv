@@ -84,14 +84,16 @@ module hx_lvl_fc
   dist_t near[Reach];
   logic [Reach-1:0] near_exists;
 
+  // The grid index is carried two above its value, so that it never goes
+  // negative and its low five bits always address the subtractor bank.
   always_comb begin
     for (int n = 0; n < int'(Reach); n++) begin
-      int grid;
+      logic [5:0] grid_up;
       int sym;
-      grid = int'(grid0) + n - 2;
+      grid_up = {1'b0, grid0} + 6'(n);
       sym = int'(sym0) + n - 2;
       near_exists[n] = sym >= 0 && sym < int'(param_i.pam);
-      near[n] = (grid >= 0 && grid < int'(GridSize)) ? distance[grid] : '0;
+      near[n] = (grid_up >= 6'd2 && grid_up < 6'(GridSize + 2)) ? distance[5'(grid_up-6'd2)] : '0;
     end
   end
 
