@@ -4,7 +4,7 @@ LVL_RTL := rtl/hx_pkg.sv rtl/hx_lib/hx_clkgate.sv rtl/hx_lib/hx_rf_1r1w.sv rtl/h
   rtl/hx_lvl_param.sv rtl/hx_lvl_fc.sv rtl/hx_lvl_bank.sv rtl/hx_lvl_out.sv rtl/hx_kctl.sv rtl/hx_lvl.sv \
   rtl/hx_tree.sv
 LVL_CPP := $(CURDIR)/$(LVL_DIR)/tb_lvl.cpp $(CURDIR)/$(LVL_DIR)/tree_ref.cpp
-LVL_MODEL := $(CURDIR)/$(BUILD)/model/libhx_model.a
+LVL_MODEL := $(CURDIR)/$(MODEL_BUILD)/libhx_model.a
 LVL_CFLAGS := -O2 -std=c++20 -I$(CURDIR)/$(LVL_DIR) -I$(CURDIR)/dv/model
 # The testbench drives the clock-gate latch model, which Verilator reports as a latch.
 LVL_VFLAGS := --cc --exe --build --assert -Wall -Wno-LATCH -O2 -j $(JOBS) $(VLT_WAIVERS) \
@@ -18,13 +18,13 @@ LVL_SEEDS := 1 2 3
 UNIT_TESTS += test-lvl
 
 $(LVL_BUILD)/chain/Vhx_tree: $(LVL_RTL) $(LVL_DIR)/tb_lvl.cpp $(LVL_DIR)/tree_ref.cpp $(LVL_DIR)/tree_ref.h \
-    $(BUILD)/model/libhx_model.a
+    $(MODEL_BUILD)/libhx_model.a
 	@mkdir -p $(@D)
 	$(VERILATOR) $(LVL_VFLAGS) -CFLAGS "$(LVL_CFLAGS)" --Mdir $(@D) --top-module hx_tree \
 	  $(LVL_RTL) $(LVL_CPP) > $(@D)/build.log 2>&1 || { tail -n 40 $(@D)/build.log; exit 1; }
 
 $(LVL_BUILD)/engine%/Vhx_lvl: $(LVL_RTL) $(LVL_DIR)/tb_lvl.cpp $(LVL_DIR)/tree_ref.cpp $(LVL_DIR)/tree_ref.h \
-    $(BUILD)/model/libhx_model.a
+    $(MODEL_BUILD)/libhx_model.a
 	@mkdir -p $(@D)
 	$(VERILATOR) $(LVL_VFLAGS) -CFLAGS "$(LVL_CFLAGS) -DHX_TB_ENGINE -DHX_POSITION=$*" \
 	  -GPosition=$* --Mdir $(@D) --top-module hx_lvl \
