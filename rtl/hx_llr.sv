@@ -121,13 +121,14 @@ module hx_llr
 
   // INPUT REGISTER
   // The leaf record is registered before any logic because the last engine
-  // drives it straight from its output register across the tree.
+  // drives it straight from its output register across the tree. The slot
+  // entry is read in the same cycle and registered beside it.
   logic in_valid_q;
   logic in_first_q;
   logic in_last_q;
   leaf_t in_rec_q;
   // verilator lint_off UNUSEDSIGNAL
-  // the level count is only checked at the input
+  // the slot and the level count are used at the input only
   hx_bnd_t in_bnd_q;
   // verilator lint_on UNUSEDSIGNAL
 
@@ -168,7 +169,8 @@ module hx_llr
       .clk          (clk),
       .rst_ni       (rst_ni),
       .bcast_i      (bcast_i),
-      .rd_slot_i    (in_bnd_q.slot),
+      .rd_en_i      (leaf_valid_i),
+      .rd_slot_i    (leaf_bnd_i.slot),
       .pair_dest_o  (pair_dest),
       .pair_mod_o   (pair_mod),
       .pair_member_o(pair_member),

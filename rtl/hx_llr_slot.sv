@@ -13,6 +13,7 @@ module hx_llr_slot
     // only BcDesc beats and their low payload bits are used
     input  hx_bcast_t                                  bcast_i,
     // verilator lint_on UNUSEDSIGNAL
+    input  logic                                       rd_en_i,
     input  hx_slot_t                                   rd_slot_i,
     output logic      [      Pairs-1:0][DestWidth-1:0] pair_dest_o,    // first output position
     output hx_mod_e   [      Pairs-1:0]                pair_mod_o,
@@ -136,9 +137,17 @@ module hx_llr_slot
     end
   end
 
+  // READ
+  // The entry is registered on the read, in step with the leaf record that
+  // hx_llr registers at its input.
   entry_t entry_rd;
 
-  assign entry_rd = table_q[rd_slot_i];
+  always_ff @(posedge clk) begin
+    if (rd_en_i) begin
+      entry_rd <= table_q[rd_slot_i];
+    end
+  end
+
   assign pair_dest_o = entry_rd.pair_dest;
   assign pair_mod_o = entry_rd.pair_mod;
   assign pair_member_o = entry_rd.pair_member;
