@@ -13,7 +13,8 @@ Design
 hx_llr works on the records as they arrive, one a cycle, and never stores a
 list. The leaf record and its sideband are registered at the input with no
 logic in front, because the last engine drives them from its output register
-across the whole tree. Four pipeline stages follow:
+across the whole tree. The slot's entry (see Slot fields) is read in the same
+cycle and registered beside them. Four pipeline stages follow:
 
 #. symbol decode: the bit labels of every candidate in the record, placed in
    output order, the per-member bias sum W and the products PED·f;
@@ -280,5 +281,5 @@ elaboration and the default arms of two case statements that no legal input
 reaches.
 
 Synthesis of each unit alone at the slow corner, with 150 ps port delays,
-met the 2.5 ns clock by its layout estimate: about 84,700 cells for hx_llr
-(7,920 of them flops) and 8,600 for hx_out.
+met the 2.5 ns clock by its layout estimate: about 88,900 cells for hx_llr
+(8,410 of them flops) and 8,700 for hx_out.
