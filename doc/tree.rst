@@ -261,9 +261,14 @@ At 8x8 with fixed K = 10 the chain takes a root every 10 cycles and the first
 leaf record leaves 199 cycles after its root is taken (4 + 15 x 13). With 4x4
 bundles of two members it delivers two vectors every 10 cycles.
 
-A slot's parameters are ready two cycles after its BcRcol beat (the real
-column is formed in one cycle and the multiples of rr in the next). Rotation
-needs more than that between a slot's last broadcast beat and its first root.
+A slot's parameters are written into the slot table two cycles after its
+BcRcol beat (the real column is formed in one cycle and the multiples of rr in
+the next), so a root of the slot may be taken from the third cycle after the
+slot's last broadcast beat. The context store pushes the job into its dispatch
+FIFO in the cycle of that beat, and rotation then takes the job, pops its first
+vector and forms the root before offering it. In the top-level suite the
+shortest distance from the last beat to the root being taken was 5 cycles.
+``hx_tree`` asserts the rule on every root it takes.
 
 Engines
 -------
@@ -378,9 +383,11 @@ survivors it saw, and fails when one of them is zero. Further runs reset the
 chain and the engines in mid-traffic, check that nothing leaves during or
 after the reset and go on with new slots from the first cycle after it, and
 check the 199-cycle latency and the 10-cycle bundle interval at 8x8 and with
-4x4 bundles at fixed K = 10. The engine at position 15 also gets the SIC case
-of parents at PED 1.0 and 1.1 whose first children come to 3.0 and 1.2, which
-must leave as 1.2 and then 3.0.
+4x4 bundles at fixed K = 10. The chain runs add up ``stat_o`` over the run and
+compare the sums with the totals of the model's ``TreeStats``, and the single
+engines compare their statistics ports with ``tree_ref``. The engine at
+position 15 also gets the SIC case of parents at PED 1.0 and 1.1 whose first
+children come to 3.0 and 1.2, which must leave as 1.2 and then 3.0.
 
 A line-coverage build of the chain, run on the three random seeds, one reset
 run and the 4x4 contract run, reached every line of the tree's RTL in at
@@ -404,4 +411,5 @@ along a path, that live records come first and number K_out, that a bundle
 has max(K_out, Q) records, that emission never stops inside a bundle, that a
 bank is never written while it is full or emitting, and that the first win
 comes three cycles after the last parent when the engine and the next one are
-free.
+free. The tree asserts that a root is never taken for a slot whose parameters
+are not ready (see Timing), which every unit and top-level test checks.

@@ -142,4 +142,37 @@ module hx_tree
   ))
   else $error("hx_tree: root record withdrawn before it was taken");
 
+`ifndef SYNTHESIS
+  // A slot's parameters are written into the engines' slot tables in the
+  // second cycle after its last column beat, so a root may be taken from the
+  // third. Rotation is relied on to keep that distance.
+  logic [NumSlots-1:0] slot_ready_q;
+  logic [1:0] settle_valid_q;
+  hx_slot_t settle_slot_q[2];
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_ready_q   <= '0;
+      settle_valid_q <= '0;
+    end else begin
+      settle_valid_q <= {settle_valid_q[0], bcast_i.valid && bcast_i.last};
+      if (settle_valid_q[1]) begin
+        slot_ready_q[settle_slot_q[1]] <= 1'b1;
+      end
+      if (bcast_i.valid) begin
+        slot_ready_q[bcast_i.slot] <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    settle_slot_q[0] <= bcast_i.slot;
+    settle_slot_q[1] <= settle_slot_q[0];
+  end
+
+  a_root_slot_ready :
+  assert property (@(posedge clk) disable iff (!rst_ni) root_take |-> slot_ready_q[root_bnd_i.slot])
+  else $error("hx_tree: root of slot %0d taken before its parameters are ready", root_bnd_i.slot);
+`endif
+
 endmodule
