@@ -211,6 +211,11 @@ win when the requested K depends on γ (the γ policy, and the min policy with
 ``chan_k`` above 2, both without SIC), and at its first win otherwise.
 Pass-through engines make none.
 
+The counts of a bundle reach ``stat_o`` as its engines decide, so they are
+spread over the time from the root being taken to the final leaf record, and
+are not added when the job is received. A CTRL.CNT_CLR written in that time
+clears the decisions made before it and keeps those made after it.
+
 Timing
 ------
 
