@@ -174,7 +174,9 @@ Configuration sets
 
 There are eight sets. Each job names one, and its fields are copied when the
 header is accepted, so every vector of a job is detected under exactly one
-version of a set. A set is referenced from the acceptance of a header that
+version of a set. A header is accepted in the cycle after its beat is taken on
+s_axis, so a commit that completes in the cycle the header beat is taken lands
+first and the job takes the new version. A set is referenced from the acceptance of a header that
 names it, unless that header is rejected, until the job's status beat has
 been accepted on m_axis.
 
@@ -240,7 +242,11 @@ Register fields are stored as written, and unused bits read as zero. CTRL.IN_EN
 low holds s_axis_tready low from the next header onward, so a packet that has
 started is always completed.
 
-Counters count up and wrap. CTRL.CNT_CLR clears all of them. A visited node is
+Counters count up and wrap. CTRL.CNT_CLR clears all of them. CNT_NODES,
+CNT_KSUM and CNT_KDEC count as the level engines decide, between a bundle's
+rotation and its last leaf, so a clear while jobs are in flight keeps only the
+part of their counts that comes after it. The other counters count at the
+output. A visited node is
 a child PED computed by a level engine, and a K decision is one engine's
 choice of K for one bundle. The error log holds up to eight entries, one for
 every status beat with a code other than OK, pushed when the beat is sent. A
@@ -256,7 +262,8 @@ Requests that meet
 =========================================  =========================================
 case in one cycle                          outcome
 =========================================  =========================================
-COMMIT and a header naming that set        header takes old fields, commit refused
+COMMIT and the acceptance of a header      header takes old fields, commit refused
+naming that set
 COMMIT and the status beat freeing the     commit refused; it sees the reference
 set's last reference                       count before the release
 ERRLOG_POP read and an error log push      read returns the head before the push;
@@ -266,4 +273,6 @@ counter read and its increment             read returns the value before it
 CNT_CLR and an increment                   the counter reads 0 afterwards
 IRQ_STATUS or REFUSED write-1 and a new    the bit stays set
 event on the same bit
+SET_LOCK or STATUS read and the            order free: the value before or after
+acceptance of a header                     the header
 =========================================  =========================================
