@@ -20,10 +20,11 @@ VLT_WAIVERS := dv/lint/verilator.vlt
 SLANG_WAIVERS := dv/lint/slang.flags
 KNOWN_ISSUES := dv/tests/known_issues.txt
 
-# UNIT AND MODEL FRAGMENTS
+# MODEL AND UNIT FRAGMENTS
+# the model comes first because unit fragments name its library in their prerequisites
 UNIT_TESTS :=
--include $(sort $(wildcard dv/unit/*/unit.mk))
 -include dv/model/model.mk
+-include $(sort $(wildcard dv/unit/*/unit.mk))
 
 # TOOL-SPECIFIC TARGETS
 include tools/tools.mk
