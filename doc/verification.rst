@@ -209,3 +209,23 @@ product.
   testbench's own cycle watchdog is.
 - A later draw only adds rows (``draw.sh --add N``). A row leaves the table
   only if its line is gone or it does not build.
+
+The first run of the table, at the commit that added it, killed 19 of the 30
+mutants. None failed to build and none timed out. These survived, and each
+needs a new test or a proof that it is equivalent:
+
+====  ======================  ==============================================
+id    file                    fault
+====  ======================  ==============================================
+1     hx_qr_gram.sv           reset value of mult_valid_q 0 to 1
+4     hx_qr_factor.sv         saturation bound ``>`` to ``>=``
+5     hx_cond_kappa.sv        stream bound ``<`` to ``<=``
+6     hx_cond_power.sv        reset value of s2_last_q 0 to 1
+13    hx_cond.sv              ``&&`` to ``||`` in the used-diagonal mask
+16    hx_qr_gram.sv           a zero Gram output to all ones
+17    hx_qr_factor.sv         reset value of streams_q to all ones
+23    hx_qr_factor.sv         reset value of cycle_q to all ones
+24    hx_qr_factor.sv         reset value of diff_im_q to all ones
+27    hx_ctx.sv               reset value of read_macro_q to all ones
+30    hx_qr_factor.sv         cleared row of rr_im_q to all ones
+====  ======================  ==============================================

@@ -71,6 +71,10 @@ Each failing test is listed with its reason in `dv/tests/known_issues.txt`.
 
 - The visited-node, K-sum and K-decision counters of the RTL differ from the
   model after traffic (test regs_traffic).
+- At fixed K = 16 one 2x2 16-QAM decision of the model at 14 dB differs from
+  exhaustive ML by more than 0.25 σ² (make model-check-k16).
+- Eleven of the thirty drawn mutants survive their tests (make mutants); the
+  list is in `doc/verification.rst`.
 - Synthesis misses the 2.5 ns clock by 150 ps at the slow corner, on a path
   from the last level engine's output register into the LLR generator.
 - The elaboration check warns of same-edge races on registers of the level
