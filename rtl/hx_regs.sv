@@ -110,12 +110,23 @@ module hx_regs
   waddr_t access_addr_q;
   logic   access_bad_q;  // slave error whatever the set state
   logic   access_commit_q;  // a well-formed write to COMMIT
+  logic   access_read_q;  // the cycle before was the setup phase of a read
 
   always_comb begin
     if (pwrite) begin
       error = !strobe_ok || !writable_hit;
     end else begin
       error = !(read_only_hit || writable_hit);
+    end
+  end
+
+  // A setup phase is always followed by the access phase, so prdata can be
+  // gated by flops alone and no APB input reaches it.
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      access_read_q <= 1'b0;
+    end else begin
+      access_read_q <= psel && !access && !pwrite;
     end
   end
 
@@ -371,7 +382,7 @@ module hx_regs
     endcase
   end
 
-  assign prdata = read ? read_word : '0;
+  assign prdata = (access_read_q && ready_q) ? read_word : '0;
 
   // ASSERTIONS
   a_not_ready_in_reset :
@@ -395,6 +406,10 @@ module hx_regs
   a_held_word :
   assert property (@(posedge clk) disable iff (!rst_ni) read |-> held_word_q == held_word)
   else $error("hx_regs: held read word changed between setup and access");
+
+  a_read_gate :
+  assert property (@(posedge clk) disable iff (!rst_ni) (access_read_q && ready_q) == read)
+  else $error("hx_regs: read data gate differs from the read access");
 
   a_setup_decode :
   assert property (@(posedge clk) disable iff (!rst_ni) access |-> access_addr_q == word_addr)
