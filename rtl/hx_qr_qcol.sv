@@ -160,8 +160,18 @@ module hx_qr_qcol
     );
 
     // ACCUMULATE
-    logic signed [AccWidth-1:0] acc_re_q;
-    logic signed [AccWidth-1:0] acc_im_q;
+    // The running sum is kept as a sum word and a carry word, so a term costs
+    // one full-adder level and the carry chain is resolved once, at the
+    // residual. The subtraction adds the inverted term and puts the +1 in the
+    // free low carry bit. The pair equals the plain sum modulo 2^AccWidth.
+    logic [AccWidth-1:0] sum_re_q;
+    logic [AccWidth-1:0] carry_re_q;
+    logic [AccWidth-1:0] sum_im_q;
+    logic [AccWidth-1:0] carry_im_q;
+    logic [AccWidth-1:0] minus_re;
+    logic [AccWidth-1:0] minus_im;
+    logic signed [AccWidth-1:0] acc_re;
+    logic signed [AccWidth-1:0] acc_im;
 
     logic signed [TermWidth:0] term_re_q;
     logic signed [TermWidth:0] term_im_q;
@@ -182,15 +192,35 @@ module hx_qr_qcol
       end
     end
 
+    assign minus_re = ~AccWidth'(term_re_q);
+    assign minus_im = ~AccWidth'(term_im_q);
+
     always_ff @(posedge clk) begin
       if (active_q && (count_q == '0)) begin
-        acc_re_q <= AccWidth'(h_q[pivot_q][a].i) <<< 21;
-        acc_im_q <= AccWidth'(h_q[pivot_q][a].q) <<< 21;
+        sum_re_q   <= AccWidth'(h_q[pivot_q][a].i) <<< 21;
+        carry_re_q <= '0;
+        sum_im_q   <= AccWidth'(h_q[pivot_q][a].q) <<< 21;
+        carry_im_q <= '0;
       end else if (term_ready_q) begin
-        acc_re_q <= acc_re_q - AccWidth'(term_re_q);
-        acc_im_q <= acc_im_q - AccWidth'(term_im_q);
+        sum_re_q <= sum_re_q ^ carry_re_q ^ minus_re;
+        carry_re_q <= {
+          (sum_re_q[AccWidth-2:0] & carry_re_q[AccWidth-2:0])
+              | (sum_re_q[AccWidth-2:0] & minus_re[AccWidth-2:0])
+              | (carry_re_q[AccWidth-2:0] & minus_re[AccWidth-2:0]),
+          1'b1
+        };
+        sum_im_q <= sum_im_q ^ carry_im_q ^ minus_im;
+        carry_im_q <= {
+          (sum_im_q[AccWidth-2:0] & carry_im_q[AccWidth-2:0])
+              | (sum_im_q[AccWidth-2:0] & minus_im[AccWidth-2:0])
+              | (carry_im_q[AccWidth-2:0] & minus_im[AccWidth-2:0]),
+          1'b1
+        };
       end
     end
+
+    assign acc_re = $signed(sum_re_q + carry_re_q);
+    assign acc_im = $signed(sum_im_q + carry_im_q);
 
     // RESIDUAL AND SCALE
     logic signed [ResidualWidth-1:0] res_re_q;
@@ -202,8 +232,8 @@ module hx_qr_qcol
 
     always_ff @(posedge clk) begin
       if (active_q && (count_q == CntResidual)) begin
-        res_re_q <= round_residual(acc_re_q);
-        res_im_q <= round_residual(acc_im_q);
+        res_re_q <= round_residual(acc_re);
+        res_im_q <= round_residual(acc_im);
       end
     end
 
