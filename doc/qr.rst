@@ -268,7 +268,9 @@ Column k of Q1 starts on cycle 2 of step k. It forms one term q[l] ·
 rr[l][p] per cycle for seven cycles (terms with l ≥ k are skipped), combines
 its real and imaginary products a cycle later and accumulates it the cycle
 after, then rounds, scales by y and rounds again, and is written on cycle 2
-of the next step, in time for its own term there. The result is registered
+of the next step, in time for its own term there. The accumulator is held as
+a sum word and a carry word, so each term costs one full-adder level, and
+the two are added once, in front of the rounding. The result is registered
 in the cycle after the last column is written, when the output register is
 empty or being read, and the factor stage takes its next channel from the
 cycle after that.
