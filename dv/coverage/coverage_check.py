@@ -57,17 +57,19 @@ def read_data(paths, root):
 
 
 def read_exclusions(path, root):
-    """Each entry is 'file:line | exact text of that line | reason'."""
+    """Each entry is 'file:line[:arm] | exact text of that line | reason'."""
     entries = []
     with open(path, encoding="utf-8") as handle:
         for number, line in enumerate(handle, 1):
             if not line.strip() or line.lstrip().startswith("#"):
                 continue
-            parts = [part.strip() for part in line.split("|")]
+            parts = [part.strip() for part in line.rstrip("\n").split(" | ")]
             if len(parts) != 3 or not all(parts) or ":" not in parts[0]:
-                raise SystemExit(f"coverage: {path}:{number}: expected 'file:line | source text | reason'")
+                raise SystemExit(f"coverage: {path}:{number}: expected 'file:line[:arm] | source text | reason'")
             place, text, reason = parts
-            name, _, line_text = place.rpartition(":")
+            fields = place.split(":")
+            name, line_text = fields[0], fields[1] if len(fields) > 1 else ""
+            arm = fields[2] if len(fields) > 2 else ""
             try:
                 with open(os.path.join(root, name), encoding="utf-8") as source:
                     body = source.read().splitlines()
@@ -76,7 +78,7 @@ def read_exclusions(path, root):
                 raise SystemExit(f"coverage: {path}:{number}: cannot read {place}")
             if not 0 < line_number <= len(body) or body[line_number - 1].strip() != text:
                 raise SystemExit(f"coverage: {path}:{number}: {place} no longer reads '{text}'")
-            entries.append((name, line_number, reason))
+            entries.append((name, line_number, arm, reason))
     return entries
 
 
@@ -109,10 +111,11 @@ def main():
 
     # EXCLUSIONS
     excluded = {}
-    for name, line, reason in read_exclusions(args.exclude, root):
-        matched = [ident for ident in points if ident[0] == name and ident[1] == line]
+    for name, line, arm, reason in read_exclusions(args.exclude, root):
+        matched = [ident for ident in points
+                   if ident[0] == name and ident[1] == line and arm in ("", ident[4])]
         if not matched:
-            faults.append(f"exclusion {name}:{line} names no coverage point")
+            faults.append(f"exclusion {name}:{line}{':' + arm if arm else ''} names no coverage point")
         for ident in matched:
             excluded[ident] = reason
     kept = {ident: entry for ident, entry in points.items() if ident not in excluded}

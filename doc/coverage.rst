@@ -1,0 +1,179 @@
+Coverage
+========
+
+We measure line and branch coverage of every file in ``rtl/`` with Verilator
+(``--coverage-line --coverage-user``), over the top-level suite and the unit
+benches that test a unit more deeply than the top level can. ``make coverage``
+builds, runs, merges and checks in one step and fails when:
+
+- the total line or branch coverage of ``rtl/`` is below 90%;
+- a cover point of ``dv/tb/cover_points.txt`` is never hit;
+- a data folder holds no data, the cover counts are missing, a run fails
+  outside ``dv/tests/known_issues.txt``, or an exclusion no longer matches its
+  source line.
+
+How it runs
+-----------
+
+``dv/coverage/coverage.mk`` holds the target. The integrator includes it from
+the Makefile.
+
+- ``coverage-build`` builds the top-level testbench into
+  ``build/coverage/obj`` with the sources and options of ``tb-build``
+  (``TB_VFLAGS``, ``TB_SRCS``, ``MODEL_SRCS``) plus the coverage options.
+- The runner takes ``dv/tb/suite.txt`` followed by
+  ``dv/coverage/suite_cov.txt``. Every run gets ``+coverage_dir=``, and the
+  testbench writes ``build/coverage/data/TEST.SEED.dat`` after its final
+  checks, so runs in parallel never share a file. A run listed as a known
+  issue still writes its data and still counts.
+- The QR, κ, LLR and context/rotation benches are rebuilt with the coverage
+  options from the file lists of their own fragments, into
+  ``build/coverage/unit/``, and run on the seeds their ``test-`` targets use.
+  They build while the top-level testbench builds.
+- ``dv/coverage/coverage_check.py`` merges every data file, keeps the points
+  of ``rtl/``, applies ``dv/coverage/exclusions.txt`` and writes
+  ``build/coverage/report.txt`` with the per-file table, the cover points,
+  the excluded points with their reasons and every point left uncovered.
+
+A point is counted once per source position, summed over instances and runs,
+so a line in ``hx_lvl`` is covered when any of the sixteen engines reaches it.
+The line figure counts source lines, and a line is covered when a block or
+branch arm that contains it ran. The branch figure counts the arms of every
+``if``, ``case`` and ``?:`` that Verilator instruments.
+
+On 8 cores the whole target took 7.5 and 10.5 minutes in two runs, most of
+it in the C++ compile of the instrumented top level (about 5 minutes alone).
+
+Results
+-------
+
+The figures below are from ``make coverage`` on the current sources, with the
+exclusions of the next section applied. Cover points: 51 of 51 hit.
+
+========================  ==============  =============
+file                      lines           branches
+========================  ==============  =============
+hx_cfg.sv                 76/76           8/8
+hx_cond.sv                115/120         44/44
+hx_cond_chol.sv           207/207         76/76
+hx_cond_kappa.sv          125/125         44/44
+hx_cond_power.sv          144/144         42/42
+hx_cond_rsqrt.sv          28/28           6/6
+hx_cond_seed.sv           149/149         0/0
+hx_ctx.sv                 168/168         42/42
+hx_front.sv               179/179         54/54
+hx_front_rawbuf.sv        13/13           6/6
+hx_kctl.sv                56/56           14/14
+hx_lib/hx_clkgate.sv      3/3             2/2
+hx_lib/hx_fifo.sv         16/16           10/10
+hx_lib/hx_rf_1r1w.sv      6/6             4/4
+hx_lib/hx_rst_sync.sv     5/5             2/2
+hx_lib/hx_sram_sp.sv      6/6             4/4
+hx_llr.sv                 246/246         56/56
+hx_llr_slot.sv            52/52           14/14
+hx_lvl.sv                 159/159         68/68
+hx_lvl_bank.sv            65/65           31/31
+hx_lvl_fc.sv              100/100         20/20
+hx_lvl_out.sv             45/45           24/24
+hx_lvl_param.sv           74/74           20/20
+hx_out.sv                 71/71           20/20
+hx_qr.sv                  11/11           6/6
+hx_qr_factor.sv           179/182         57/59
+hx_qr_gram.sv             61/61           25/25
+hx_qr_mul.sv              16/16           6/6
+hx_qr_out.sv              63/69           10/12
+hx_qr_qcol.sv             54/60           18/20
+hx_qr_rsqrt.sv            26/26           4/4
+hx_qr_schur.sv            15/15           10/10
+hx_qr_tables.sv           2309/2309       0/0
+hx_regs.sv                140/140         36/36
+hx_rot.sv                 115/115         52/52
+hx_rot_row.sv             40/40           8/8
+hx_tree.sv                33/33           12/12
+**total**                 5170/5190       855/861
+                          (99.6%)         (99.3%)
+========================  ==============  =============
+
+The generated QR table and the κ seed table are 2,458 of the counted lines.
+Without them the line figure is 2,712 of 2,732 (99.3%).
+
+The unit benches add coverage of ``hx_ctx.sv`` and ``hx_rot*.sv`` (the
+context bench reaches the saturation arms of the rotation rounding and a
+branch of the R word lookup) and one branch of ``hx_qr_factor.sv`` (a pivot
+below σ², from the QR bench). The top-level suite alone reaches 5,158 lines and 852 branches.
+
+Exclusions
+----------
+
+``dv/coverage/exclusions.txt`` names each excluded point by file, line,
+optionally the arm (``else``, ``cond_then``), and the exact text of that
+line. The check fails when the text has moved, so an exclusion cannot
+silently cover new code. Every exclusion is unreachable:
+
+======================================  ===============================================
+point                                   reason
+======================================  ===============================================
+``hx_cond_chol`` state default          reset to StIdle, only enum values assigned,
+                                        one of four encodings unused
+``hx_cond_power`` state default         four enum values fill the 2-bit state
+``hx_front`` parser default             reset to PkHeader, only enum values assigned
+``hx_qr_factor`` state default          reset to FcIdle, only enum values assigned
+``hx_qr_gram`` state default            four enum values fill the 2-bit state
+``hx_lvl_bank`` idle arm                the bank clock is gated by load or win, so
+                                        the flops never clock with both low
+``hx_qr_factor`` step counter wrap      the last Q column starts at cycle 2 of the
+after the last step                     last step and takes a fixed 14 cycles, so
+                                        the state leaves FcRun 11 cycles before
+                                        the counter could wrap again
+``hx_llr`` ``term_entry``,              evaluated only at elaboration for the
+``term_table``                          localparam TermTable
+``hx_qr_schur`` ``entry_row``,          evaluated only at elaboration for generate
+``entry_col``                           localparams
+``hx_qr_gram`` 1/σ² clamp               only the smallest noise code could reach it,
+                                        and ``sigma_zero`` runs that code without
+                                        reaching it
+======================================  ===============================================
+
+Points left uncovered
+---------------------
+
+Sixteen points (20 lines and 6 branches) stay in the figures as uncovered:
+
+- ``hx_cond.sv`` ``grid_scale``, every arm. The function runs for every
+  scaled column, but each arm ends in ``return``. On a small probe module,
+  Verilator 5.052 counted no arm of a ``case`` or ``if``/``else if`` that
+  ends in ``return`` inside a function, although the arms ran. It did count
+  such arms in ``hx_rot_row`` under the context bench, so we do not exclude
+  these points as a tool limit.
+- The saturation arms of the rounding functions in ``hx_qr_out.sv``
+  (``round_r``, ``round_q``), ``hx_qr_qcol.sv`` (``round_residual``,
+  ``round_column``) and ``hx_qr_factor.sv`` (``round_row``, ``saturate_a``).
+  They end in ``return`` as well. We have not shown whether the QR value
+  ranges can reach them, so they are neither excluded nor claimed as reached.
+
+Added test
+----------
+
+``cov_collinear`` (``dv/tb/tb_cov_tests.cpp``, four seeds in
+``dv/coverage/suite_cov.txt``) sends full-scale channels whose columns repeat
+column 0 with alternating sign, at 2x2 QPSK, 4x8 16-QAM and 8x8 64-QAM, with
+noise codes 16, 17, 4096 and 0xFFFFFF, under output backpressure, and compares
+every beat with the model. It was written for the QR saturation arms above.
+It passes, and it reached no point that the rest of the suite does not.
+It is compiled into every build of the testbench, but only the coverage
+suite runs it.
+
+What is not measured
+--------------------
+
+- Toggle, expression and FSM coverage are not collected.
+- Continuous assignments carry no points in Verilator's line coverage, so
+  ``hx_detector.sv`` and the pure wiring of other files do not appear.
+- Assertions are enabled in every run and fail it, but they are not coverage
+  points. ``--coverage-user`` would count ``cover property`` statements, and
+  the RTL has none.
+- The tree bench (``test-lvl``) is not merged. Its coverage build takes
+  about 8 minutes on 4 cores, and merged with the top level it added no
+  point. ``doc/tree.rst`` gives its per-engine figures.
+- The front-end bench (``test-front``) is not merged. The top level already
+  reaches every point of ``hx_front``, ``hx_cfg`` and ``hx_regs``.
