@@ -51,8 +51,8 @@ updated this table. Every figure comes from port activity.
 |---|---|---|---|
 | 8x8 rate, fixed K = 10, new channel every 16 vectors, 10,000 vectors | ≥ 0.95 of one vector per 10 cycles | 1.000 | `make perf` (perf_t1_8x8) |
 | 4x4 rate, same conditions | ≥ 0.95 of one vector per 5 cycles | 1.000 | `make perf` (perf_t1_4x4) |
-| 8x8 first LLR after the vector's last input beat, context resident | ≤ 240 cycles | 221 cycles | `make perf` (perf_t2_latency) |
-| first vector of a job after an idle period | reported | 514 cycles | `make perf` (perf_t2_latency) |
+| 8x8 first LLR after the vector's last input beat, context resident | ≤ 240 cycles | 222 cycles | `make perf` (perf_t2_latency) |
+| first vector of a job after an idle period | reported | 515 cycles | `make perf` (perf_t2_latency) |
 | bubble cycles per switch between two sets (8x8, 4x4, 2x2, 1x2) | ≤ 16 | 2.0 at most | `make perf` (perf_t4_switch) |
 | model BER against double-precision K-best | within 0.5 dB at 10^-2 | not yet measured | `make ber` |
 | κ within a factor of two of the SVD value | 95% of 10,000 channels | not yet measured | `make kappa` |
