@@ -4,8 +4,10 @@ Design review
 The plan was reviewed before design work by reviewers who had no part in it,
 working concrete cases through it. A second review of the plan added the
 cases marked R2. Every case below held for the plan, and the plan was changed
-for each. The last column names the test or run that covers the case, and
-its state on the current design.
+for each. The last column names the tests and runs that cover the case. Top-level
+tests are named as in ``verification.rst``, unit tests by their make target.
+The last row is a case found while the units were joined at the top level,
+reviewed in the same way.
 
 .. list-table::
    :header-rows: 1
@@ -21,108 +23,117 @@ its state on the current design.
      - serious
      - Job-end flag beside each raw vector buffer entry, in-order end-of-job
        queue with the delivered count, dispatch closes jobs on the flag.
-     - TBD
+     - ``truncated_switch`` and ``errors`` at the top level, ``test-front`` (truncated jobs and the delivered count)
    * - SIC at a single-parent level fires every time, so the final list
        collapses to one path and every LLR is clipped.
      - serious
      - SIC only at levels with at least two parents; a member's root level
        always enumerates.
-     - TBD
+     - ``kpolicy`` and ``random`` against the model, ``test-lvl`` (SIC policies, bit-exact against the model)
    * - SIC survivors leave in parent order, so the LLR generator takes a
        larger PED as the hard decision.
      - serious
      - SIC survivors still go through the minimum finder without refill.
-     - TBD
+     - ``test-lvl`` (directed case with inverted first children at the last level), the ascending-PED assertion in every engine
    * - H given for unit-energy 16-QAM makes a noise-free symbol 3 slice as 1
        on the integer grid.
      - serious
      - Each column of R is scaled by its stream's constellation constant after
        the condition-number estimate.
-     - TBD
+     - ``noise_free`` at every modulation and stream count, the noise-free check of ``model-check``
    * - The residual update on the per-level critical path misses the 240-cycle
        latency.
      - serious
      - Records leave with the next-level residual; deeper residuals follow a
        cycle or two behind; parallel subtractor bank in the slicer.
-     - TBD
+     - ``perf_t2_latency`` (first LLR within 240 cycles), ``test-lvl`` (K + 3 contract), the K + 3 assertion in every engine
    * - Sorted Givens QR with the pivot choice after each round takes about
        296 cycles against 160.
      - serious
      - The order comes from a pivoted Cholesky of the Gram matrix running
        ahead of the rotations.
-     - TBD
+     - ``test-qr`` (latency and interval at 8x8 against 160)
    * - Four detection slots stall 2x2 jobs alternating between two sets.
      - moderate
      - Eight slots.
-     - TBD
+     - ``perf_t4_switch`` (at most 16 bubble cycles per switch)
    * - Clock gating stops the loading bank while the previous engine still
        sends parents.
      - moderate
      - The controller gates only the emit side.
-     - TBD
+     - ``kpolicy`` and ``shapes`` (3x3, 5x5 to 7x7), ``test-lvl`` (pass-through and gated banks)
    * - A QPSK root asked for ten survivors has only two children.
      - moderate
      - K_out is capped at K_in times the PAM size; the other records carry
        passengers only.
-     - TBD
+     - ``kfixed`` and ``noise_free`` (QPSK and 16-QAM at K up to 16), ``test-lvl`` (capping)
    * - σ² = 0 leaves σ and 1/σ² undefined.
      - moderate
      - σ² is clamped to a minimum code with a status flag.
-     - TBD
+     - ``sigma_zero``, ``test-front`` (clamp flag)
    * - κ of the regularised matrix underestimates κ of the channel.
      - moderate
      - κ is formed for the channel itself (see the R2 case below).
-     - TBD
+     - ``zero_column``, ``test-cond``, ``make kappa`` and ``make kappa-rtl`` (κ within a factor of two on 10,000 channels)
    * - Passengers need a second parent-bank read per cycle.
      - moderate
      - Passengers sit in their own array, read in record order.
-     - TBD
+     - ``shapes`` and ``kpolicy`` (bundles), ``perf_t1_4x4``
    * - A job's own preprocessing cannot fit the 240-cycle latency.
      - moderate
      - The latency target applies to vectors whose context is resident; the
        first vector after an idle period is reported beside it.
-     - TBD
+     - ``perf_t2_latency`` (first vector after an idle period reported beside the target)
    * - A one-port raw vector buffer cannot feed 8-vector bundles.
      - moderate
      - Two macros interleaved by entry parity.
-     - TBD
+     - ``test-front`` (bank conflicts at full rate), ``perf_t4_switch`` (1x2), formal proof of the raw vector buffer
    * - A context with a real 16x16 R does not fit 16 words.
      - moderate
      - The context holds the complex R.
-     - TBD
+     - ``test-ctx`` (layout width check at elaboration, ring wrap), formal proof of the context store
    * - R2. Max-log LLRs from the regularised PED keep the MMSE bias. At 1x1
        16-QAM, σ² = 0.1 and a received 2.1/√10, the bit favours the inner
        level although the outer one is nearer.
      - serious
      - The LLR generator subtracts σ²‖s‖² from each final candidate and takes
        the hard decision and both bit minima over the whole corrected list.
-     - TBD
+     - ``model-check`` (directed bias case), ``test-llr`` (negative corrected metrics), ``noise_free``
    * - R2. A header naming a set between two register writes captures a
        half-written set.
      - serious
      - Staging registers and one COMMIT write; a commit meeting a header on
        the same set is refused.
-     - TBD
+     - ``commit_race`` and ``regs_traffic``, ``test-front`` (commit in the header's acceptance cycle), formal proof of the configuration sets
    * - R2. A six-stream bundle behind an 8x8 bundle reaches engine 12's single
        pass-through register before the 8x8 bundle has left.
      - serious
      - Pass-through bundles use the engine's normal banks under the same
        start rule.
-     - TBD
+     - ``test-lvl`` (pass-through bundles behind full ones), ``shapes`` and ``random``
    * - R2. Subtracting σ² from a rough λ_min estimate makes a channel with a
        zero column look well conditioned (κ about 3.5).
      - serious
      - Both estimators run on R1 of H without σ²; a near-zero pivot forces
        the maximum κ.
-     - TBD
+     - ``zero_column``, ``model-check`` (directed zero-column case), ``test-cond`` (singular flag and κ saturation)
    * - R2. Preprocessing budgeted at one channel per 160 cycles halves the
        4x4 rate with a new channel every 16 vectors.
      - serious
      - QR and the estimator sustain one channel of four streams or fewer every
        80 cycles.
-     - TBD
+     - ``test-qr`` and ``test-cond`` (interval at four streams against 80), ``perf_t1_4x4``
    * - R2. A 128-vector raw buffer cannot hide an 8x8 job's preprocessing
        behind a backlog of 1x2 jobs.
      - moderate
      - The raw vector buffer holds 512 vectors on two 256x256 macros.
-     - TBD
+     - ``test-front`` (512-entry buffer full and wrapping)
+   * - A rejected job's status beat can leave before its descriptor has passed
+       QR and the estimator, so the context store frees a descriptor it does
+       not hold yet and later frees a live context.
+     - serious
+     - The context store counts such early done pulses and drops the rejected
+       descriptor when it arrives; an assertion allows this for rejected jobs
+       only.
+     - ``regs`` and ``errors`` at the top level, ``test-ctx``, formal proof of
+       the context store
