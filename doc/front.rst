@@ -155,11 +155,10 @@ returns no error.
 * ID, CTRL, IRQ_ENABLE and the staging and set words are selected in the
   setup phase and held for the access phase, because only an APB write can
   change them. This keeps the set read-back mux off the paddr to prdata path.
-* The word address, the strobe check, the COMMIT decode and the read
-  direction are also taken in the setup phase. In the access phase pslverr
-  depends on the APB inputs only through psel, penable and the commit set in
-  pwdata, and prdata on none of them. The other words are still read as they
-  stand in the access phase.
+* The word address, the strobe check, the COMMIT decode, the read direction
+  and pwdata are also taken in the setup phase. In the access phase pslverr
+  depends on the APB inputs only through psel and penable, and prdata on none
+  of them. The other words are still read as they stand in the access phase.
 * STATUS.BUSY is set while any job is in flight, from its header's
   acceptance to its done pulse, and bits 15:8 count those jobs.
 * Reading CNT_NODES_LO or CNT_KSUM_LO copies bits 63:32 of the counter as

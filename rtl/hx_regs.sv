@@ -111,6 +111,7 @@ module hx_regs
   logic   access_bad_q;  // slave error whatever the set state
   logic   access_commit_q;  // a well-formed write to COMMIT
   logic   access_read_q;  // the cycle before was the setup phase of a read
+  word_t  access_wdata_q;  // pwdata as held since the setup phase
 
   always_comb begin
     if (pwrite) begin
@@ -135,8 +136,10 @@ module hx_regs
       access_addr_q <= '0;
       access_bad_q <= 1'b0;
       access_commit_q <= 1'b0;
+      access_wdata_q <= '0;
     end else if (psel && !access) begin
       access_addr_q <= word_addr;
+      access_wdata_q <= pwdata;
       access_bad_q <= error;
       access_commit_q <= pwrite && strobe_ok && (word_addr == AddrCommit);
     end
@@ -154,7 +157,7 @@ module hx_regs
     cfg_req_o.stg_write = write_ok && staging_hit;
     cfg_req_o.commit = access && access_commit_q;
     cfg_req_o.word = word_addr[2:0];
-    cfg_req_o.wdata = pwdata;
+    cfg_req_o.wdata = access_wdata_q;
     cfg_req_o.rd_set = set_hit;
     cfg_req_o.rd_index = word_addr[5:3];
     cfg_req_o.rd_word = word_addr[2:0];
@@ -412,8 +415,9 @@ module hx_regs
   else $error("hx_regs: read data gate differs from the read access");
 
   a_setup_decode :
-  assert property (@(posedge clk) disable iff (!rst_ni) access |-> access_addr_q == word_addr)
-  else $error("hx_regs: address changed between setup and access");
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      access |-> access_addr_q == word_addr && access_wdata_q == pwdata)
+  else $error("hx_regs: address or write data changed between setup and access");
 
   a_irq_level :
   assert property (@(posedge clk) disable iff (!rst_ni) irq_o == |(irq_status_q & irq_enable_q))
