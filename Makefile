@@ -38,6 +38,8 @@ help:
 	@echo "make perf         full-length measurements of the throughput, latency and switch targets"
 	@echo "make test-poppy   the top-level testbench built with the simulator"
 	@echo "make synth        full-size synthesis and timing at the slow corner"
+	@echo "make coverage     line and branch coverage of the top-level and unit benches"
+	@echo "make formal       every proof (make -j2 formal runs two at a time)"
 	@echo "make mutants      deliberate one-line faults applied to copies of the RTL"
 	@echo "make flist        rewrite rtl/hx_detector.f from the sources in rtl/"
 
@@ -115,6 +117,11 @@ test:
 perf:
 	$(RUNNER) --out $(TB_DIR)/perf \
 	  --build "$(MAKE) tb-build" --bin $(TB_BIN) --suite dv/tb/perf.txt
+
+# COVERAGE AND PROOFS
+# both fragments read the testbench settings above
+-include dv/coverage/coverage.mk
+-include dv/formal/formal.mk
 
 # MUTANTS
 mutants:
