@@ -41,7 +41,7 @@ The line figure counts source lines, and a line is covered when a block or
 branch arm that contains it ran. The branch figure counts the arms of every
 ``if``, ``case`` and ``?:`` that Verilator instruments.
 
-On 8 cores the whole target took 7.5 and 10.5 minutes in two runs, most of
+On 8 cores the whole target took between 6 and 10.5 minutes in three runs, most of
 it in the C++ compile of the instrumented top level (about 5 minutes alone).
 
 Results
@@ -82,25 +82,25 @@ hx_qr_factor.sv           179/182         57/59
 hx_qr_gram.sv             61/61           25/25
 hx_qr_mul.sv              16/16           6/6
 hx_qr_out.sv              63/69           10/12
-hx_qr_qcol.sv             54/60           18/20
+hx_qr_qcol.sv             62/68           18/20
 hx_qr_rsqrt.sv            26/26           4/4
 hx_qr_schur.sv            15/15           10/10
 hx_qr_tables.sv           2309/2309       0/0
-hx_regs.sv                140/140         36/36
+hx_regs.sv                145/145         38/38
 hx_rot.sv                 115/115         52/52
 hx_rot_row.sv             40/40           8/8
 hx_tree.sv                33/33           12/12
-**total**                 5170/5190       855/861
+**total**                 5183/5203       857/863
                           (99.6%)         (99.3%)
 ========================  ==============  =============
 
 The generated QR table and the κ seed table are 2,458 of the counted lines.
-Without them the line figure is 2,712 of 2,732 (99.3%).
+Without them the line figure is 2,725 of 2,745 (99.3%).
 
 The unit benches add coverage of ``hx_ctx.sv`` and ``hx_rot*.sv`` (the
 context bench reaches the saturation arms of the rotation rounding and a
 branch of the R word lookup) and one branch of ``hx_qr_factor.sv`` (a pivot
-below σ², from the QR bench). The top-level suite alone reaches 5,158 lines and 852 branches.
+below σ², from the QR bench). The top-level suite alone reaches 5,171 lines and 854 branches.
 
 Exclusions
 ----------
