@@ -41,8 +41,8 @@ The line figure counts source lines, and a line is covered when a block or
 branch arm that contains it ran. The branch figure counts the arms of every
 ``if``, ``case`` and ``?:`` that Verilator instruments.
 
-On 8 cores the whole target took between 6 and 10.5 minutes in three runs, most of
-it in the C++ compile of the instrumented top level (about 5 minutes alone).
+On 8 cores the whole target took between 6 and 10.5 minutes in three runs,
+most of it in the C++ compile of the instrumented top level (about 5 minutes alone).
 
 Results
 -------
@@ -100,7 +100,8 @@ Without them the line figure is 2,725 of 2,745 (99.3%).
 The unit benches add coverage of ``hx_ctx.sv`` and ``hx_rot*.sv`` (the
 context bench reaches the saturation arms of the rotation rounding and a
 branch of the R word lookup) and one branch of ``hx_qr_factor.sv`` (a pivot
-below σ², from the QR bench). The top-level suite alone reaches 5,171 lines and 854 branches.
+below σ², from the QR bench). The top-level suite alone reaches 5,171 lines
+and 854 branches.
 
 Exclusions
 ----------
