@@ -15,8 +15,7 @@ builds, runs, merges and checks in one step and fails when:
 How it runs
 -----------
 
-``dv/coverage/coverage.mk`` holds the target. The integrator includes it from
-the Makefile.
+``dv/coverage/coverage.mk`` holds the target, and the Makefile includes it.
 
 - ``coverage-build`` builds the top-level testbench into
   ``build/coverage/obj`` with the sources and options of ``tb-build``
