@@ -158,7 +158,7 @@ void Bench::run(uint64_t cycles) {
 }
 
 bool Bench::busy() const {
-  return !source_.empty() || model_.out_pending() || !jobs_.empty();
+  return !source_.empty() || header_taken_.has_value() || model_.out_pending() || !jobs_.empty();
 }
 
 void Bench::drain(uint64_t limit) {
@@ -191,6 +191,8 @@ void Bench::reset(int low_cycles, bool access_after, bool write_after) {
   staging_ = hx::Cfg{};
   out_hold_ = false;
   apb_phase_ = ApbPhase::kIdle;
+  header_taken_.reset();
+  tree_counters_unknown_ = false;
 
   for (int count = 0; count < low_cycles; ++count) tick();
 
@@ -318,21 +320,32 @@ void Bench::tick() {
   }
   model_.next_cycle();
 
-  // A read that meets an input beat may show the registers before or after that beat, because
-  // the interface gives no order for it; the read's value before the beat is kept as the other
-  // acceptable answer.
+  // The header taken in the previous cycle is accepted now, ahead of this cycle's APB access. A
+  // STATUS or SET_LOCK read in this cycle may show the registers before or after it, so the value
+  // before it is kept as the other acceptable answer.
   apb_alternative_valid_ = false;
-  if (in_fire && apb_fire && !apb_write_) {
-    hx::Detector before = model_;
-    const hx::ApbResult result = before.apb_read(apb_addr_);
-    apb_alternative_ = {result.prdata, result.pslverr};
-    apb_alternative_valid_ = true;
+  if (header_taken_) {
+    const uint32_t word = apb_addr_ & 0xFFCu;
+    if (apb_fire && !apb_write_ && (word == HX_STATUS || word == HX_SET_LOCK)) {
+      hx::Detector before = model_;
+      const hx::ApbResult result = before.apb_read(apb_addr_);
+      apb_alternative_ = {result.prdata, result.pslverr};
+      apb_alternative_valid_ = true;
+    }
+    const SourceBeat header = *header_taken_;
+    header_taken_.reset();
+    on_input(header);
   }
   if (in_fire) {
     const SourceBeat beat = source_.front();
     source_.pop_front();
     source_valid_ = false;
-    on_input(beat);
+    if (beat.kind == 0) {
+      if (!model_.in_ready()) fail("s_axis took a header that the model holds back");
+      header_taken_ = beat;
+    } else {
+      on_input(beat);
+    }
   }
   if (apb_fire) on_apb_complete(apb_seen);
   if (apb_phase_ == ApbPhase::kSetup && !in_reset_) apb_phase_ = ApbPhase::kAccess;
@@ -349,7 +362,6 @@ void Bench::tick() {
 // INPUT SIDE
 
 void Bench::on_input(const SourceBeat& beat) {
-  if (!model_.in_ready()) fail("s_axis took a beat that the model does not accept");
   model_.in_beat(beat.beat.data.data(), beat.beat.last);
   match_early_beats();
   last_progress_ = cycle_;
@@ -375,6 +387,10 @@ void Bench::on_input(const SourceBeat& beat) {
     }
     job_index_[beat.job] = job_timing_.size();
     job_timing_.push_back({cycle_, 0, set});
+    if (trace_) {
+      std::printf("trace %" PRIu64 ": header job %" PRIu64 " tag %u set %u status %u word0 %08x\n",
+                  cycle_, beat.job, job.tag, set, job.status, beat.beat.data[0]);
+    }
     jobs_.push_back(job);
     cover_.hit("status_" + std::to_string(job.status));
     cover_.hit("streams_" + std::to_string(job.cfg.streams));
@@ -411,6 +427,14 @@ void Bench::on_apb_complete(ApbOutcome seen) {
       (apb_data_ & HX_CTRL_CNT_CLR)) {
     vector_skew_ = 0;
     for (EarlyBeat& early : early_) early.cleared_after = true;
+    on_counter_clear();
+  }
+  const uint32_t word = apb_addr_ & 0xFFCu;
+  const bool tree_counter = word == HX_CNT_NODES_LO || word == HX_CNT_NODES_HI ||
+                            word == HX_CNT_KSUM_LO || word == HX_CNT_KSUM_HI || word == HX_CNT_KDEC;
+  if (!apb_write_ && tree_counter && tree_counters_unknown_) {
+    apb_compare_ = false;
+    cover_.hit("tree_counter_unknown_read");
   }
   char text[160];
   if (seen.pslverr != expected.pslverr) {
@@ -444,10 +468,31 @@ void Bench::on_apb_complete(ApbOutcome seen) {
   }
 }
 
+// The level engines count as they decide, so a clear that meets jobs in flight keeps only the
+// part of their counts that follows it, which the model cannot place.
+void Bench::on_counter_clear() {
+  if (!jobs_.empty()) {
+    if (!tree_counters_unknown_) {
+      std::printf("regs: CNT_CLR at cycle %" PRIu64
+                  " with %zu jobs in flight; CNT_NODES, CNT_KSUM and CNT_KDEC are not compared "
+                  "until a CNT_CLR with the block idle\n",
+                  cycle_, jobs_.size());
+    }
+    tree_counters_unknown_ = true;
+    cover_.hit("cnt_clr_in_flight");
+  } else if (tree_counters_unknown_) {
+    std::printf("regs: CNT_CLR at cycle %" PRIu64
+                " with the block idle; CNT_NODES, CNT_KSUM and CNT_KDEC are compared again\n",
+                cycle_);
+    tree_counters_unknown_ = false;
+  }
+}
+
 // OUTPUT SIDE
 
 void Bench::on_output(const hx::OutBeat& beat) {
   ++out_beats_;
+  out_log_.push_back(beat);
   last_progress_ = cycle_;
 
   // The model decides the whole beat. It detects a job when the job's TLAST arrives, so vectors

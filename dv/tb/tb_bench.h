@@ -3,6 +3,7 @@
 #include <cstdint>
 #include <deque>
 #include <map>
+#include <optional>
 #include <memory>
 #include <string>
 #include <vector>
@@ -78,6 +79,7 @@ class Bench {
   const std::vector<VectorTiming>& vector_timing() const { return vector_timing_; }
   const std::vector<JobTiming>& job_timing() const { return job_timing_; }
   uint64_t out_beats() const { return out_beats_; }
+  const std::vector<hx::OutBeat>& out_log() const { return out_log_; }
   hx::Detector& model() { return model_; }
 
  private:
@@ -112,6 +114,7 @@ class Bench {
   void check_vector_beat(ExpectedJob& job, const hx::OutBeat& beat);
   void check_status_beat(ExpectedJob& job, const hx::OutBeat& beat);
   void on_apb_complete(ApbOutcome seen);
+  void on_counter_clear();
   bool busy() const;
 
   std::unique_ptr<VerilatedContext> context_;
@@ -133,6 +136,7 @@ class Bench {
   bool out_hold_ = false;
   hx::OutBeat out_held_;
   uint64_t out_beats_ = 0;
+  std::vector<hx::OutBeat> out_log_;
 
   // apb
   enum class ApbPhase { kIdle, kSetup, kAccess };
@@ -146,6 +150,12 @@ class Bench {
   ApbOutcome apb_seen_;
   ApbOutcome apb_alternative_;
   bool apb_alternative_valid_ = false;
+
+  // A header beat is accepted in the cycle after s_axis takes it
+  std::optional<SourceBeat> header_taken_;
+
+  // CNT_NODES, CNT_KSUM and CNT_KDEC after a CNT_CLR that met jobs in flight
+  bool tree_counters_unknown_ = false;
 
   // Vector beats that left before their job's TLAST, which the model has not produced yet
   struct EarlyBeat {

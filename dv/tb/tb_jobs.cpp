@@ -135,7 +135,7 @@ JobSpec make_job(Rng& rng, const hx::Cfg& cfg, const JobOptions& options) {
   header.data[0] = (options.set & 0x7u) | ((declared_field(options, rng) & 0x7Fu) << 8) |
                    (static_cast<uint32_t>(options.group) << 16);
   if (options.fault == Fault::kReservedBit) {
-    const int choice = rng.range(0, 6 + 224);
+    const int choice = rng.range(0, 5 + 224);
     if (choice < 5) {
       header.data[0] |= 1u << (3 + choice);
     } else if (choice == 5) {
