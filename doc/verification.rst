@@ -27,12 +27,25 @@ Every cycle the testbench:
 - feeds the model, in this order, the input beat taken, the APB access
   completed and the output beat taken in that cycle, which is the order the
   interface gives for requests that meet in one cycle;
+- holds a header beat back for one cycle and feeds it to the model at the
+  start of the next cycle, ahead of that cycle's APB access, because a header
+  is accepted in the cycle after its beat is taken. A commit that completes
+  with the header beat therefore lands first, and a commit in the acceptance
+  cycle is refused if the header names its set;
 - compares irq with the model after the previous cycle's events;
-- accepts, for an APB read that completes in the cycle an input beat is taken,
-  either the value before or after that beat, because the interface gives no
-  order for that case (a SET_LOCK read meeting a header, for example);
+- accepts either the value before or after the header for a STATUS or
+  SET_LOCK read that completes in a header's acceptance cycle, which is the
+  one case the interface leaves in free order. Every other read must match
+  the model exactly;
 - checks that s_axis_tready, m_axis_tvalid, pready and irq are low while
   rst_ni is low and until the second rising edge after it rises.
+
+CNT_NODES, CNT_KSUM and CNT_KDEC count as the level engines decide, while
+the model counts a job's nodes and K decisions when it detects the job. After
+a CNT_CLR that completes while any job is in flight (header accepted, status
+beat not yet sent), the testbench stops comparing these three counters and
+says so in the log. It compares them again after a CNT_CLR made with no job
+in flight.
 
 The model detects a job when its TLAST arrives, while the block may send a
 vector's LLRs before that. Such beats wait in the testbench until the model has
@@ -68,7 +81,8 @@ regs                 reset values, staging read-back, pslverr on a partial strob
                      fill, overflow and pop, CNT_CLR, CTRL.IN_EN
 regs_traffic         register reads, W1C writes, CNT_CLR and commits at random points
                      of traffic with header errors; STATUS and the tree counters
-                     are compared only once traffic has drained
+                     are compared only once traffic has drained, the tree
+                     counters only under the CNT_CLR rule above
 in_enable            CTRL.IN_EN written low in the middle of a packet, which must
                      complete while the next header waits
 shapes               every stream count 1 to 8 with antennas at and above it
@@ -98,6 +112,15 @@ zero_column          channels with a zero column, with the channel-K policy
 reset_mid            reset at a random point of traffic, an APB read in the first
                      cycle after reset, then new traffic
 random               eight random sets, random faults, gaps and backpressure
+case_bias            ``bias_1x1_16qam``: the LLR signs the case file states, so
+                     that the amplitude LLR favours the outer level
+case_pass_through    ``pass_through_8x8_6x8``: one vector packet per job, the
+                     six-stream packet after the 8x8 packet
+case_zero_column     ``kappa_zero_column``: the model's context of the job is
+                     singular with channel K equal to K_high, and the block's
+                     LLRs match the model
+case_backlog         ``backlog_1x2_then_8x8``: the tree idle bound after the
+                     backlog (see below)
 perf_t1_8x8          target 1 at 8x8, fixed K = 10, 16-vector jobs
 perf_t1_4x4          target 1 at 4x4
 perf_t2_latency      target 2 with the context resident, and the first vector of
@@ -124,6 +147,17 @@ The figures come from port activity only.
   between them, and reports the extra cycles of the alternating run per
   switch against the mean of the other two. It must be at most 16.
 
+- The tree idle bound after a backlog is taken from ``backlog_1x2_then_8x8``
+  driven back to back with no backpressure. The handover is the distance
+  from the first LLR beat of the last 1x2 vector to the first LLR beat of the
+  8x8 job. Each shape is then sent alone on the idle block, its first vector
+  beat held 400 cycles behind the noise beat so that QR and κ have finished,
+  and its latency is taken from that vector beat to its first LLR beat. The
+  figure is the handover minus the difference of the two latencies (8x8
+  minus 1x2), and it must be at most 16 cycles. The difference also includes
+  the front end and rotation, which the backlog hides for the 8x8 vector, so
+  the figure is a port-level estimate and not the tree's own idle count.
+
 A missed target fails its test. Until it is met, the test is listed in
 ``dv/tests/known_issues.txt``.
 
@@ -139,7 +173,9 @@ the suite into ``build/tb/test/cover.txt`` and names every point of
 - ``k_fixed_1`` to ``k_fixed_16``, and ``k_policy_P_sic_S`` for the four
   policies with SIC off and on;
 - ``commit_taken`` and ``commit_refused``;
-- ``apb_pslverr``, ``apb_first_cycle_after_reset`` and ``apb_read_meets_input``;
+- ``apb_pslverr``, ``apb_first_cycle_after_reset`` and ``apb_read_meets_input``
+  (a STATUS or SET_LOCK read in a header's acceptance cycle that shows the
+  value before the header);
 - ``sigma2_clamped``, ``noise_free_beat``, ``vector_before_job_end``,
   ``vector_out``, ``status_out`` and ``reset``.
 
@@ -164,12 +200,13 @@ passenger reads                                    shapes, kpolicy (bundles)
 latency with the job's own preprocessing           perf_t2_latency (reported figure)
 raw vector buffer feeding 1x2 bundles              perf_t4_switch (1x2), reconfig
 context layout                                     joblen, random (ring wrap)
-MMSE bias in max-log LLRs                          noise_free, every model comparison
+MMSE bias in max-log LLRs                          case_bias, noise_free, every model
+                                                   comparison
 half-written set captured by a header              commit_race, regs, regs_traffic
-pass-through bundle behind an 8x8 bundle           shapes, random
-zero column looks well conditioned                 zero_column
+pass-through bundle behind an 8x8 bundle           case_pass_through, shapes, random
+zero column looks well conditioned                 case_zero_column, zero_column
 preprocessing at 4x4 with a new channel each job   perf_t1_4x4
-raw buffer hiding 8x8 preprocessing behind 1x2     reconfig
+raw buffer hiding 8x8 preprocessing behind 1x2     case_backlog, reconfig
 =================================================  ==================================
 
 Running
@@ -182,6 +219,11 @@ the run. ``make perf`` runs ``dv/tb/perf.txt``. Logs are in ``build/tb/``.
 A single test runs as ``build/tb/obj/Vhx_detector +test=NAME +seed=N``, with
 ``+trace`` to print every handshake and ``+keep_going`` to report every error
 and run to the end.
+
+CI runs ``.ci/run``, which checks the system packages and tools and then runs
+``make -k lint test elab coverage formal mutants``. Every target runs even
+after another has failed, and the script exits non-zero if any of them
+failed. It prints its own run time at the end.
 
 Mutants
 -------

@@ -12,4 +12,10 @@ using TestFunction = void (*)(Bench&, bool full);
 
 const std::map<std::string, TestFunction>& tests();
 
+// replays of the case files in dv/tests/cases
+void test_case_bias(Bench& bench, bool full);
+void test_case_pass_through(Bench& bench, bool full);
+void test_case_zero_column(Bench& bench, bool full);
+void test_case_backlog(Bench& bench, bool full);
+
 }  // namespace tb
