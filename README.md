@@ -32,20 +32,27 @@ boundaries in `doc/units.rst` and the test plan in `doc/verification.rst`.
 ## Running
 
 ```
-make lint test elab     # what CI runs (.ci/run installs what it needs first)
+make lint test elab     # the quick checks
+make coverage           # line and branch coverage, see doc/coverage.rst
+make -j2 formal         # the proofs, see doc/formal.rst
 make perf               # full-length target measurements
 make test-poppy         # the top-level testbench under the simulator
 make synth              # full-size synthesis at the slow corner
 make mutants            # deliberate RTL faults against their tests
 ```
 
-Which tool runs each step, and the versions, are in `tools/README.rst`.
-`make test` ends with a line `N passed, M failed`; logs are under `build/`.
+CI runs `.ci/run`, which checks the packages and tools it needs and then runs
+`make -k lint test elab coverage formal mutants`. Which tool runs each step,
+and the versions, are in `tools/README.rst`. `make test` ends with a line
+`N passed, M failed`; logs are under `build/`.
 
 ## Measured results
 
-The figures below were measured by `make perf` on the RTL at the commit that
-updated this table. Every figure comes from port activity.
+The rate, latency, switch and backlog figures below were measured on the RTL
+at the commit that updated this table, each by the make target named beside
+it, and come from port activity only. The synthesis figures are from the last
+`make synth` run, on earlier RTL. Coverage and proof results are in `doc/coverage.rst` and
+`doc/formal.rst`.
 
 | figure | target | measured | make target |
 |---|---|---|---|
@@ -54,6 +61,7 @@ updated this table. Every figure comes from port activity.
 | 8x8 first LLR after the vector's last input beat, context resident | ≤ 240 cycles | 222 cycles | `make perf` (perf_t2_latency) |
 | first vector of a job after an idle period | reported | 515 cycles | `make perf` (perf_t2_latency) |
 | bubble cycles per switch between two sets (8x8, 4x4, 2x2, 1x2) | ≤ 16 | 2.0 at most | `make perf` (perf_t4_switch) |
+| tree idle bound after a 1x2 1024-QAM backlog, before an 8x8 job | ≤ 16 cycles | 20 cycles | `make test` (case_backlog) |
 | model BER against double-precision K-best | within 0.5 dB at 10^-2 | not yet measured | `make ber` |
 | κ within a factor of two of the SVD value | 95% of 10,000 channels | not yet measured | `make kappa` |
 | cells after synthesis, ASAP7 RVT slow corner | | 2,517,216 (593,486 registers) | `make synth` |
@@ -69,8 +77,9 @@ than that mean, because the two shapes overlap, so that pair bounds nothing.
 
 Each failing test is listed with its reason in `dv/tests/known_issues.txt`.
 
-- The visited-node, K-sum and K-decision counters of the RTL differ from the
-  model after traffic (test regs_traffic).
+- The port-level tree idle bound after the 1x2 1024-QAM backlog of
+  `backlog_1x2_then_8x8` is 20 cycles against 16 (test case_backlog). The
+  measure is defined in `doc/verification.rst`.
 - At fixed K = 16 one 2x2 16-QAM decision of the model at 14 dB differs from
   exhaustive ML by more than 0.25 σ² (make model-check-k16).
 - Eleven of the thirty drawn mutants survive their tests (make mutants); the
