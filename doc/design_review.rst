@@ -98,7 +98,7 @@ reviewed in the same way.
      - serious
      - The LLR generator subtracts σ²‖s‖² from each final candidate and takes
        the hard decision and both bit minima over the whole corrected list.
-     - ``model-check`` (directed bias case), ``test-llr`` (negative corrected metrics), ``noise_free``
+     - ``case_bias`` at the top level and in ``model-check``, ``test-llr`` (negative corrected metrics), ``noise_free``
    * - R2. A header naming a set between two register writes captures a
        half-written set.
      - serious
@@ -110,13 +110,13 @@ reviewed in the same way.
      - serious
      - Pass-through bundles use the engine's normal banks under the same
        start rule.
-     - ``test-lvl`` (pass-through bundles behind full ones), ``shapes`` and ``random``
+     - ``case_pass_through``, ``test-lvl`` (pass-through bundles behind full ones), ``shapes`` and ``random``
    * - R2. Subtracting σ² from a rough λ_min estimate makes a channel with a
        zero column look well conditioned (κ about 3.5).
      - serious
      - Both estimators run on R1 of H without σ²; a near-zero pivot forces
        the maximum κ.
-     - ``zero_column``, ``model-check`` (directed zero-column case), ``test-cond`` (singular flag and κ saturation)
+     - ``case_zero_column`` at the top level and in ``model-check``, ``zero_column``, ``test-cond`` (singular flag and κ saturation)
    * - R2. Preprocessing budgeted at one channel per 160 cycles halves the
        4x4 rate with a new channel every 16 vectors.
      - serious
@@ -127,7 +127,7 @@ reviewed in the same way.
        behind a backlog of 1x2 jobs.
      - moderate
      - The raw vector buffer holds 512 vectors on two 256x256 macros.
-     - ``test-front`` (512-entry buffer full and wrapping)
+     - ``case_backlog`` (tree idle bound after a 512-vector 1x2 backlog), ``test-front`` (512-entry buffer full and wrapping)
    * - A rejected job's status beat can leave before its descriptor has passed
        QR and the estimator, so the context store frees a descriptor it does
        not hold yet and later frees a live context.
