@@ -408,6 +408,27 @@ int main(int argc, char** argv) {
     check(bench.run(quiet), "kappa threshold edges");
   }
 
+  // words in the lanes past the stream count, which every stage must ignore
+  {
+    Options quiet;
+    for (int streams = 1; streams <= 7; ++streams) {
+      for (int i = 0; i < 4; ++i) {
+        Job job = make_job(bench.rng(), streams, 8, Shape::kRayleigh, false);
+        for (int lane = streams; lane < 8; ++lane) {
+          job.res.gram.diag[lane] = (i & 1) ? 0x7FFFFFFF : int32_t(bench.rng().range(1 << 20, (1 << 30) - 1));
+          for (int other = 0; other < 8; ++other) {
+            if (other == lane) continue;
+            int row = std::min(lane, other), col = std::max(lane, other);
+            job.res.gram.off[hx::off_index(row, col)] = {int32_t(bench.rng().range(1 << 20, (1 << 30) - 1)),
+                                                         int32_t(bench.rng().range(1 << 20, (1 << 30) - 1))};
+          }
+        }
+        bench.push(finish(job));
+      }
+    }
+    check(bench.run(quiet), "words in unused lanes");
+  }
+
   // QR results from the model's QR, so the Gram matrix, R and the order are the ones QR hands over
   {
     Options busy;
