@@ -5,7 +5,7 @@ set -euo pipefail
 cd "$(dirname "${BASH_SOURCE[0]}")/../.."
 root=$(pwd)
 table=dv/mutants/table.csv
-work="${root}/build/mutants"
+work="${root}/${MUTANT_WORK:-build/mutants}"
 timeout_s="${MUTANT_TIMEOUT:-1800}"
 jobs="${JOBS:-$(nproc)}"
 
@@ -73,4 +73,32 @@ echo "mutants: ${killed} of ${total} killed"
 for state in survived build-error timeout line-gone; do
   grep " ${state}$" "${results}" | sed "s/^/  /" || true
 done
-[[ ${killed} -eq ${total} ]]
+
+# SURVIVORS
+# A survivor passes only with a proof that runs now or a written waiver.
+outcomes=dv/mutants/outcomes.csv
+waivers=$(grep -c '^[0-9]*,waived,' "${outcomes}" || true)
+[[ ${waivers} -le 2 ]] || { echo "mutants: ${waivers} waivers, at most 2 are allowed"; exit 1; }
+failed=0
+while read -r id test state; do
+  [[ "${state}" == killed ]] && continue
+  row=$(grep "^${id}," "${outcomes}" || true)
+  outcome=$(echo "${row}" | cut -d, -f2)
+  proof=$(echo "${row}" | cut -d, -f3)
+  case "${outcome}" in
+    proved)
+      if MUTANT_WORK="${work#"${root}"/}" bash dv/mutants/equiv/prove.sh ${proof}; then
+        echo "  ${id} proved equivalent"
+      else
+        echo "  ${id} proof failed"
+        failed=1
+      fi
+      ;;
+    waived) echo "  ${id} waived: $(echo "${row}" | cut -d, -f4-)" ;;
+    *)
+      echo "  ${id} ${test} ${state}, neither proved nor waived"
+      failed=1
+      ;;
+  esac
+done <"${results}"
+[[ ${failed} -eq 0 ]]
