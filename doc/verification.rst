@@ -253,21 +253,65 @@ product.
   only if its line is gone or it does not build.
 
 The first run of the table, at the commit that added it, killed 19 of the 30
-mutants. None failed to build and none timed out. These survived, and each
-needs a new test or a proof that it is equivalent:
+mutants. None failed to build and none timed out. Eleven survived. A
+survivor is closed by a new test that kills it, by a proof that it is
+equivalent, or by one of at most two written waivers. The outcome of each
+row is kept in ``dv/mutants/outcomes.csv``, and ``make mutants`` fails on any
+survivor that is neither proved nor waived.
 
-====  ======================  ==============================================
-id    file                    fault
-====  ======================  ==============================================
-1     hx_qr_gram.sv           reset value of mult_valid_q 0 to 1
-4     hx_qr_factor.sv         saturation bound ``>`` to ``>=``
-5     hx_cond_kappa.sv        stream bound ``<`` to ``<=``
-6     hx_cond_power.sv        reset value of s2_last_q 0 to 1
-13    hx_cond.sv              ``&&`` to ``||`` in the used-diagonal mask
-16    hx_qr_gram.sv           a zero Gram output to all ones
-17    hx_qr_factor.sv         reset value of streams_q to all ones
-23    hx_qr_factor.sv         reset value of cycle_q to all ones
-24    hx_qr_factor.sv         reset value of diff_im_q to all ones
-27    hx_ctx.sv               reset value of read_macro_q to all ones
-30    hx_qr_factor.sv         cleared row of rr_im_q to all ones
-====  ======================  ==============================================
+Two kinds of proof are set up in ``dv/mutants/equiv/``:
+
+- ``prove.sh`` builds a Yosys miter of the original and the mutated module,
+  holds reset low in the first cycle, starts every register that has no
+  reset at zero in both copies, and runs SymbiYosys (bounded with smtbmc, or
+  unbounded with ``abc pdr``).
+- ``eqy.sh`` runs eqy on the original and mutated module, which compares the
+  two register by register.
+
+====  ======================  ====================================  ==================================================
+id    file                    fault                                 outcome
+====  ======================  ====================================  ==================================================
+1     hx_qr_gram.sv           reset value of mult_valid_q 0 to 1    open
+4     hx_qr_factor.sv         saturation bound ``>`` to ``>=``      open
+5     hx_cond_kappa.sv        stream bound ``<`` to ``<=``          open
+6     hx_cond_power.sv        reset value of s2_last_q 0 to 1       open
+13    hx_cond.sv              ``&&`` to ``||`` in the diagonal      killed by ``test-cond`` (words in unused lanes)
+16    hx_qr_gram.sv           a zero Gram output to all ones        open
+17    hx_qr_factor.sv         reset value of streams_q to ones      waived
+23    hx_qr_factor.sv         reset value of cycle_q to ones        open
+24    hx_qr_factor.sv         reset value of diff_im_q to ones      open
+27    hx_ctx.sv               reset value of read_macro_q           waived
+30    hx_qr_factor.sv         cleared row of rr_im_q to ones        open
+====  ======================  ====================================  ==================================================
+
+The new ``test-cond`` case "words in unused lanes" fills the Gram entries of
+the lanes past the stream count with large positive words, which the
+estimator must ignore. It kills mutant 13.
+
+The two waivers:
+
+- Mutant 17. streams_q is read only in the run state, and the run state is
+  entered only by a load, which writes streams_q.
+- Mutant 27. read_macro_q is read only while read_valid_q is set, and both
+  are written together on every cycle after reset.
+
+The other survivors are still open. Reading the RTL, we expect each to be
+equivalent, but no proof has finished:
+
+- Mutant 1. The sums that mult_valid_q enables are cleared by the next
+  accepted channel, before the factor loads them.
+- Mutant 4. At a rounded value equal to the bound both branches return the
+  bound.
+- Mutant 5. The exponents of unused lanes come from vectors that start at
+  zero, so they never exceed the largest used exponent.
+- Mutant 6. The mutated value lasts one cycle, in which the power stage is
+  idle.
+- Mutants 16, 24 and 30. The lower Gram triangle, the imaginary part of the
+  diagonal and the pivot's entry of the imaginary R row are never read.
+- Mutant 23. cycle_q is read only in the run state and is cleared by the
+  load that enters it.
+
+The miter of mutant 6 on ``hx_cond_power`` passed to a depth of 9 cycles and
+then did not finish step 10 within five minutes, and ``abc pdr`` did not
+finish within two and a half minutes, so neither counts as a proof. A depth of
+9 cycles does not cover one power iteration.
