@@ -50,9 +50,10 @@ and the versions, are in `tools/README.rst`. `make test` ends with a line
 
 The rate, latency, switch and backlog figures below were measured on the RTL
 at the commit that updated this table, each by the make target named beside
-it, and come from port activity only. The synthesis figures are from the last
-`make synth` run, on earlier RTL. Coverage and proof results are in `doc/coverage.rst` and
-`doc/formal.rst`.
+it, and come from port activity only. The CI time was measured before the
+case replays were added, and the synthesis figures are from the last
+`make synth` run, on earlier RTL. Coverage and proof results are in
+`doc/coverage.rst` and `doc/formal.rst`.
 
 | figure | target | measured | make target |
 |---|---|---|---|
@@ -62,6 +63,7 @@ it, and come from port activity only. The synthesis figures are from the last
 | first vector of a job after an idle period | reported | 515 cycles | `make perf` (perf_t2_latency) |
 | bubble cycles per switch between two sets (8x8, 4x4, 2x2, 1x2) | ≤ 16 | 2.0 at most | `make perf` (perf_t4_switch) |
 | tree idle bound after a 1x2 1024-QAM backlog, before an 8x8 job | ≤ 16 cycles | 20 cycles | `make test` (case_backlog) |
+| whole CI run from a fresh clone, 8 cores | well within 120 min | 24 min 56 s | `.ci/run` |
 | model BER against double-precision K-best | within 0.5 dB at 10^-2 | not yet measured | `make ber` |
 | κ within a factor of two of the SVD value | 95% of 10,000 channels | not yet measured | `make kappa` |
 | cells after synthesis, ASAP7 RVT slow corner | | 2,517,216 (593,486 registers) | `make synth` |
@@ -82,8 +84,9 @@ Each failing test is listed with its reason in `dv/tests/known_issues.txt`.
   measure is defined in `doc/verification.rst`.
 - At fixed K = 16 one 2x2 16-QAM decision of the model at 14 dB differs from
   exhaustive ML by more than 0.25 σ² (make model-check-k16).
-- Eleven of the thirty drawn mutants survive their tests (make mutants); the
-  list is in `doc/verification.rst`.
+- In the last CI run of `make mutants`, 15 of the 30 drawn mutants were
+  killed, 11 survived and the lines of 4 (rows 2, 8, 22 and 29) were no
+  longer in the RTL. The outcome of each survivor is in `doc/verification.rst`.
 - Synthesis misses the 2.5 ns clock by 150 ps at the slow corner, on a path
   from the last level engine's output register into the LLR generator.
 - The elaboration check warns of same-edge races on registers of the level
