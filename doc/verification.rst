@@ -315,3 +315,8 @@ The miter of mutant 6 on ``hx_cond_power`` passed to a depth of 9 cycles and
 then did not finish step 10 within five minutes, and ``abc pdr`` did not
 finish within two and a half minutes, so neither counts as a proof. A depth of
 9 cycles does not cover one power iteration.
+
+eqy on ``hx_qr_factor`` (mutants 4, 17, 24 and 30) and on ``hx_qr`` (mutant
+16) did not get past its partition step within six minutes, so no register
+comparison was run. These rows need a proof on a smaller cut of the factor,
+or a test.
