@@ -24,10 +24,14 @@ source_bytes() {
     head -c 1048576 >"${work}/random.$1" || true
   [[ $(wc -c <"${work}/random.$1") -eq 1048576 ]] || { echo "draw: no random source"; exit 1; }
 }
+max_id() {
+  if [[ -f "${table}" ]]; then awk -F, '/^[0-9]/ { if ($1 > top) top = $1 } END { print top + 0 }' "${table}"; else echo 0; fi
+}
 rows_now() {
   if [[ -f "${table}" ]]; then awk '/^[0-9]/ { rows++ } END { print rows + 0 }' "${table}"; else echo 0; fi
 }
-draw_round=$(($(rows_now) / 30))
+# each added draw takes fresh random sources, counted by the rows ever drawn
+draw_round=$((($(max_id) + 29) / 30))
 for stream in control data operator; do source_bytes "${stream}-${draw_round}"; done
 
 # CANDIDATE LINES

@@ -107,7 +107,9 @@ def make_row(table, spec, operator_index, test, new_table):
     name, new_code = operators_for(code)[int(operator_index) % len(operators_for(code))]
     new = new_code + ("//" + comment if comment else "")
     rows = [] if new_table else read_table(table)
-    row = {"id": str(len(rows) + 1), "file": path, "line": number, "class": kind,
+    # ids are never reused, so a row that left the table keeps its number
+    next_id = max([int(r["id"]) for r in rows] + [0]) + 1
+    row = {"id": str(next_id), "file": path, "line": number, "class": kind,
            "operator": name, "old": text.strip(), "new": new.strip(), "test": test}
     write_rows(table, [row], new_table)
 
