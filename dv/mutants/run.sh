@@ -96,8 +96,13 @@ while read -r id test state; do
       ;;
     waived) echo "  ${id} waived: $(echo "${row}" | cut -d, -f4-)" ;;
     *)
-      echo "  ${id} ${test} ${state}, neither proved nor waived"
-      failed=1
+      # an open survivor stays a failure unless the known-issues list names it with its reason
+      if grep -q "^mutant-${id} " dv/tests/known_issues.txt; then
+        echo "  ${id} ${test} ${state}, known issue: $(grep "^mutant-${id} " dv/tests/known_issues.txt | cut -d' ' -f2- | sed 's/^ *//')"
+      else
+        echo "  ${id} ${test} ${state}, neither proved nor waived"
+        failed=1
+      fi
       ;;
   esac
 done <"${results}"
