@@ -268,6 +268,18 @@ Two kinds of proof are set up in ``dv/mutants/equiv/``:
 - ``eqy.sh`` runs eqy on the original and mutated module, which compares the
   two register by register.
 
+Later changes to the front end, the register block and the LLR generator
+for timing removed the lines of rows 2, 8, 22 and 29, so those rows left the
+table, and ``draw.sh --add 4`` drew rows 31 to 34 with fresh random sources.
+Row ids are never reused. Rows 31 (``hx_llr.sv``), 32 (``hx_regs.sv``) and 33
+(``hx_kctl.sv``) were killed by ``test-llr``, ``test-front`` and ``test-lvl``.
+Row 34 (``hx_llr.sv``, the reset value of ``has1_q``) survived.
+
+Every survivor that is neither proved nor waived is listed by its id in
+``dv/tests/known_issues.txt`` with the reason we believe it is equivalent.
+``make mutants`` reports such a row as a known issue and fails on any other
+survivor.
+
 ====  ======================  ====================================  ==================================================
 id    file                    fault                                 outcome
 ====  ======================  ====================================  ==================================================
@@ -282,6 +294,7 @@ id    file                    fault                                 outcome
 24    hx_qr_factor.sv         reset value of diff_im_q to ones      open
 27    hx_ctx.sv               reset value of read_macro_q           waived
 30    hx_qr_factor.sv         cleared row of rr_im_q to ones        open
+34    hx_llr.sv               reset value of has1_q to ones         open
 ====  ======================  ====================================  ==================================================
 
 The new ``test-cond`` case "words in unused lanes" fills the Gram entries of
