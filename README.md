@@ -51,8 +51,9 @@ and the versions, are in `tools/README.rst`. `make test` ends with a line
 The rate, latency, switch and backlog figures below were measured on the RTL
 at the commit that updated this table, each by the make target named beside
 it, and come from port activity only. The CI time was measured before the
-case replays were added, and the synthesis figures are from the last
-`make synth` run, on earlier RTL. Coverage and proof results are in
+case replays were added. The BER and κ figures were measured on the model by
+the targets named, and the synthesis figures by `make synth` on the RTL as
+committed with this table. Coverage and proof results are in
 `doc/coverage.rst` and `doc/formal.rst`.
 
 | figure | target | measured | make target |
@@ -64,11 +65,13 @@ case replays were added, and the synthesis figures are from the last
 | bubble cycles per switch between two sets (8x8, 4x4, 2x2, 1x2) | ≤ 16 | 2.0 at most | `make perf` (perf_t4_switch) |
 | tree idle bound after a 1x2 1024-QAM backlog, before an 8x8 job | ≤ 16 cycles | 20 cycles | `make test` (case_backlog) |
 | whole CI run from a fresh clone, 8 cores | well within 120 min | 24 min 56 s | `.ci/run` |
-| model BER against double-precision K-best | within 0.5 dB at 10^-2 | not yet measured | `make ber` |
-| κ within a factor of two of the SVD value | 95% of 10,000 channels | not yet measured | `make kappa` |
-| cells after synthesis, ASAP7 RVT slow corner | | 2,517,216 (593,486 registers) | `make synth` |
-| cell area after synthesis | | 369,519 µm² | `make synth` |
-| worst setup slack at 2.5 ns, synthesis estimate | ≥ 0 | −150 ps | `make synth` |
+| model BER gap to double-precision K-best, 8x8 16-QAM, K = 10 | ≤ 0.5 dB at 10^-2 | 0.00 dB | `make ber` |
+| model BER gap to double-precision K-best, 4x4 256-QAM, K = 10 | ≤ 0.5 dB at 10^-2 | 0.03 dB | `make ber` |
+| κ within a factor of two of the SVD value, model | 95% of 10,000 8x8 channels | 99.76% | `make kappa` |
+| κ within a factor of two of the SVD value, RTL | 95% of 10,000 8x8 channels | 99.75% | `make kappa-rtl` |
+| cells after synthesis, ASAP7 RVT slow corner | | 2,569,793 (603,696 registers) | `make synth` |
+| cell area after synthesis | | 376,166 µm² | `make synth` |
+| worst setup slack at 2.5 ns, synthesis estimate of the layout | ≥ 0 | +66 ps | `make synth` |
 
 The switch figure is the extra time of a run alternating between two sets
 against the mean of runs that stay on each set, per switch. For 8x8 1024-QAM
@@ -84,11 +87,20 @@ Each failing test is listed with its reason in `dv/tests/known_issues.txt`.
   measure is defined in `doc/verification.rst`.
 - At fixed K = 16 one 2x2 16-QAM decision of the model at 14 dB differs from
   exhaustive ML by more than 0.25 σ² (make model-check-k16).
-- In the last CI run of `make mutants`, 15 of the 30 drawn mutants were
-  killed, 11 survived and the lines of 4 (rows 2, 8, 22 and 29) were no
-  longer in the RTL. The outcome of each survivor is in `doc/verification.rst`.
-- Synthesis misses the 2.5 ns clock by 150 ps at the slow corner, on a path
-  from the last level engine's output register into the LLR generator.
-- The elaboration check warns of same-edge races on registers of the level
-  engines, the LLR generator, the output formatter and the FIFO wrapper
-  (log in `build/elab/`), which simulators may order differently.
+- Nine mutants survive their tests and are neither proved equivalent nor
+  waived (rows 1, 4, 5, 6, 16, 23, 24, 30 and 34). Each is listed in
+  `dv/tests/known_issues.txt` with the reason we believe it is equivalent; the
+  proofs tried did not finish. Two more are waived and the rest are killed,
+  as `doc/verification.rst` records.
+- The sorted MMSE QR computes R by a pivoted Cholesky of the regularised Gram
+  matrix and Q1^H by substitution, not by a Givens or CORDIC array on the
+  augmented channel as the requirements name (`doc/qr.rst` gives the reason).
+- Place and route, the equivalence check of a routed netlist and the
+  gate-level test of the synthesized netlist have not been run. The slack
+  above is the synthesis estimate only, with margins of 30 to 70 ps on
+  several paths.
+- A third of the gates are the level engines' parent banks, kept in flops
+  because the PDK has no two-port macro.
+- The elaboration check warns (SV-258) that registers of the level engines and
+  the LLR generator clock blocks that read same-edge registers; this was not
+  investigated further. The elaboration check itself passes.
