@@ -11,25 +11,6 @@ namespace {
 
 // HELPERS
 
-hx::Cfg cov_cfg(int streams, int antennas, int mod, int k) {
-  hx::Cfg cfg;
-  cfg.enable = true;
-  cfg.streams = static_cast<uint8_t>(streams);
-  cfg.antennas = static_cast<uint8_t>(antennas);
-  for (auto& entry : cfg.mod) entry = static_cast<uint8_t>(mod);
-  cfg.k_fixed = static_cast<uint8_t>(k);
-  return cfg;
-}
-
-void cov_setup(Bench& bench, uint8_t set, const hx::Cfg& cfg) {
-  for (int attempt = 0; attempt < 400; ++attempt) {
-    if (bench.program_set(set, cfg)) return;
-    bench.run(200);
-    if (bench.errors()) return;
-  }
-  bench.fail("set " + std::to_string(set) + " stayed referenced");
-}
-
 // I and Q each negated, with -32768 taken to 32767
 uint32_t negate_word(uint32_t word) {
   auto negate = [](uint32_t half) {
@@ -65,9 +46,9 @@ void send_collinear(Bench& bench, uint8_t set, int first_copy, int64_t sigma2_co
 // a mid-range and the largest noise code
 void test_cov_collinear(Bench& bench, bool) {
   bench.out_stall = 0.2;
-  cov_setup(bench, 0, cov_cfg(2, 2, hx::kQpsk, 4));
-  cov_setup(bench, 1, cov_cfg(4, 8, hx::k16Qam, 8));
-  cov_setup(bench, 2, cov_cfg(8, 8, hx::k64Qam, 10));
+  setup(bench, 0, make_cfg(2, 2, hx::kQpsk, 4));
+  setup(bench, 1, make_cfg(4, 8, hx::k16Qam, 8));
+  setup(bench, 2, make_cfg(8, 8, hx::k64Qam, 10));
   for (int64_t code : {16, 17, 4096, 0xFFFFFF}) {
     send_collinear(bench, 0, 1, code);
     send_collinear(bench, 1, 1, code);

@@ -8,8 +8,6 @@
 
 namespace tb {
 
-namespace {
-
 // HELPERS
 
 hx::Cfg make_cfg(int streams, int antennas, int mod, int k) {
@@ -31,6 +29,8 @@ void setup(Bench& bench, uint8_t set, const hx::Cfg& cfg) {
   }
   bench.fail("set " + std::to_string(set) + " stayed referenced");
 }
+
+namespace {
 
 void send_jobs(Bench& bench, uint8_t set, int count, JobOptions options) {
   options.set = set;

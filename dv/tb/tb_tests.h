@@ -12,6 +12,12 @@ using TestFunction = void (*)(Bench&, bool full);
 
 const std::map<std::string, TestFunction>& tests();
 
+// An enabled set with one modulation on every stream and fixed K
+hx::Cfg make_cfg(int streams, int antennas, int mod, int k);
+
+// Commits a set, waiting for its jobs to leave when the set is still referenced
+void setup(Bench& bench, uint8_t set, const hx::Cfg& cfg);
+
 // replays of the case files in dv/tests/cases
 void test_case_bias(Bench& bench, bool full);
 void test_case_pass_through(Bench& bench, bool full);
