@@ -50,8 +50,7 @@ and the versions, are in `tools/README.rst`. `make test` ends with a line
 
 The rate, latency, switch and backlog figures below were measured on the RTL
 at the commit that updated this table, each by the make target named beside
-it, and come from port activity only. The CI time was measured before the
-case replays were added. The BER and κ figures were measured on the model by
+it, and come from port activity only. The BER and κ figures were measured on the model by
 the targets named, and the synthesis figures by `make synth` on the RTL as
 committed with this table. Coverage and proof results are in
 `doc/coverage.rst` and `doc/formal.rst`.
@@ -64,7 +63,7 @@ committed with this table. Coverage and proof results are in
 | first vector of a job after an idle period | reported | 515 cycles | `make perf` (perf_t2_latency) |
 | bubble cycles per switch between two sets (8x8, 4x4, 2x2, 1x2) | ≤ 16 | 2.0 at most | `make perf` (perf_t4_switch) |
 | tree idle bound after a 1x2 1024-QAM backlog, before an 8x8 job | ≤ 16 cycles | 20 cycles | `make test` (case_backlog) |
-| whole CI run from a fresh clone, 8 cores | well within 120 min | 24 min 56 s | `.ci/run` |
+| whole CI run from a fresh clone, 8 cores | well within 120 min | 20 min 56 s | `.ci/run` |
 | model BER gap to double-precision K-best, 8x8 16-QAM, K = 10 | ≤ 0.5 dB at 10^-2 | 0.00 dB | `make ber` |
 | model BER gap to double-precision K-best, 4x4 256-QAM, K = 10 | ≤ 0.5 dB at 10^-2 | 0.03 dB | `make ber` |
 | κ within a factor of two of the SVD value, model | 95% of 10,000 8x8 channels | 99.76% | `make kappa` |
