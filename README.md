@@ -62,6 +62,10 @@ committed with this table. Coverage and proof results are in
 | 8x8 first LLR after the vector's last input beat, context resident | ≤ 240 cycles | 222 cycles | `make perf` (perf_t2_latency) |
 | first vector of a job after an idle period | reported | 515 cycles | `make perf` (perf_t2_latency) |
 | bubble cycles per switch between two sets (8x8, 4x4, 2x2, 1x2) | ≤ 16 | 2.0 at most | `make perf` (perf_t4_switch) |
+| QR latency from the channel handshake / channel interval, 8x8 | ≤ 160 / ≤ 160 cycles | 128 / 117 cycles | `make test-qr` |
+| QR channel interval, 4 streams | ≤ 80 cycles | 61 cycles | `make test-qr` |
+| κ estimator latency / interval, 8x8 | ≤ 160 / ≤ 160 cycles | 133 / 119 cycles | `make test-cond` |
+| κ estimator interval, 4 streams | ≤ 80 cycles | 59 cycles | `make test-cond` |
 | tree idle bound after a 1x2 1024-QAM backlog, before an 8x8 job | ≤ 16 cycles | 20 cycles | `make test` (case_backlog) |
 | whole CI run from a fresh clone, 8 cores | well within 120 min | 20 min 56 s | `.ci/run` |
 | model BER gap to double-precision K-best, 8x8 16-QAM, K = 10 | ≤ 0.5 dB at 10^-2 | 0.00 dB | `make ber` |
