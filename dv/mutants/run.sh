@@ -23,6 +23,7 @@ run_one() {
   # a copy of the sources, never the product itself
   tar --exclude=./build --exclude=./.git -cf - . | tar -C "${tree}" -xf -
   if ! python3 dv/mutants/mutate.py apply "${table}" "${id}" "${tree}" >"${log}" 2>&1; then
+    rm -rf "${tree}"
     echo "${id} ${test} line-gone"
     return
   fi
@@ -30,6 +31,7 @@ run_one() {
   # a fault that does not compile is not a kill
   if ! (cd "${tree}" && verilator --lint-only -Wno-fatal -Wno-lint -Wno-style \
     --top-module hx_detector -f rtl/hx_detector.f) >>"${log}" 2>&1; then
+    rm -rf "${tree}"
     echo "${id} ${test} build-error"
     return
   fi
@@ -47,6 +49,9 @@ run_one() {
   else
     (cd "${tree}" && timeout "${timeout_s}" make "${test}" JOBS=1) >>"${log}" 2>&1 || status=$?
   fi
+
+  # the copy and its build take a few hundred megabytes each; only the log is kept
+  rm -rf "${tree}"
 
   # a wall-clock time-out is not a kill; the testbench's own watchdog is
   if [[ ${status} -eq 124 ]]; then
