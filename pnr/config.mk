@@ -1,0 +1,42 @@
+# Layout of one unit of hx_detector on ASAP7. The unit is named by DESIGN_NAME and its
+# netlist comes from synthesis through SYNTH_NETLIST_FILES.
+
+export PLATFORM = asap7
+export DESIGN_NAME ?= hx_regs
+export DESIGN_NICKNAME = $(DESIGN_NAME)
+
+PNR_DIR := $(dir $(abspath $(lastword $(MAKEFILE_LIST))))
+export SDC_FILE = $(PNR_DIR)hx_unit.sdc
+export VERILOG_FILES = $(SYNTH_NETLIST_FILES)
+export POST_FINAL_REPORT_TCL = $(PNR_DIR)unit_report.tcl
+
+# CORNERS
+export CORNER = WC
+export CORNERS = WC BC
+
+# MACROS
+# The context store and the raw vector buffer hold fakeram macros.
+RAM_MACROS = fakeram7_256x256 fakeram7_64x256
+export ADDITIONAL_LEFS = $(foreach macro,$(RAM_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(RAM_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export GDS_ALLOW_EMPTY = fakeram.*
+export MACRO_PLACE_HALO = 2 2
+
+# FLOORPLAN AND PLACEMENT
+export CORE_UTILIZATION ?= 40
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY ?= 0.60
+
+# TIMING REPAIR
+# Hold is repaired with a margin, because routing moves the figures of placement.
+export HOLD_SLACK_MARGIN = 20
+export POST_CTS_TCL = $(PNR_DIR)hold_repair.tcl
+
+# The control unit of the level engines has over a thousand port bits and few cells, so
+# its die is sized for the pins.
+ifeq ($(DESIGN_NAME),hx_kctl)
+export CORE_UTILIZATION = 10
+endif
