@@ -164,33 +164,50 @@ void check_zero_column(Bench& bench) {
   }
 }
 
-// Port-level bound on the tree's idle time after the backlog, defined in doc/verification.rst
-void check_backlog(Bench& bench, const std::vector<Packet>& packets, uint64_t& sequence) {
-  const uint64_t narrow_job = packets[packets.size() - 2].sequence;
-  const uint64_t wide_job = packets.back().sequence;
+// Distance from the first LLR beat of the last 1x2 vector to the first LLR beat of the 8x8 job
+bool handover_of(Bench& bench, uint64_t narrow_job, uint64_t wide_job, double& handover) {
   const int narrow_vectors = vectors_out(bench, narrow_job);
   const VectorTiming* last_narrow = timing_of(bench, narrow_job, narrow_vectors - 1);
   const VectorTiming* first_wide = timing_of(bench, wide_job, 0);
-  if (!last_narrow || !first_wide) return;
-  const double handover =
-      static_cast<double>(first_wide->out_first) - static_cast<double>(last_narrow->out_first);
+  if (!last_narrow || !first_wide) return false;
+  handover = static_cast<double>(first_wide->out_first) -
+             static_cast<double>(last_narrow->out_first);
+  return true;
+}
 
-  // each shape alone on the idle block, its first vector held back until QR has finished
-  double latency[2] = {0.0, 0.0};
-  const Packet* alone[2] = {&packets.front(), &packets.back()};
-  for (int shape = 0; shape < 2; ++shape) {
-    std::vector<InBeat> beats = alone[shape]->beats;
-    const uint8_t set = static_cast<uint8_t>(beats[0].data[0] & 0x7u);
-    beats[bench.shadow(set).streams + 2].gap_before = 400;
-    const uint64_t job = send_packet(bench, beats, sequence);
-    bench.drain();
-    const VectorTiming* timing = timing_of(bench, job, 0);
-    if (!timing) return;
-    latency[shape] = static_cast<double>(timing->out_first) - static_cast<double>(timing->in_cycle);
+// Bubble that the 8x8 preprocessing leaves at the output behind the backlog, defined in
+// doc/verification.rst
+void check_backlog(Bench& bench, const std::vector<Packet>& packets, uint64_t& sequence) {
+  double handover = 0.0;
+  if (!handover_of(bench, packets[packets.size() - 2].sequence, packets.back().sequence,
+                   handover)) {
+    return;
   }
-  std::printf("backlog: handover %.0f cycles, vector latency alone 1x2 %.0f, 8x8 %.0f\n",
-              handover, latency[0], latency[1]);
-  measure(bench, "tree_idle_after_backlog", handover - (latency[1] - latency[0]), 16.0);
+
+  // reference run: the same packets with the output held until the 8x8 context is resident
+  const uint64_t hold_limit = 20000;
+  const uint64_t settle = 400;
+  bench.out_stall_burst = hold_limit;
+  std::vector<uint64_t> resent;
+  for (const Packet& packet : packets) resent.push_back(send_packet(bench, packet.beats, sequence));
+  const uint64_t hold_start = bench.cycle();
+  while (!bench.source_idle() && bench.errors() == 0) {
+    if (bench.cycle() - hold_start > hold_limit - settle) {
+      bench.fail("backlog reference: the input did not finish while the output was held");
+      return;
+    }
+    bench.run(1);
+  }
+  bench.run(settle);
+  bench.out_stall_burst = 0;
+  bench.drain();
+  if (bench.errors()) return;
+
+  double resident = 0.0;
+  if (!handover_of(bench, resent[resent.size() - 2], resent.back(), resident)) return;
+  std::printf("backlog: handover %.0f cycles, %.0f with the 8x8 context resident\n", handover,
+              resident);
+  measure(bench, "tree_idle_after_backlog", handover - resident, 16.0);
 }
 
 void run_case(Bench& bench, const std::string& name) {
