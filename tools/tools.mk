@@ -66,3 +66,69 @@ test-poppy:
 	  || { tail -n 60 $(POPPY_DIR)/build.log; exit 1; }
 	$(RUNNER) --out $(POPPY_DIR)/run --bin $(POPPY_BIN) --suite dv/tb/suite.txt \
 	  --cover dv/tb/cover_points.txt
+
+# PLACE AND ROUTE OF EACH UNIT (outside CI)
+# pnr_unit.sh synthesizes one unit, lays it out with the flow under pnr/config.mk, reads
+# its sign-off figures and proves the routed netlist equal to the RTL. The design is far
+# past the size the flow takes whole, so the units named here are taken one by one.
+PNR_UNITS ?= hx_kctl hx_regs hx_cfg hx_out hx_ctx hx_front
+PNR_CORES ?= 4
+LAYPNR ?= laypnr
+EQCHECK ?= eqcheck
+PNR_SYNTH_FLAGS :=
+PNR_ENV = PNR_CORES=$(PNR_CORES) FLOW_HOME=$(FLOW_HOME) GATESYN=$(GATESYN) \
+  LAYPNR=$(LAYPNR) EQCHECK=$(EQCHECK) PYTHON=$(PYTHON) PNR_SYNTH_FLAGS="$(PNR_SYNTH_FLAGS)"
+
+# The control unit's paths from its inputs to its outputs missed setup with the
+# default build, so it is built for speed.
+pnr-hx_kctl: PNR_SYNTH_FLAGS := --goal speed --effort 3
+
+.PHONY: pnr pnr-gls
+
+pnr:
+	@status=0; \
+	for unit in $(PNR_UNITS); do $(MAKE) pnr-$$unit || status=1; done; \
+	$(MAKE) pnr-gls || status=1; \
+	$(MAKE) pnr-cells || status=1; \
+	echo "pnr: summary"; \
+	for unit in $(PNR_UNITS); do \
+	  cat $(BUILD)/pnr/$$unit/summary.txt 2>/dev/null || echo "$$unit not run"; done; \
+	for unit in $(PNR_LARGE_UNITS); do \
+	  cat $(BUILD)/pnr/synth/$$unit/summary.txt 2>/dev/null || echo "$$unit not run"; done; \
+	exit $$status
+
+pnr-hx_%:
+	@$(PNR_ENV) bash tools/pnr_unit.sh hx_$*
+
+# The large units have no parameter that shrinks them, so they are synthesized alone
+# for their cell counts and not laid out.
+PNR_LARGE_UNITS ?= hx_lvl hx_llr hx_rot hx_cond hx_qr
+
+.PHONY: pnr-cells
+pnr-cells:
+	@status=0; \
+	for unit in $(PNR_LARGE_UNITS); do \
+	  $(PNR_ENV) bash tools/pnr_unit.sh $$unit synth || status=1; done; \
+	exit $$status
+
+# GATE-LEVEL TEST OF THE REGISTER BLOCK NETLIST (outside CI)
+# The synthesized netlist runs with the kit's cell models, timing off, from unknown
+# register values, through reset and a directed APB sequence.
+GLS_DIR := $(CURDIR)/$(BUILD)/pnr/synth
+GLS_CELLS := $(ASAP7)/verilog/stdcell
+GLS_MODELS := $(addprefix $(GLS_CELLS)/, \
+  asap7sc7p5t_AO_RVT_TT_201020.v asap7sc7p5t_INVBUF_RVT_TT_201020.v \
+  asap7sc7p5t_OA_RVT_TT_201020.v asap7sc7p5t_SEQ_RVT_TT_220101.v \
+  asap7sc7p5t_SIMPLE_RVT_TT_201020.v empty.v)
+
+pnr-gls:
+	@for model in $(GLS_MODELS); do \
+	  test -f $$model || { echo "pnr-gls: cell model $$model is missing"; exit 1; }; done
+	@$(PNR_ENV) bash tools/pnr_unit.sh hx_regs synth
+	@status=0; \
+	mkdir -p $(GLS_DIR)/gls; \
+	cd $(GLS_DIR)/gls && $(POPPY) sim $(CURDIR)/rtl/hx_pkg.sv \
+	  $(GLS_DIR)/hx_regs/synth/hx_regs.v $(GLS_MODELS) $(CURDIR)/pnr/gls/tb_regs_gate.sv \
+	  --top tb_regs_gate -nospecify --seed 1 > sim.log 2>&1 || status=$$?; \
+	cat $(GLS_DIR)/gls/sim.log; \
+	test $$status -eq 0 && grep -q "^tb_regs_gate: pass" $(GLS_DIR)/gls/sim.log
