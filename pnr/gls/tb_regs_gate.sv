@@ -21,7 +21,10 @@ module tb_regs_gate;
   localparam logic [11:0] AddrUnmapped = 12'h080;
 
   logic                           clk;
+  // the register block reads its reset in the disable clauses of its assertions too
+  /* verilator lint_off SYNCASYNCNET */
   logic                           rst_ni;
+  /* verilator lint_on SYNCASYNCNET */
   logic                           psel;
   logic                           penable;
   logic                           pwrite;
