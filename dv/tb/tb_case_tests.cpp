@@ -175,16 +175,10 @@ bool handover_of(Bench& bench, uint64_t narrow_job, uint64_t wide_job, double& h
   return true;
 }
 
-// Bubble that the 8x8 preprocessing leaves at the output behind the backlog, defined in
-// doc/verification.rst
-void check_backlog(Bench& bench, const std::vector<Packet>& packets, uint64_t& sequence) {
-  double handover = 0.0;
-  if (!handover_of(bench, packets[packets.size() - 2].sequence, packets.back().sequence,
-                   handover)) {
-    return;
-  }
-
-  // reference run: the same packets with the output held until the 8x8 context is resident
+// Handover of the same packets sent again with the output held until the 8x8 context is
+// resident, so that only the tree, the LLR generator and the output formatter remain in it
+bool resident_handover(Bench& bench, const std::vector<Packet>& packets, uint64_t& sequence,
+                       double& resident) {
   const uint64_t hold_limit = 20000;
   const uint64_t settle = 400;
   bench.out_stall_burst = hold_limit;
@@ -194,28 +188,109 @@ void check_backlog(Bench& bench, const std::vector<Packet>& packets, uint64_t& s
   while (!bench.source_idle() && bench.errors() == 0) {
     if (bench.cycle() - hold_start > hold_limit - settle) {
       bench.fail("backlog reference: the input did not finish while the output was held");
-      return;
+      return false;
     }
     bench.run(1);
   }
   bench.run(settle);
   bench.out_stall_burst = 0;
   bench.drain();
-  if (bench.errors()) return;
+  if (bench.errors()) return false;
+  return handover_of(bench, resent[resent.size() - 2], resent.back(), resident);
+}
+
+// Bubble that the 8x8 preprocessing leaves at the output behind the backlog, defined in
+// doc/verification.rst
+void check_backlog(Bench& bench, const std::vector<Packet>& packets, uint64_t& sequence) {
+  double handover = 0.0;
+  if (!handover_of(bench, packets[packets.size() - 2].sequence, packets.back().sequence,
+                   handover)) {
+    return;
+  }
 
   double resident = 0.0;
-  if (!handover_of(bench, resent[resent.size() - 2], resent.back(), resident)) return;
+  if (!resident_handover(bench, packets, sequence, resident)) return;
   std::printf("backlog: handover %.0f cycles, %.0f with the 8x8 context resident\n", handover,
               resident);
   measure(bench, "tree_idle_after_backlog", handover - resident, 16.0);
+}
+
+// The same bubble when the 1x2 jobs have filled the raw vector buffer before the 8x8 header
+void check_full_backlog(Bench& bench, const std::vector<Packet>& packets, uint64_t& sequence) {
+  const int raw_buffer_vectors = 512;
+
+  // The source offers a beat in every cycle, so every cycle from the first header beat to the
+  // 8x8 header beat that took no beat had s_axis_tready low.
+  const auto& jobs = bench.job_timing();
+  const uint64_t wide = packets.back().sequence;
+  const uint64_t last_narrow = packets[packets.size() - 2].sequence;
+  if (jobs.size() <= wide) {
+    bench.fail("full backlog: the 8x8 header was never accepted");
+    return;
+  }
+  uint64_t beats_before = 1;
+  for (size_t index = 0; index + 1 < packets.size(); ++index) {
+    beats_before += packets[index].beats.size();
+  }
+  const uint64_t span = jobs[wide].header_cycle - jobs[packets.front().sequence].header_cycle + 1;
+
+  // A bank conflict holds a vector beat for one cycle, so a vector beat held for two cycles or
+  // more met a full raw vector buffer.
+  uint64_t first_full_job = 0;
+  int full_holds = 0;
+  int last_full_holds = 0;
+  const VectorTiming* previous = nullptr;
+  for (const VectorTiming& timing : bench.vector_timing()) {
+    if (timing.job >= wide) break;
+    if (previous && previous->job == timing.job && timing.in_cycle >= previous->in_cycle + 3) {
+      if (full_holds++ == 0) first_full_job = timing.job;
+      last_full_holds += timing.job == last_narrow;
+    }
+    previous = &timing;
+  }
+  std::printf("full backlog: s_axis_tready low in %" PRIu64 " of %" PRIu64
+              " cycles before the 8x8 header was taken\n",
+              span - beats_before, span);
+  if (full_holds > 0) {
+    std::printf("full backlog: %d vector beats held by a full raw vector buffer from job %" PRIu64
+                ", %d of them in the last 1x2 job\n",
+                full_holds, first_full_job, last_full_holds);
+  }
+  if (last_full_holds == 0) {
+    bench.fail("full backlog: no vector beat of the last 1x2 job was held by a full raw vector "
+               "buffer, so the 8x8 header did not meet a full buffer");
+    return;
+  }
+
+  double handover = 0.0;
+  if (!handover_of(bench, last_narrow, wide, handover)) return;
+
+  // the reference sends the 1x2 jobs that fit the raw vector buffer and the 8x8 job, because a
+  // longer backlog cannot enter while the output is held
+  std::vector<Packet> tail = {packets.back()};
+  int vectors = 0;
+  for (size_t index = packets.size() - 1; index-- > 0;) {
+    const Packet& packet = packets[index];
+    vectors += static_cast<int>(packet.beats.size()) -
+               bench.shadow(static_cast<uint8_t>(packet.beats[0].data[0] & 0x7u)).streams - 2;
+    if (vectors > raw_buffer_vectors) break;
+    tail.insert(tail.begin(), packet);
+  }
+
+  double resident = 0.0;
+  if (!resident_handover(bench, tail, sequence, resident)) return;
+  std::printf("full backlog: handover %.0f cycles, %.0f with the 8x8 context resident behind %zu "
+              "1x2 jobs\n",
+              handover, resident, tail.size() - 1);
+  measure(bench, "tree_idle_after_full_backlog", handover - resident, 16.0);
 }
 
 void run_case(Bench& bench, const std::string& name) {
   std::vector<CaseLine> lines;
   if (!read_case(bench, "dv/tests/cases/" + name + ".txt", lines)) return;
 
-  // the backlog case must run back to back to measure the handover
-  const bool backlog = name == "backlog_1x2_then_8x8";
+  // the backlog cases must run back to back to measure the handover
+  const bool backlog = name.rfind("backlog_", 0) == 0;
   if (!backlog) {
     bench.in_gap = 0.2;
     bench.out_stall = 0.3;
@@ -248,8 +323,10 @@ void run_case(Bench& bench, const std::string& name) {
     check_pass_through(bench);
   } else if (name == "kappa_zero_column") {
     check_zero_column(bench);
-  } else if (backlog) {
+  } else if (name == "backlog_1x2_then_8x8") {
     check_backlog(bench, packets, sequence);
+  } else if (name == "backlog_full_1x2_then_8x8") {
+    check_full_backlog(bench, packets, sequence);
   } else {
     bench.fail("no check is defined for case " + name);
   }
@@ -262,5 +339,6 @@ void test_case_bias(Bench& bench, bool) { run_case(bench, "bias_1x1_16qam"); }
 void test_case_pass_through(Bench& bench, bool) { run_case(bench, "pass_through_8x8_6x8"); }
 void test_case_zero_column(Bench& bench, bool) { run_case(bench, "kappa_zero_column"); }
 void test_case_backlog(Bench& bench, bool) { run_case(bench, "backlog_1x2_then_8x8"); }
+void test_case_backlog_full(Bench& bench, bool) { run_case(bench, "backlog_full_1x2_then_8x8"); }
 
 }  // namespace tb

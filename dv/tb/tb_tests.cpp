@@ -624,6 +624,7 @@ const std::map<std::string, TestFunction>& tests() {
       {"case_pass_through", test_case_pass_through},
       {"case_zero_column", test_case_zero_column},
       {"case_backlog", test_case_backlog},
+      {"case_backlog_full", test_case_backlog_full},
       {"perf_t1_8x8", test_perf_t1_8x8},
       {"perf_t1_4x4", test_perf_t1_4x4},
       {"perf_t2_latency", test_perf_t2_latency},

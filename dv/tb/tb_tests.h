@@ -23,5 +23,6 @@ void test_case_bias(Bench& bench, bool full);
 void test_case_pass_through(Bench& bench, bool full);
 void test_case_zero_column(Bench& bench, bool full);
 void test_case_backlog(Bench& bench, bool full);
+void test_case_backlog_full(Bench& bench, bool full);
 
 }  // namespace tb
