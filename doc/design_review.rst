@@ -127,7 +127,10 @@ reviewed in the same way.
        behind a backlog of 1x2 jobs.
      - moderate
      - The raw vector buffer holds 512 vectors on two 256x256 macros.
-     - ``case_backlog`` (tree idle bound after a 512-vector 1x2 backlog), ``test-front`` (512-entry buffer full and wrapping)
+     - ``case_backlog_full`` (48 jobs of 64 1x2 1024-QAM vectors sent back to
+       back fill the buffer before the 8x8 job, then the tree idle bound),
+       ``case_backlog`` (the same bound after eight such jobs, which leave 164
+       vectors in the buffer), ``test-front`` (512-entry buffer full and wrapping)
    * - A rejected job's status beat can leave before its descriptor has passed
        QR and the estimator, so the context store frees a descriptor it does
        not hold yet and later frees a live context.

@@ -121,6 +121,8 @@ case_zero_column     ``kappa_zero_column``: the model's context of the job is
                      LLRs match the model
 case_backlog         ``backlog_1x2_then_8x8``: the tree idle bound after the
                      backlog (see below)
+case_backlog_full    ``backlog_full_1x2_then_8x8``: the raw vector buffer full
+                     before the 8x8 header, and the tree idle bound after it
 perf_t1_8x8          target 1 at 8x8, fixed K = 10, 16-vector jobs
 perf_t1_4x4          target 1 at 4x4
 perf_t2_latency      target 2 with the context resident, and the first vector of
@@ -206,6 +208,27 @@ The figures come from port activity only.
   start rule held engine 0 for two cycles, which gives the 5 cycles of the
   reference run rather than −6.
 
+- ``backlog_full_1x2_then_8x8`` builds the backlog of the design review case.
+  Its 48 jobs of 64 1x2 1024-QAM vectors are driven back to back, and the
+  input (67 beats a job) outruns the tree (8 vectors per 10 cycles), so the
+  raw vector buffer fills before the 8x8 header is sent. The source offers a
+  beat in every cycle, so every cycle before the 8x8 header beat that took no
+  beat had s_axis_tready low, and the test reports their number. These
+  cycles alone do not show a full buffer, because a bank conflict also holds
+  a vector beat for one cycle. With 24 jobs the buffer never filled and
+  s_axis_tready was still low in 24 cycles. A vector beat held for two cycles
+  or more met a full buffer, and the test fails unless the last 1x2 job has
+  such a beat. The handover is then measured as above and reported as
+  ``tree_idle_after_full_backlog``, with the same bound of 16 cycles. Its
+  reference run sends only the last eight 1x2 jobs and the 8x8 job, because
+  a longer backlog cannot enter while the output is held.
+
+  On seeds 1 to 3, which differ only in the start state and the idle data,
+  s_axis_tready was low in 376 of the 3,593 cycles up to the 8x8 header. The
+  full buffer held 115 vector beats, the first in job 31 and 7 in the last
+  1x2 job. The handover and the reference handover were both 5 cycles, so
+  the figure is 0.
+
 A missed target fails its test. Until it is met, the test is listed in
 ``dv/tests/known_issues.txt``.
 
@@ -254,7 +277,8 @@ half-written set captured by a header              commit_race, regs, regs_traff
 pass-through bundle behind an 8x8 bundle           case_pass_through, shapes, random
 zero column looks well conditioned                 case_zero_column, zero_column
 preprocessing at 4x4 with a new channel each job   perf_t1_4x4
-raw buffer hiding 8x8 preprocessing behind 1x2     case_backlog, reconfig
+raw buffer hiding 8x8 preprocessing behind 1x2     case_backlog_full, case_backlog,
+                                                   reconfig
 =================================================  ==================================
 
 Running
