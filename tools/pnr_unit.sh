@@ -56,7 +56,7 @@ main() {
   fi
   cells=$(awk '/ cells$/ {print $1; exit}' "$out/synth/$unit.stat.txt")
   if [[ $stop == synth ]]; then
-    echo "$unit cells=$cells laid_out=no" | tee "$out/summary.txt"
+    echo "$unit cells=$cells synthesis_only" | tee "$out/summary.txt"
     exit 0
   fi
 

@@ -89,6 +89,7 @@ pnr:
 	@status=0; \
 	for unit in $(PNR_UNITS); do $(MAKE) pnr-$$unit || status=1; done; \
 	$(MAKE) pnr-gls || status=1; \
+	$(MAKE) pnr-gls-top || status=1; \
 	$(MAKE) pnr-cells || status=1; \
 	echo "pnr: summary"; \
 	for unit in $(PNR_UNITS); do \
@@ -132,3 +133,24 @@ pnr-gls:
 	  --top tb_regs_gate -nospecify --seed 1 > sim.log 2>&1 || status=$$?; \
 	cat $(GLS_DIR)/gls/sim.log; \
 	test $$status -eq 0 && grep -q "^tb_regs_gate: pass" $(GLS_DIR)/gls/sim.log
+
+# GATE-LEVEL TEST OF THE DETECTOR NETLIST (outside CI)
+# The netlist of make synth runs with the cell and macro models, timing off, from unknown
+# state, through reset and register reads of both the register block and the sets.
+GLS_TOP_NETLIST ?= $(SYNTH_DIR)/$(TOP).v
+GLS_TOP_DIR := $(CURDIR)/$(BUILD)/pnr/gls_top
+GLS_MACRO_MODELS := $(ASAP7)/verilog/fakeram7_256x256.v $(ASAP7)/verilog/fakeram7_64x256.sv
+
+.PHONY: pnr-gls-top
+pnr-gls-top:
+	@for file in $(GLS_MODELS) $(GLS_MACRO_MODELS) $(GLS_TOP_NETLIST); do \
+	  test -f $$file || { echo "pnr-gls-top: $$file is missing (make synth writes the netlist)"; \
+	  exit 1; }; done
+	@status=0; \
+	mkdir -p $(GLS_TOP_DIR); \
+	cd $(GLS_TOP_DIR) && $(POPPY) sim $(CURDIR)/rtl/hx_pkg.sv $(abspath $(GLS_TOP_NETLIST)) \
+	  $(GLS_MODELS) $(GLS_MACRO_MODELS) $(CURDIR)/pnr/gls/tb_top_gate.sv \
+	  --top tb_top_gate -nospecify --seed 1 > sim.log 2>&1 || status=$$?; \
+	cat $(GLS_TOP_DIR)/sim.log; \
+	test $$status -eq 0 && grep -q "^tb_top_gate: pass" $(GLS_TOP_DIR)/sim.log
+
