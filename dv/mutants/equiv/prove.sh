@@ -1,74 +1,106 @@
 #!/usr/bin/env bash
 # Usage: prove.sh ID TOP DEPTH FILE...
-# Proves that mutant ID leaves every output of TOP unchanged, by a miter of
-# the original and the mutated copy, started in reset, to DEPTH cycles.
+# Proves by k-induction to DEPTH that mutant ID leaves every output of TOP unchanged from reset.
 set -euo pipefail
 
 cd "$(dirname "${BASH_SOURCE[0]}")/../../.."
 root=$(pwd)
 id=$1 top=$2 depth=$3
-if [[ "${depth}" == unbounded ]]; then mode=prove engine="abc pdr"; else mode=bmc engine="smtbmc bitwuzla"; fi
 shift 3
+[[ "${depth}" =~ ^[0-9]+$ ]] || { echo "prove: depth ${depth} is not a number"; exit 1; }
 work="${root}/${MUTANT_WORK:-build/mutants}/equiv/${id}"
+spec="dv/mutants/equiv/row${id}.sv"
+[[ -f "${spec}" ]] || spec=-
 rm -rf "${work}"
 mkdir -p "${work}/tree"
 tar --exclude=./build --exclude=./.git -cf - rtl dv/mutants | tar -C "${work}/tree" -xf -
 python3 dv/mutants/mutate.py apply dv/mutants/table.csv "${id}" "${work}/tree" >"${work}/mutate.log"
 
-gold=() gate=()
-for file in "$@"; do
-  gold+=("${root}/${file}")
-  gate+=("${work}/tree/${file}")
-done
-
-# both copies start with every register without a reset at zero, so the
-# shared logic merges and only the fault's cone is left for the solver
-cat >"${work}/miter.ys" <<YS
-read_slang --ignore-assertions --top ${top} ${gold[*]}
+# EACH COPY WITH ITS REGISTERS CUT OUT
+front() {
+  local side=$1 files=() file
+  for file in "${@:2}"; do
+    if [[ ${side} == gold ]]; then files+=("${root}/${file}"); else files+=("${work}/tree/${file}"); fi
+  done
+  cat >"${work}/${side}.ys" <<YS
+read_slang --ignore-assertions --top ${top} ${files[*]}
 proc
 flatten
-rename ${top} gold
-design -stash gold
-read_slang --ignore-assertions --top ${top} ${gate[*]}
-proc
-flatten
-rename ${top} gate
-design -copy-from gold -as gold gold
+memory -nomap
+memory_map
 opt_clean
-miter -equiv -flatten -make_assert -ignore_gold_x gold gate miter
-hierarchy -top miter
-setundef -undriven -zero
-setundef -init -zero
-opt -full
-opt_merge -share_all
-opt -full
-stat
-write_rtlil ${work}/miter.il
-write_json ${work}/miter.json
+dffunmap
+opt_clean
+rename ${top} ${side}
+write_json ${work}/${side}_flat.json
 YS
-TMPDIR=/tmp yosys -q -l "${work}/miter.log" "${work}/miter.ys" >/dev/null
-python3 dv/mutants/equiv/wrap.py "${work}/miter.json" miter "${work}/equiv_top.sv"
+  TMPDIR=/tmp yosys -q -l "${work}/${side}.log" "${work}/${side}.ys" >/dev/null &&
+    python3 dv/mutants/equiv/evert.py "${work}/${side}_flat.json" "${side}" rst_ni \
+      "${work}/${side}.json" "${work}/${side}_registers.json"
+}
+front gold "$@" &
+gold_job=$!
+front gate "$@"
+wait "${gold_job}"
 
+# BOTH COPIES ON SHARED REGISTERS
+# Logic that the fault does not reach is the same in both copies and is merged here.
+python3 dv/mutants/equiv/wrap.py "${work}/gold.json" "${work}/gold_registers.json" "${work}/gate.json" \
+  "${work}/gate_registers.json" "${spec}" "${work}/equiv_top.sv"
+cat >"${work}/combine.ys" <<YS
+read_json ${work}/gold.json
+read_json ${work}/gate.json
+read_verilog -formal ${work}/equiv_top.sv
+hierarchy -top equiv_top
+proc
+flatten
+opt_expr
+opt_merge -share_all
+opt_clean
+opt_expr
+opt_merge -share_all
+opt_expr
+opt_clean
+write_json ${work}/merged.json
+YS
+TMPDIR=/tmp yosys -q -l "${work}/combine.log" "${work}/combine.ys" >/dev/null
+
+# only the logic that the remaining assertions read is kept for the solver
+python3 dv/mutants/equiv/prune.py "${work}/merged.json" equiv_top "${work}/pruned.json"
+cat >"${work}/prune.ys" <<YS
+read_json ${work}/pruned.json
+opt_clean
+stat
+write_rtlil ${work}/combined.il
+YS
+TMPDIR=/tmp yosys -q -l "${work}/prune.log" "${work}/prune.ys" >/dev/null
+
+# the cover task shows that the assumptions leave a run out of reset, so the proof is not vacuous
 cat >"${work}/equiv.sby" <<SBY
+[tasks]
+prove
+cover
+
 [options]
-mode ${mode}
-depth ${depth/unbounded/1}
+prove: mode prove
+prove: depth ${depth}
+cover: mode cover
+cover: depth 2
 
 [engines]
-${engine}
+prove: ${EQUIV_ENGINE:-smtbmc bitwuzla}
+cover: smtbmc bitwuzla
 
 [script]
-read_rtlil miter.il
-read_verilog -formal equiv_top.sv
-prep -top equiv_top
+read_rtlil combined.il
+hierarchy -top equiv_top
 
 [files]
-${work}/miter.il
-${work}/equiv_top.sv
+${work}/combined.il
 SBY
-(cd "${work}" && timeout "${EQUIV_TIMEOUT:-900}" sby -f equiv.sby >sby.log 2>&1) || true
-if grep -q "DONE (PASS" "${work}/equiv/status" 2>/dev/null || grep -q "DONE (PASS" "${work}/sby.log"; then
-  echo "${id} ${top} proved (${mode}, depth ${depth})"
+(cd "${work}" && timeout "${EQUIV_TIMEOUT:-300}" sby -f equiv.sby >sby.log 2>&1) || true
+if grep -q "equiv_prove.*DONE (PASS" "${work}/sby.log" && grep -q "equiv_cover.*DONE (PASS" "${work}/sby.log"; then
+  echo "${id} ${top} proved (k-induction, depth ${depth})"
 else
   echo "${id} ${top} not proved"
   tail -n 5 "${work}/sby.log"
