@@ -8,8 +8,9 @@ RESET = ("$adff", "$aldff")
 
 
 def bit_key(name):
-    # prefer written names over generated ones, then the shortest
-    return (name.startswith("$"), name.count("$"), len(name), name)
+    # prefer written names over generated ones, register names over the ports they drive, then
+    # the shortest
+    return (name.startswith("$"), not name.endswith("_q"), name.count("$"), len(name), name)
 
 
 def main():

@@ -46,61 +46,78 @@ wait "${gold_job}"
 # BOTH COPIES ON SHARED REGISTERS
 # Logic that the fault does not reach is the same in both copies and is merged here.
 python3 dv/mutants/equiv/wrap.py "${work}/gold.json" "${work}/gold_registers.json" "${work}/gate.json" \
-  "${work}/gate_registers.json" "${spec}" "${work}/equiv_top.sv"
-cat >"${work}/combine.ys" <<YS
-read_json ${work}/gold.json
-read_json ${work}/gate.json
-read_verilog -formal ${work}/equiv_top.sv
-hierarchy -top equiv_top
-proc
-flatten
-opt_expr
-opt_merge -share_all
-opt_clean
-opt_expr
-opt_merge -share_all
-opt_expr
-opt_clean
-write_json ${work}/merged.json
-YS
+  "${work}/gate_registers.json" "${spec}" "${work}/equiv"
+parts=(inv step)
+[[ -f "${work}/equiv_merged.sv" ]] && parts+=(merged)
+# "// cutpoint: SELECTION" in the row's file frees the outputs of the selected cells in the step
+# task, for logic whose values the step does not depend on
+cutpoints=()
+if [[ "${spec}" != - ]]; then
+  mapfile -t cutpoints < <(sed -n 's#^ *// cutpoint: *##p' "${spec}")
+fi
+{
+  echo "read_json ${work}/gold.json"
+  echo "read_json ${work}/gate.json"
+  for part in "${parts[@]}"; do
+    echo "read_verilog -formal ${work}/equiv_${part}.sv"
+  done
+  echo "design -save base"
+  for part in "${parts[@]}"; do
+    echo "design -load base"
+    echo "hierarchy -top equiv_${part}"
+    echo "proc"
+    echo "flatten"
+    echo "opt_expr"
+    echo "opt_merge -share_all"
+    echo "opt_clean"
+    echo "opt_expr"
+    echo "opt_merge -share_all"
+    echo "opt_expr"
+    echo "opt_clean"
+    if [[ ${part} != inv ]]; then
+      for selection in "${cutpoints[@]}"; do
+        echo "cutpoint ${selection}"
+      done
+      echo "opt_clean"
+    fi
+    echo "write_json ${work}/merged_${part}.json"
+  done
+} >"${work}/combine.ys"
 TMPDIR=/tmp yosys -q -l "${work}/combine.log" "${work}/combine.ys" >/dev/null
 
 # only the logic that the remaining assertions read is kept for the solver
-python3 dv/mutants/equiv/prune.py "${work}/merged.json" equiv_top "${work}/pruned.json"
-cat >"${work}/prune.ys" <<YS
-read_json ${work}/pruned.json
-opt_clean
-stat
-write_rtlil ${work}/combined.il
-YS
-TMPDIR=/tmp yosys -q -l "${work}/prune.log" "${work}/prune.ys" >/dev/null
+for part in "${parts[@]}"; do
+  python3 dv/mutants/equiv/prune.py "${work}/merged_${part}.json" "equiv_${part}" "${work}/pruned_${part}.json"
+  printf 'read_json %s\nopt_clean\nstat\nwrite_rtlil %s\n' "${work}/pruned_${part}.json" \
+    "${work}/${part}.il" >"${work}/prune_${part}.ys"
+  TMPDIR=/tmp yosys -q -l "${work}/prune_${part}.log" "${work}/prune_${part}.ys" >/dev/null
+done
 
-# the cover task shows that the assumptions leave a run out of reset, so the proof is not vacuous
-cat >"${work}/equiv.sby" <<SBY
-[tasks]
-prove
-cover
-
-[options]
-prove: mode prove
-prove: depth ${depth}
-cover: mode cover
-cover: depth 2
-
-[engines]
-prove: ${EQUIV_ENGINE:-smtbmc bitwuzla}
-cover: smtbmc bitwuzla
-
-[script]
-read_rtlil combined.il
-hierarchy -top equiv_top
-
-[files]
-${work}/combined.il
-SBY
+# The invariant task proves the row's assertions by k-induction from reset, and the cover task
+# shows that its assumptions leave a run out of reset. The step tasks show, in one cycle from any
+# state that meets those assertions, equal outputs and equal next values of the shared registers.
+{
+  printf '[tasks]\ninv\ncover\n'
+  printf '%s\n' "${parts[@]:1}"
+  printf '\n[options]\ninv: mode prove\ninv: depth %s\ncover: mode cover\ncover: depth 2\n' "${depth}"
+  for part in "${parts[@]:1}"; do printf '%s: mode bmc\n%s: depth 1\n' "${part}" "${part}"; done
+  printf '\n[engines]\ninv: %s\ncover: smtbmc bitwuzla\n' "${EQUIV_ENGINE:-smtbmc bitwuzla}"
+  for part in "${parts[@]:1}"; do printf '%s: smtbmc bitwuzla\n' "${part}"; done
+  printf '\n[script]\ninv: read_rtlil inv.il\ninv: hierarchy -top equiv_inv\n'
+  printf 'cover: read_rtlil inv.il\ncover: hierarchy -top equiv_inv\n'
+  for part in "${parts[@]:1}"; do
+    printf '%s: read_rtlil %s.il\n%s: hierarchy -top equiv_%s\n' "${part}" "${part}" "${part}" "${part}"
+  done
+  printf '\n[files]\n'
+  for part in "${parts[@]}"; do printf '%s\n' "${work}/${part}.il"; done
+} >"${work}/equiv.sby"
 (cd "${work}" && timeout "${EQUIV_TIMEOUT:-300}" sby -f equiv.sby >sby.log 2>&1) || true
-if grep -q "equiv_prove.*DONE (PASS" "${work}/sby.log" && grep -q "equiv_cover.*DONE (PASS" "${work}/sby.log"; then
-  echo "${id} ${top} proved (k-induction, depth ${depth})"
+passed=1
+for task in inv cover "${parts[@]:1}"; do
+  grep -q "equiv_${task}.*DONE (PASS" "${work}/sby.log" || passed=0
+done
+if [[ ${passed} -eq 1 ]]; then
+  echo "${id} ${top} proved (k-induction to depth ${depth} and one step)"
 else
   echo "${id} ${top} not proved"
   tail -n 5 "${work}/sby.log"
