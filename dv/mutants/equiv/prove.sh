@@ -1,6 +1,7 @@
 #!/usr/bin/env bash
 # Usage: prove.sh ID TOP DEPTH FILE...
-# Proves by k-induction to DEPTH that mutant ID leaves every output of TOP unchanged from reset.
+# Proves that mutant ID leaves every output of TOP unchanged from reset: the assertions of the
+# row's file by k-induction to DEPTH, then one cycle from every state that meets them.
 set -euo pipefail
 
 cd "$(dirname "${BASH_SOURCE[0]}")/../../.."
@@ -49,12 +50,8 @@ python3 dv/mutants/equiv/wrap.py "${work}/gold.json" "${work}/gold_registers.jso
   "${work}/gate_registers.json" "${spec}" "${work}/equiv"
 parts=(inv step)
 [[ -f "${work}/equiv_merged.sv" ]] && parts+=(merged)
-# "// cutpoint: SELECTION" in the row's file frees the outputs of the selected cells in the step
-# task, for logic whose values the step does not depend on
-cutpoints=()
-if [[ "${spec}" != - ]]; then
-  mapfile -t cutpoints < <(sed -n 's#^ *// cutpoint: *##p' "${spec}")
-fi
+[[ -f "${work}/equiv_ind.sv" ]] && parts+=(ind)
+
 {
   echo "read_json ${work}/gold.json"
   echo "read_json ${work}/gate.json"
@@ -74,12 +71,6 @@ fi
     echo "opt_merge -share_all"
     echo "opt_expr"
     echo "opt_clean"
-    if [[ ${part} != inv ]]; then
-      for selection in "${cutpoints[@]}"; do
-        echo "cutpoint ${selection}"
-      done
-      echo "opt_clean"
-    fi
     echo "write_json ${work}/merged_${part}.json"
   done
 } >"${work}/combine.ys"
@@ -96,25 +87,48 @@ done
 # The invariant task proves the row's assertions by k-induction from reset, and the cover task
 # shows that its assumptions leave a run out of reset. The step tasks show, in one cycle from any
 # state that meets those assertions, equal outputs and equal next values of the shared registers.
+# A row with an induction case proves its assertions by the base case from reset and one
+# induction task for each value of the case.
+checks=()
+for part in "${parts[@]:1}"; do [[ ${part} != ind ]] && checks+=("${part}"); done
+cases=0
+if [[ -f "${work}/equiv_ind.count" ]]; then
+  read -r cases case_width <"${work}/equiv_ind.count"
+fi
 {
   printf '[tasks]\ninv\ncover\n'
-  printf '%s\n' "${parts[@]:1}"
-  printf '\n[options]\ninv: mode prove\ninv: depth %s\ncover: mode cover\ncover: depth 2\n' "${depth}"
-  for part in "${parts[@]:1}"; do printf '%s: mode bmc\n%s: depth 1\n' "${part}" "${part}"; done
+  printf '%s\n' "${checks[@]}"
+  for ((value = 0; value < cases; value++)); do printf 'ind%d\n' "${value}"; done
+  if [[ ${cases} -gt 0 ]]; then
+    printf '\n[options]\ninv: mode bmc\ninv: depth 1\n'
+  else
+    printf '\n[options]\ninv: mode prove\ninv: depth %s\n' "${depth}"
+  fi
+  printf 'cover: mode cover\ncover: depth 2\n'
+  for part in "${checks[@]}"; do printf '%s: mode bmc\n%s: depth 1\n' "${part}" "${part}"; done
+  for ((value = 0; value < cases; value++)); do printf 'ind%d: mode bmc\nind%d: depth 2\n' "${value}" "${value}"; done
   printf '\n[engines]\ninv: %s\ncover: smtbmc bitwuzla\n' "${EQUIV_ENGINE:-smtbmc bitwuzla}"
-  for part in "${parts[@]:1}"; do printf '%s: smtbmc bitwuzla\n' "${part}"; done
+  for part in "${checks[@]}"; do printf '%s: smtbmc bitwuzla\n' "${part}"; done
+  for ((value = 0; value < cases; value++)); do printf 'ind%d: smtbmc bitwuzla\n' "${value}"; done
   printf '\n[script]\ninv: read_rtlil inv.il\ninv: hierarchy -top equiv_inv\n'
   printf 'cover: read_rtlil inv.il\ncover: hierarchy -top equiv_inv\n'
-  for part in "${parts[@]:1}"; do
+  for part in "${checks[@]}"; do
     printf '%s: read_rtlil %s.il\n%s: hierarchy -top equiv_%s\n' "${part}" "${part}" "${part}" "${part}"
+  done
+  for ((value = 0; value < cases; value++)); do
+    printf 'ind%d: read_rtlil ind.il\nind%d: hierarchy -top equiv_ind\n' "${value}" "${value}"
+    printf 'ind%d: delete -port equiv_ind/case_value\n' "${value}"
+    printf "ind%d: connect -set case_value %d'd%d\n" "${value}" "${case_width}" "${value}"
   done
   printf '\n[files]\n'
   for part in "${parts[@]}"; do printf '%s\n' "${work}/${part}.il"; done
 } >"${work}/equiv.sby"
 (cd "${work}" && timeout "${EQUIV_TIMEOUT:-300}" sby -f equiv.sby >sby.log 2>&1) || true
 passed=1
-for task in inv cover "${parts[@]:1}"; do
-  grep -q "equiv_${task}.*DONE (PASS" "${work}/sby.log" || passed=0
+tasks=(inv cover "${checks[@]}")
+for ((value = 0; value < cases; value++)); do tasks+=("ind${value}"); done
+for task in "${tasks[@]}"; do
+  grep -q "equiv_${task}\] DONE (PASS" "${work}/sby.log" || passed=0
 done
 if [[ ${passed} -eq 1 ]]; then
   echo "${id} ${top} proved (k-induction to depth ${depth} and one step)"

@@ -4,10 +4,14 @@
   // set by the first channel taken after reset
   reg accepted_state;
   wire accepted = rst_ni && accepted_state;
-  always @(posedge clk) accepted_state <= rst_ni && (accepted_state || (chan_valid_i && gold_port_chan_ready_o));
+  always @(posedge clk) begin
+    accepted_state <= rst_ni && (accepted_state || (chan_valid_i && gold_port_chan_ready_o));
+  end
 
-  // mult_valid_q differs only in the first cycle after reset, before any channel can be taken, so
-  // the sums differ only until the first channel clears them, and no Gram result is offered then
+  // mult_valid_q differs only during reset and in the first cycle after it, when no channel can be
+  // taken, so the sums differ only until the first channel clears them, and no Gram result is
+  // offered before that
+
   always @* begin
     if (!gold_u_gram_out_of_reset_q) assert (!accepted);
     if (!accepted) assert (gold_u_gram_state_q == 2'd0);

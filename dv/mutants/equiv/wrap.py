@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Write the induction top of a mutant proof: both copies on one shared set of registers."""
+"""Write the tops of a mutant proof, with both copies on one shared set of registers."""
 import json
 import re
 import sys
@@ -39,12 +39,15 @@ def main():
     # "// group: NAME REGEX" joins the registers that REGEX names into gold_NAME and gate_NAME.
     # "// case: EXPR" says that the registers kept apart can differ only where EXPR holds, so the
     # step is split in two: apart under EXPR, and merged into one register elsewhere.
+    # "// induction-case: EXPR COUNT" splits the induction step by the value of EXPR in the first
+    # cycle, 0 to COUNT - 1, so that each task sees fixed equalities between the copies.
     # "// split: REGEX WIDTH" cuts the registers that REGEX names into pieces of WIDTH bits, named
     # NAME[HIGH:LOW], so that only some pieces need be kept apart.
     relax = []
     groups = []
     splits = []
     cases = []
+    induction_case = None
     body = []
     if spec != "-":
         for line in open(spec):
@@ -52,6 +55,7 @@ def main():
             group = re.match(r"\s*//\s*group:\s*(\w+)\s+(\S+)", line)
             split = re.match(r"\s*//\s*split:\s*(\S+)\s+(\d+)", line)
             case = re.match(r"\s*//\s*case:\s*(.+?)\s*$", line)
+            induction = re.match(r"\s*//\s*induction-case:\s*(\S+)\s+(\d+)", line)
             if match:
                 relax.append(re.compile(match.group(1)))
             elif group:
@@ -60,6 +64,8 @@ def main():
                 splits.append((re.compile(split.group(1)), int(split.group(2))))
             elif case:
                 cases.append(case.group(1))
+            elif induction:
+                induction_case = (induction.group(1), int(induction.group(2)))
             else:
                 body.append(line.rstrip("\n"))
 
@@ -186,6 +192,24 @@ def main():
     lines += ["    end", "    if (!first) cover (rst_ni);", "  end"]
     lines += body + ["endmodule"]
     open(out + "_inv.sv", "w").write("\n".join(lines).replace("module equiv_top", "module equiv_inv", 1) + "\n")
+
+    # INDUCTION TOP
+    # One cycle from any state that meets the row's assertions, for one value of the case
+    # expression, which the task sets on case_value; the assertions must hold again after it.
+    if induction_case:
+        expression, count = induction_case
+        width = max(1, (count - 1).bit_length())
+        lines = common + ["  reg started = 1'b0;", "  always @(posedge clk) started <= 1'b1;",
+                          "  reg first;",
+                          f"  always @* if (!started) assume (({expression}) == case_value);"]
+        lines += [re.sub(r"\bassert\s*\((.*)\);",
+                         r"begin if (started) assert (\1); else assume (\1); end", line)
+                  for line in body]
+        lines.append("endmodule")
+        text = "\n".join(lines).replace(
+            "module equiv_top (\n", f"module equiv_ind (\n    input wire [{width - 1}:0] case_value,\n", 1)
+        open(out + "_ind.sv", "w").write(text + "\n")
+        open(out + "_ind.count", "w").write(f"{count} {width}\n")
 
     # STEP TOP
     # In any state that meets the row's assertions, now assumed, both copies give the same outputs
