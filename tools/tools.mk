@@ -71,7 +71,7 @@ test-poppy:
 # pnr_unit.sh synthesizes one unit, lays it out with the flow under pnr/config.mk, reads
 # its sign-off figures and proves the routed netlist equal to the RTL. The design is far
 # past the size the flow takes whole, so the units named here are taken one by one.
-PNR_UNITS ?= hx_kctl hx_regs hx_cfg hx_out hx_ctx hx_front
+PNR_UNITS ?= hx_kctl hx_regs hx_cfg hx_out hx_ctx hx_front hx_rot hx_llr hx_lvl hx_cond hx_qr
 PNR_CORES ?= 4
 LAYPNR ?= laypnr
 EQCHECK ?= eqcheck
@@ -90,27 +90,13 @@ pnr:
 	for unit in $(PNR_UNITS); do $(MAKE) pnr-$$unit || status=1; done; \
 	$(MAKE) pnr-gls || status=1; \
 	$(MAKE) pnr-gls-top || status=1; \
-	$(MAKE) pnr-cells || status=1; \
 	echo "pnr: summary"; \
 	for unit in $(PNR_UNITS); do \
 	  cat $(BUILD)/pnr/$$unit/summary.txt 2>/dev/null || echo "$$unit not run"; done; \
-	for unit in $(PNR_LARGE_UNITS); do \
-	  cat $(BUILD)/pnr/synth/$$unit/summary.txt 2>/dev/null || echo "$$unit not run"; done; \
 	exit $$status
 
 pnr-hx_%:
 	@$(PNR_ENV) bash tools/pnr_unit.sh hx_$*
-
-# The large units have no parameter that shrinks them, so they are synthesized alone
-# for their cell counts and not laid out.
-PNR_LARGE_UNITS ?= hx_lvl hx_llr hx_rot hx_cond hx_qr
-
-.PHONY: pnr-cells
-pnr-cells:
-	@status=0; \
-	for unit in $(PNR_LARGE_UNITS); do \
-	  $(PNR_ENV) bash tools/pnr_unit.sh $$unit synth || status=1; done; \
-	exit $$status
 
 # GATE-LEVEL TEST OF THE REGISTER BLOCK NETLIST (outside CI)
 # The synthesized netlist runs with the kit's cell models, timing off, from unknown
