@@ -40,3 +40,10 @@ export POST_CTS_TCL = $(PNR_DIR)hold_repair.tcl
 ifeq ($(DESIGN_NAME),hx_kctl)
 export CORE_UTILIZATION = 10
 endif
+
+# The QR unit left global routing congested at the default settings, so it is spread
+# over a larger core.
+ifeq ($(DESIGN_NAME),hx_qr)
+export CORE_UTILIZATION = 30
+export PLACE_DENSITY = 0.50
+endif
