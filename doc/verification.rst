@@ -331,15 +331,6 @@ equivalent, or by one of at most two written waivers. The outcome of each
 row is kept in ``dv/mutants/outcomes.csv``, and ``make mutants`` fails on any
 survivor that is neither proved nor waived.
 
-Two kinds of proof are set up in ``dv/mutants/equiv/``:
-
-- ``prove.sh`` builds a Yosys miter of the original and the mutated module,
-  holds reset low in the first cycle, starts every register that has no
-  reset at zero in both copies, and runs SymbiYosys (bounded with smtbmc, or
-  unbounded with ``abc pdr``).
-- ``eqy.sh`` runs eqy on the original and mutated module, which compares the
-  two register by register.
-
 Later changes to the front end, the register block and the LLR generator
 for timing removed the lines of rows 2, 8, 22 and 29, so those rows left the
 table, and ``draw.sh --add 4`` drew rows 31 to 34 with fresh random sources.
@@ -347,31 +338,103 @@ Row ids are never reused. Rows 31 (``hx_llr.sv``), 32 (``hx_regs.sv``) and 33
 (``hx_kctl.sv``) were killed by ``test-llr``, ``test-front`` and ``test-lvl``.
 Row 34 (``hx_llr.sv``, the reset value of ``has1_q``) survived.
 
-Every survivor that is neither proved nor waived is listed by its id in
-``dv/tests/known_issues.txt`` with the reason we believe it is equivalent.
-``make mutants`` reports such a row as a known issue and fails on any other
-survivor.
+Equivalence proofs
+~~~~~~~~~~~~~~~~~~
+
+A proof shows that a mutant leaves every output of the enclosing module
+unchanged from reset, for any input sequence and with reset free to assert
+again at any cycle. ``dv/mutants/equiv/prove.sh ID TOP DEPTH FILE...`` runs
+it, and the ``proof`` column of ``outcomes.csv`` holds these arguments, so
+``make mutants`` reruns the proof of every proved row.
+
+- Yosys flattens the original and the mutated copy of ``TOP`` on their own,
+  and ``evert.py`` cuts every register out of each, leaving an input that
+  carries its value and an output that carries its next value.
+- ``wrap.py`` puts both copies on one set of registers. A register is shared
+  when the fault cannot make it differ, and kept apart, one per copy, when it
+  can. Logic that does not read a register kept apart is then the same in
+  both copies, and Yosys merges it, so only the fault's cone is left for the
+  solver.
+- A row with registers kept apart has a file ``dv/mutants/equiv/rowID.sv``.
+  It names those registers and asserts when they may differ, with any ghost
+  registers the assertions need.
+
+SymbiYosys then runs smtbmc with Bitwuzla on these tasks:
+
+- ``inv`` proves the row's assertions by k-induction from reset, with reset
+  held in the first cycle and every register without a reset powered up
+  equal in both copies.
+- ``cover`` reaches a cycle out of reset under the same assumptions, so the
+  assumptions are not contradictory.
+- ``step`` takes any state that meets the row's assertions, now assumed, and
+  shows in one cycle that both copies drive equal outputs and equal next
+  values into every shared register. It is a check over all states, not a
+  bounded run.
+- ``merged`` runs for a row whose file names a case (``// case:``). Outside
+  that case, and out of reset, the row's assertions make the registers kept
+  apart equal, so one register stands for both and the step is checked
+  without them. ``step`` then covers only the case and reset.
+
+``inv`` makes the row's assertions hold in every reachable state, and the step
+tasks show that from such a state both copies agree on the outputs and keep
+agreeing on the shared registers, so by induction over the cycles the outputs
+never differ. A proof passes only when every task passes. Changing the row's
+file so that a register differs unchecked, or running the proof on a killed
+row such as 15, makes ``step`` fail with a counterexample.
 
 ====  ======================  ====================================  ==================================================
 id    file                    fault                                 outcome
 ====  ======================  ====================================  ==================================================
-1     hx_qr_gram.sv           reset value of mult_valid_q 0 to 1    open
-4     hx_qr_factor.sv         saturation bound ``>`` to ``>=``      open
+1     hx_qr_gram.sv           reset value of mult_valid_q 0 to 1    proved on ``hx_qr``
+4     hx_qr_factor.sv         saturation bound ``>`` to ``>=``      proved on ``hx_qr_factor``
 5     hx_cond_kappa.sv        stream bound ``<`` to ``<=``          open
-6     hx_cond_power.sv        reset value of s2_last_q 0 to 1       open
+6     hx_cond_power.sv        reset value of s2_last_q 0 to 1       proved on ``hx_cond_power``
 13    hx_cond.sv              ``&&`` to ``||`` in the diagonal      killed by ``test-cond`` (words in unused lanes)
-16    hx_qr_gram.sv           a zero Gram output to all ones        open
+16    hx_qr_gram.sv           a zero Gram output to all ones        proved on ``hx_qr``
 17    hx_qr_factor.sv         reset value of streams_q to ones      waived
-23    hx_qr_factor.sv         reset value of cycle_q to ones        open
+23    hx_qr_factor.sv         reset value of cycle_q to ones        proved on ``hx_qr_factor``
 24    hx_qr_factor.sv         reset value of diff_im_q to ones      open
 27    hx_ctx.sv               reset value of read_macro_q           waived
 30    hx_qr_factor.sv         cleared row of rr_im_q to ones        open
-34    hx_llr.sv               reset value of has1_q to ones         open
+34    hx_llr.sv               reset value of has1_q to ones         proved on ``hx_llr``
 ====  ======================  ====================================  ==================================================
+
+``run.sh 1 4 5 6 16 23 24 30 34`` ran the tests and then the six proofs, all
+of which passed, on the shared eight-core machine under a load average of 15
+to 20 from other jobs. The wall time of each proof, from the copy of the
+sources to the end of SymbiYosys, was 9 s for mutant 6, 48 s for mutant 34,
+132 s and 143 s for mutants 4 and 23 on ``hx_qr_factor``, and 134 s and 208 s
+for mutants 1 and 16 on ``hx_qr``. Most of the time on the QR unit goes to
+the Yosys front end and the merge of the two copies, which each run in one
+process.
 
 The new ``test-cond`` case "words in unused lanes" fills the Gram entries of
 the lanes past the stream count with large positive words, which the
 estimator must ignore. It kills mutant 13.
+
+What each proof shows:
+
+- Mutant 1. ``mult_valid_q`` differs only during reset and in the first
+  cycle after it, in which the Gram stage takes no channel. The Gram sums then differ only until the
+  first channel is taken, which clears them, and no Gram result is offered
+  before that channel. A ghost register records that a channel was taken.
+- Mutant 4. No register is kept apart. The step shows that both comparisons
+  return the same word, since at a rounded value equal to the bound both
+  branches return the bound.
+- Mutant 6. ``s2_last_q`` differs only while the power stage is idle, where it
+  is not read, and the two copies agree from the first cycle after reset.
+- Mutant 16. The lower triangle of the imaginary Gram output is loaded into
+  the factor stage's ``g_im_q``, which is cut into entries. Only the lower
+  entries are kept apart, with no assertion, and the step shows that the
+  result reads only entries on or above the diagonal.
+- Mutant 23. ``cycle_q`` differs only in the idle state, and the load that
+  leaves it clears the counter in both copies. The case is the idle state.
+- Mutant 34. ``has1_q`` differs only until the first record of a bundle
+  reaches the minimum stage and overwrites it. Every record ahead of that one
+  is a first record and no bundle ends before it, so no LLR or minimum reads
+  the difference. The proof assumes the two input rules that ``hx_llr``
+  asserts, that a record outside a bundle opens one and that the records of
+  a bundle are consecutive.
 
 The two waivers:
 
@@ -380,28 +443,33 @@ The two waivers:
 - Mutant 27. read_macro_q is read only while read_valid_q is set, and both
   are written together on every cycle after reset.
 
-The other survivors are still open. Reading the RTL, we expect each to be
-equivalent, but no proof has finished:
+Every survivor that is neither proved nor waived is listed by its id in
+``dv/tests/known_issues.txt`` with the reason we believe it is equivalent.
+``make mutants`` reports such a row as a known issue and fails on any other
+survivor. The open rows:
 
-- Mutant 1. The sums that mult_valid_q enables are cleared by the next
-  accepted channel, before the factor loads them.
-- Mutant 4. At a rounded value equal to the bound both branches return the
-  bound.
-- Mutant 5. The exponents of unused lanes come from vectors that start at
-  zero, so they never exceed the largest used exponent.
-- Mutant 6. The mutated value lasts one cycle, in which the power stage is
-  idle.
-- Mutants 16, 24 and 30. The lower Gram triangle, the imaginary part of the
-  diagonal and the pivot's entry of the imaginary R row are never read.
-- Mutant 23. cycle_q is read only in the run state and is cleared by the
-  load that enters it.
+- Mutant 5. The exponent of the lane at the stream count is zero, because
+  the Cholesky stage clears its outputs at each start and writes only the
+  used lanes, so the fault changes the largest exponent only when every used
+  exponent is negative. ``ex_o[0]`` is at least 8 in every estimate, and the
+  last used ``ey_o`` is not negative as long as the seed table keeps every
+  pivot's reciprocal root above 2^10 (in U1.17). Proving the second bound
+  needs the table and the whole solve in the invariant, and was not done.
+- Mutant 24. The diagonal imaginary entries of A differ, so the pivot's lane
+  of the imaginary row multiplier differs, and that lane is never rounded
+  into R because the pivot's column takes zero. ``dv/mutants/equiv/row24.sv``
+  tracks the lane with ghost registers. Its ``step`` passes, but plain
+  induction of the lane assertions compares the two copies' multipliers on
+  equal operands and did not finish within seven minutes. Split by the pivot
+  in the first cycle (``// induction-case:``), so that the equal lanes are
+  fixed, the induction passed for pivots 1 to 7 in about a minute each, and
+  pivot 0 did not finish within nine minutes.
+- Mutant 30. The entry of each R row at its own pivot column differs, and
+  neither the Q columns nor the result read it, because the pivots of a job
+  are distinct. The proof needs the distinct pivots as an invariant of the
+  pivot search, and the Q-column multipliers would be compared on equal
+  operands as in row 24. It was not done.
 
-The miter of mutant 6 on ``hx_cond_power`` passed to a depth of 9 cycles and
-then did not finish step 10 within five minutes, and ``abc pdr`` did not
-finish within two and a half minutes, so neither counts as a proof. A depth of
-9 cycles does not cover one power iteration.
-
-eqy on ``hx_qr_factor`` (mutants 4, 17, 24 and 30) and on ``hx_qr`` (mutant
-16) did not get past its partition step within six minutes, so no register
-comparison was run. These rows need a proof on a smaller cut of the factor,
-or a test.
+Earlier attempts ran a plain miter of each whole unit (bounded smtbmc to depth
+9 on ``hx_cond_power``, and ``abc pdr``) and eqy on ``hx_qr_factor`` and
+``hx_qr``. None finished, and they were replaced by the method above.

@@ -131,7 +131,7 @@ for task in "${tasks[@]}"; do
   grep -q "equiv_${task}\] DONE (PASS" "${work}/sby.log" || passed=0
 done
 if [[ ${passed} -eq 1 ]]; then
-  echo "${id} ${top} proved (k-induction to depth ${depth} and one step)"
+  echo "${id} ${top} proved, tasks ${tasks[*]}"
 else
   echo "${id} ${top} not proved"
   tail -n 5 "${work}/sby.log"
