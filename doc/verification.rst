@@ -404,9 +404,9 @@ of which passed, on the shared eight-core machine under a load average of 15
 to 20 from other jobs. The wall time of each proof, from the copy of the
 sources to the end of SymbiYosys, was 9 s for mutant 6, 48 s for mutant 34,
 132 s and 143 s for mutants 4 and 23 on ``hx_qr_factor``, and 134 s and 208 s
-for mutants 1 and 16 on ``hx_qr``. Most of the time on the QR unit goes to
-the Yosys front end and the merge of the two copies, which each run in one
-process.
+for mutants 1 and 16 on ``hx_qr``. Every proof uses an induction depth of one.
+Most of the time on the QR unit goes to the Yosys front end and the merge of
+the two copies.
 
 The new ``test-cond`` case "words in unused lanes" fills the Gram entries of
 the lanes past the stream count with large positive words, which the
@@ -415,9 +415,10 @@ estimator must ignore. It kills mutant 13.
 What each proof shows:
 
 - Mutant 1. ``mult_valid_q`` differs only during reset and in the first
-  cycle after it, in which the Gram stage takes no channel. The Gram sums then differ only until the
-  first channel is taken, which clears them, and no Gram result is offered
-  before that channel. A ghost register records that a channel was taken.
+  cycle after it, in which the Gram stage takes no channel. The Gram sums
+  then differ only until the first channel is taken, which clears them, and
+  no Gram result is offered before that channel. A ghost register records
+  that a channel was taken.
 - Mutant 4. No register is kept apart. The step shows that both comparisons
   return the same word, since at a rounded value equal to the bound both
   branches return the bound.
