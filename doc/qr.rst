@@ -9,34 +9,33 @@ H^H H in detection order and 1/σ². Jobs leave in the order they arrive.
 Design
 ------
 
-The unit is two pipeline stages with a handshake between them, so two
-channels are in flight at once.
+The unit is three pipeline stages with handshakes between them, so three
+channels can be in flight at once.
 
 * The Gram stage (hx_qr_gram) accepts a channel, forms G = H^H H exactly,
-  one antenna per cycle, and in parallel computes 1/σ² with its own
+  one antenna per cycle, and in parallel computes 1/σ² and σ with its own
   reciprocal square root (hx_qr_rsqrt).
-* The factor stage (hx_qr_factor) runs a pivoted Cholesky on A = G + σ²I.
-  The pivot of step k is the remaining column with the smallest diagonal of
-  the Schur complement, which is the residual column norm of the sorted MMSE
-  QR, so the pivot order is the sorted MMSE order. Row k of R is the pivot
-  row of the Schur complement times 1/r_kk. Row k of Q1^H follows from the
-  substitution q_k = (h_pk − Σ_{l<k} q_l r_{l,pk}) / r_kk, which runs one
-  step behind the pivot chain on its own multipliers (hx_qr_qcol). hx_qr_out
-  puts the result in detection order and rounds it into the output register.
+* The ordering engine (hx_qr_factor) runs a pivoted Cholesky on
+  A = G + σ²I. The pivot of step k is the remaining column with the smallest
+  diagonal of the Schur complement. That diagonal is exactly the residual
+  column norm of the sorted MMSE QR, so the pivot order is the sorted MMSE
+  order. The engine hands each pivot to the Givens array as soon as it is
+  chosen and runs ahead of it. Its own factor is used only for the order.
+* The Givens array (hx_qr_givens) factors the augmented matrix [H; σI]
+  itself with complex Givens rotations in the order it is given. The same
+  rotations are applied to identity columns appended to the H rows, so row k
+  of Q1^H comes out with row k of R. hx_qr_out puts the result in detection
+  order and rounds it into the output register.
 
-R of [H; σI]P and the Cholesky factor of P^T (H^H H + σ²I) P are the same
-matrix when the diagonal is positive, and the Givens sequence that zeroes
-pivot column k below the diagonal leaves exactly this row in row k. We do not
-apply the rotations explicitly. Counting one multiply or two adds per stage,
-a rotation step with parameters formed from the partial norms of the pivot
-column (squares, suffix sums, reciprocal roots, rotation of the next pivot
-column) needs about 18 cycles on the critical chain, about 144 cycles for 8x8
-before the Gram matrix and the output register, which leaves no margin
-against 160. The Cholesky step below takes 14 cycles.
-
-The precision cost is that the Schur update works on squared magnitudes, so
-at full-scale, nearly singular channels the error of late pivots can grow.
-The accuracy figures below do not cover such channels.
+Each step of the Givens array zeroes the pivot column below its first row
+with a tree of rotations over the sixteen rows (eight pairs, then four, two
+and one). Every rotation parameter of the step comes at once from the
+partial norms of the pivot column over the tree's nodes, with one reciprocal
+square root per node. The rotated outputs are formed from exact partial
+inner products of the pivot column with each column, so a column needs one
+rounding per tree level it crosses instead of four rotation rounds in
+series. Only the next pivot column's rotation is on the critical chain. The
+other columns follow it through the same pipeline, one per cycle.
 
 Ports
 -----
@@ -109,14 +108,14 @@ Inputs
 Reciprocal square root
 ~~~~~~~~~~~~~~~~~~~~~~
 
-``rsqrt(d)`` takes an integer 1 ≤ d < 2^31 and returns a mantissa y (U1.20)
+``rsqrt(d)`` takes an integer 1 ≤ d < 2^62 and returns a mantissa y (U1.20)
 and an even shift e with 1/√d ≈ y · 2^−20 · 2^(−e/2).
 
 .. code-block:: text
 
-    b   = floor(log2(d))                      // 0 .. 30
+    b   = floor(log2(d))                      // 0 .. 61
     e   = b − (b mod 2)                       // even
-    mn  = (e <= 22) ? d << (22 − e) : d >> (e − 22)   // U2.22, 2^22 <= mn < 2^24
+    mn  = (e <= 22) ? d << (22 − e) : d >> (e − 22)   // U2.22, 2^22 <= mn < 2^24, truncated
     i   = (mn >> 14) − 256                    // 0 .. 767
     s   = SEED[i]                             // U1.16
     c   = CUBE[i]                             // U1.24
@@ -179,35 +178,113 @@ k = 0 .. n−1:
         rr[k][j] = sat(rnd(A[p][j] · y, sh), 24)        // complex, per part
     for i, j in rem with i <= j:
         A[i][j] = sat(A[i][j] − rnd(conj(rr[k][i]) · rr[k][j], 14), 32)
-    ys[k] = y ; es[k] = e                               // kept for Q
 
-``rr[k][j]`` is indexed by original column. ``A[p][j]`` for j < p is the
+Only perm leaves the engine. ``rr[k][j]`` is indexed by original column. ``A[p][j]`` for j < p is the
 conjugate of the stored ``A[j][p]``, as above. On the diagonal the update is
 ``sat(A[j][j].re − rnd(rr.re² + rr.im², 14), 32)`` and the imaginary part
 stays zero. The saturation keeps the result defined when rounding has made
 the Schur complement indefinite, which takes a full-scale, nearly singular
 channel.
 
-Q1^H
-~~~~
+Givens array
+~~~~~~~~~~~~
 
-Column k of Q1 (antennas a < 8) in 2^−16 units, for k = 0 .. n−1 in order:
+The array works on W[s][c], sixteen row slots s = 0 .. 15 by sixteen
+columns c, each entry complex in 2^−16 units. Columns 0 to 7 are the H
+columns by original stream index, and column 8 + a is the identity column of
+antenna a. With σ from the Gram stage (below), the array starts as:
 
 .. code-block:: text
 
-    acc[a] = h[perm[k]][a] · 2^21 − Σ_{l<k} q[l][a] · rr[l][perm[k]]   // exact, 2^−32
-    v[a]   = sat(rnd(acc[a], 16), 24)
-    q[k][a] = sat(rnd(v[a] · ys[k], 11 + es[k]/2), 18)
+    W[a][c]     = h[c][a] · 2^5        for a < m, c < n
+    W[m + c][c] = (sig, 0)             for c < n
+    W[a][8 + a] = (2^16, 0)            for a < m
+    every other entry zero
 
-The products q · rr are plain complex products (no conjugate).
+The tree over the slots has fifteen nodes. Leaf j (j = 0 .. 7) covers slots
+2j and 2j + 1, node j of level 2 covers 4j to 4j + 3, node j of level 3
+covers 8j to 8j + 7 and the root covers all sixteen. Every node v has a
+lower half L and an upper half R (for a leaf, the slots 2j and 2j + 1).
+first(v) is the lowest slot of v.
 
-1/σ²
-~~~~
+Step k (k = 0 .. n − 1) takes pivot column p = perm[k] and a[s] = W[s][p].
+For every node v:
+
+.. code-block:: text
+
+    N[v] = Σ_{s in v} (a[s].re² + a[s].im²)                 // exact, 2^−32
+    if N[v] > 0:
+        (y[v], e[v]) = rsqrt(N[v])
+        pn[v] = sat(rnd(sat(rnd(N[v], e[v]/2), 26) · y[v], 20), 24)
+    else:
+        pn[v] = 0
+
+pn[v] is the norm of the pivot column over v in 2^−16 units. For every node
+v above the leaves, with children L and R:
+
+.. code-block:: text
+
+    if N[v] > 0:
+        cs[v] = satu(rnd(pn[L] · y[v], 4 + e[v]/2), 17)      // U1.16
+        sn[v] = satu(rnd(pn[R] · y[v], 4 + e[v]/2), 17)
+    else:
+        cs[v] = 2^16 ; sn[v] = 0
+
+Every column c that is not a pivot of steps 0 .. k (the H columns still to
+come and all eight identity columns) is rotated. With b[s] = W[s][c], each
+part of a complex value on its own:
+
+.. code-block:: text
+
+    P[v]   = Σ_{s in v} conj(a[s]) · b[s]                     // exact, 2^−32
+    acc[v] = (N[v] > 0) ? sat(rnd(sat(rnd(P[v], e[v]/2), 26) · y[v], 20), 24)
+                        : b[first(v)]
+
+    leaf v over slots 2j, 2j + 1:
+        X[v]  = a[2j] · b[2j + 1] − a[2j + 1] · b[2j]         // exact, 2^−32
+        z[v]  = (N[v] > 0) ? sat(rnd(sat(rnd(X[v], e[v]/2), 26) · y[v], 20), 24)
+                           : b[2j + 1]
+    node v above the leaves:
+        z[v]  = sat(rnd(cs[v] · acc[R] − sn[v] · acc[L], 16), 24)
+
+``rnd(x, 0)`` is x. The products with y[v] multiply each part of a complex
+value by y[v]. The outputs of the step are:
+
+.. code-block:: text
+
+    out[0]         = acc[root]
+    out[first(R)]  = z[v]        for every node v
+
+which gives each slot exactly one value (slot 2j + 1 from leaf j, slot 2,
+6, 10, 14 from level 2, slots 4 and 12 from level 3 and slot 8 from the
+root). Row k of the result is then:
+
+.. code-block:: text
+
+    rr[k][p]     = (pn[root], 0)
+    rr[k][c]     = out[0]        for every rotated H column c
+    qq[k][a]     = out[0]        of column 8 + a
+    W[s][c]      = out[s + 1]    for s = 0 .. 14, and W[15][c] = 0, for
+                                 every rotated column c
+
+The pivot column is not rotated. It is finished and never read again.
+
+These are the rotations G = (1/pn)[[conj α, conj β], [−β, α]] of each leaf
+(α and β the pivot entries of its two slots) and
+G = (1/pn[v])[[pn[L], pn[R]], [−pn[R], pn[L]]] of each node above, applied
+from the leaves to the root. The accumulated row of a node is its partial
+inner product divided by its partial norm, which is what the rotations below
+it leave in its first slot. A node whose pivot entries are all zero passes
+its rows through unchanged.
+
+1/σ² and σ
+~~~~~~~~~~
 
 .. code-block:: text
 
     (y, e)     = rsqrt(s2)
     inv_sigma2 = satu(rnd(y · y, 12 + e), 24)          // U14.10
+    sig        = sat(rnd(s2 · y, 13 + e/2), 24)        // σ, 2^−16
 
 Output fields
 ~~~~~~~~~~~~~
@@ -216,10 +293,9 @@ For k < n and k < l < n, with p = perm:
 
 .. code-block:: text
 
-    r.diag[k]              = satu(rnd(rr[k][p[k]], 5), 17)       // Q6.11
+    r.diag[k]              = satu(rnd(rr[k][p[k]].re, 5), 17)    // Q6.11
     r.off[off(k, l)]       = sat(rnd(rr[k][p[l]], 5), 18)        // per part
-    qh[k][a]               = (sat(rnd(q[k][a].re, 2), 16),
-                              sat(rnd(−q[k][a].im, 2), 16))       // conj, Q1.14
+    qh[k][a]               = sat(rnd(qq[k][a], 2), 16)           // per part, Q1.14
     gram.diag[k]           = sat(rnd(g[p[k]][p[k]].re, 6), 32)   // Q15.16
     gram.off[off(k, l)]    = sat(rnd(G(p[k], p[l]), 6), 32)      // per part
 
@@ -231,68 +307,10 @@ saturation is to the positive range of the 18-bit field.
 Timing
 ------
 
-The Gram stage takes one cycle per antenna for all eight antennas, whatever
-m is, and holds its result until the factor stage takes it. It accepts a
-channel only while the factor stage is idle, holds its output, or has reached
-cycle 7 of its last pivot step. A channel therefore never waits in the Gram
-stage for the factor stage, and the latency below holds under back-to-back
-traffic.
-
-The factor stage runs one pivot step every 14 cycles. Every product wider
-than 16x16 is split into four partial products of at most 17x17 bits in one
-stage and summed in the next (hx_qr_mul).
-
-========  ==================================================================
-cycle     work
-========  ==================================================================
-0         pairwise and quad minima of the remaining diagonals
-1         final minimum, pivot p, d and the pivot row A[p][·] selected
-2–6       reciprocal square root of d (normalise, seed table, two stages
-          of the mn · CUBE product, Newton subtraction)
-7–8       A[p][j] · y products
-9         rounding shift and saturation, row k of R written
-10        outer products of the diagonal and of off-diagonal entries
-          0 to 13 (hx_off_index order) start
-11        outer products of off-diagonal entries 14 to 27 start on the same
-          multipliers
-12        Schur differences of the diagonal and the first pass, each formed
-          in one sum as (A · 2^14 − t + 2^13 − 1) >> 14, which equals
-          A − rnd(t, 14)
-13        saturation and write of the first pass, differences of the second
-          pass
-0         saturation and write of the second pass (cycle 0 of the next step,
-          which reads only the diagonal)
-========  ==================================================================
-
-Column k of Q1 starts on cycle 2 of step k. It forms one term q[l] ·
-rr[l][p] per cycle for seven cycles (terms with l ≥ k are skipped), combines
-its real and imaginary products a cycle later and accumulates it the cycle
-after, then rounds, scales by y and rounds again, and is written on cycle 2
-of the next step, in time for its own term there. The accumulator is held as
-a sum word and a carry word, so each term costs one full-adder level, and
-the two are added once, in front of the rounding. The result is registered
-in the cycle after the last column is written, when the output register is
-empty or being read, and the factor stage takes its next channel from the
-cycle after that.
-
-With no backpressure the unit testbench measures, from the cycle of the
-chan_valid_i and chan_ready_o handshake to the first cycle of res_valid_o:
-
-=======  ==========  ==============  ========================
-streams  latency     interval        requirement
-=======  ==========  ==============  ========================
-1        30          19              interval 80
-2        44          33              interval 80
-3        58          47              interval 80
-4        72          61              interval 80
-5        86          75              interval 160
-6        100         89              interval 160
-7        114         103             interval 160
-8        128         117             latency and interval 160
-=======  ==========  ==============  ========================
-
-That is 16 + 14n cycles of latency and 5 + 14n cycles between channels, for
-every antenna count.
+For 8x8 the result must be complete within 160 cycles of the channel
+handshake and a new channel must be accepted every 160 cycles. For four
+streams or fewer a new channel must be accepted every 80 cycles. The unit
+testbench measures both with no backpressure.
 
 Accuracy
 --------
