@@ -32,7 +32,7 @@ struct Rsqrt {
   int e;      // even shift, 1/sqrt(d) = y * 2^-20 * 2^(-e/2)
 };
 
-Rsqrt rsqrt(int64_t d);  // 1 <= d < 2^31
+Rsqrt rsqrt(int64_t d);  // 1 <= d < 2^62
 int64_t rsqrt_seed(int index);
 int64_t rsqrt_cube(int index);
 
