@@ -26,9 +26,11 @@ enum class Kind {
   kFullScale,
   kRankOne,
   kRejected,
-  kLowNoise
+  kLowNoise,
+  kBlockZero,
+  kDependent
 };
-constexpr int kKinds = 8;
+constexpr int kKinds = 10;
 
 const char* kind_name(Kind kind) {
   switch (kind) {
@@ -40,6 +42,8 @@ const char* kind_name(Kind kind) {
     case Kind::kRankOne: return "rank-one";
     case Kind::kRejected: return "rejected";
     case Kind::kLowNoise: return "low-noise";
+    case Kind::kBlockZero: return "block-zero";
+    case Kind::kDependent: return "dependent";
   }
   return "?";
 }
@@ -170,6 +174,37 @@ class Bench {
         ch.job.sigma2 = static_cast<uint32_t>(std::nearbyint(low * (1 << 18)));
         break;
       }
+      case Kind::kBlockZero:
+        // Aligned runs of antennas are zeroed or kept alone, so that a pivot column is zero over
+        // whole leaves, quads or halves of the Givens tree.
+        rayleigh(1.0);
+        for (int c = 0; c < n; ++c) {
+          const int width = 1 << rng_.range(0, 3);
+          const int start = width * rng_.range(0, hx::kMaxAntennas / width - 1);
+          const bool keep = rng_.chance(0.5);
+          for (int a = 0; a < m; ++a) {
+            const bool inside = a >= start && a < start + width;
+            if (inside != keep) ch.h[c][a] = {};
+          }
+        }
+        if (rng_.chance(0.5)) ch.job.sigma2 = hx::kSigma2Min;
+        break;
+      case Kind::kDependent:
+        // One column is another times 1, j, -1 or -j. The H rows of the later pivot column then
+        // cancel to rounding residue of a few LSB.
+        rayleigh(1.0);
+        if (n >= 2) {
+          const int from = rng_.range(0, n - 1);
+          int to = rng_.range(0, n - 2);
+          if (to >= from) ++to;
+          const int turn = rng_.range(0, 3);
+          for (int a = 0; a < m; ++a) {
+            hx::Cplx value = ch.h[from][a];
+            for (int t = 0; t < turn; ++t) value = {-value.q, value.i};
+            ch.h[to][a] = value;
+          }
+        }
+        break;
       case Kind::kRejected:
         ch.job.status = static_cast<uint8_t>(rng_.range(hx::kStDisabled, hx::kStShort));
         ch.job.holds_ref = false;
@@ -182,7 +217,8 @@ class Bench {
     Item item;
     item.channel = make_channel(kind, n, m);
     item.kind = kind;
-    item.float_check = kind == Kind::kRayleigh || kind == Kind::kCorrelated || kind == Kind::kLowNoise;
+    item.float_check = kind == Kind::kRayleigh || kind == Kind::kCorrelated || kind == Kind::kLowNoise ||
+                       measured_only(kind);
     to_send_.push_back(item);
   }
 
@@ -278,6 +314,12 @@ class Bench {
   void record_latency(const Item& item) { latencies_.push_back(cycle_ - item.accept_cycle); }
 
   // CHECKS
+  // Directed channels whose floating-point error is reported but held to no limit
+  static bool measured_only(Kind kind) {
+    return kind == Kind::kZeroColumn || kind == Kind::kMinSigma || kind == Kind::kBlockZero ||
+           kind == Kind::kDependent;
+  }
+
   // The reference model's QR is the expected value. The bench's own implementation of the
   // same chapter is checked beside it, so that a disagreement between the two is seen.
   void check(const Item& item, const hx::QrRes& got) {
@@ -330,7 +372,8 @@ class Bench {
     const qr_ref::FloatQr ref = qr_ref::reference(item.channel);
     const int n = ref.n;
     const int m = ref.m;
-    if (ref.min_gap > kNearTie) {
+    const bool directed = measured_only(item.kind);
+    if (!directed && ref.min_gap > kNearTie) {
       ++order_checked_;
       for (int k = 0; k < n; ++k) {
         if (got.perm[k] != ref.perm[k]) {
@@ -341,14 +384,14 @@ class Bench {
         }
       }
     } else {
-      ++near_ties_;
+      if (!directed) ++near_ties_;
       for (int k = 0; k < n; ++k) {
         if (got.perm[k] != ref.perm[k]) return;
       }
     }
 
     // R and Q1^H against floating point; low-noise channels are measured but not held to a limit
-    Errors& errors = item.kind == Kind::kLowNoise ? low_noise_ : accuracy_;
+    Errors& errors = directed ? directed_ : (item.kind == Kind::kLowNoise ? low_noise_ : accuracy_);
     std::complex<double> r[hx::kMaxStreams][hx::kMaxStreams] = {};
     for (int k = 0; k < n; ++k) {
       r[k][k] = got.r.diag[k] / 2048.0;
@@ -397,6 +440,9 @@ class Bench {
     std::printf("qr: low-noise set of %llu channels (measured only): max |R error| %.3g, max |Q1^H error| %.3g, "
                 "max |HP - Q1 R| %.3g\n",
                 (unsigned long long)low_noise_.channels, low_noise_.r, low_noise_.q, low_noise_.rec);
+    std::printf("qr: directed set of %llu channels in floating-point order (measured only): max |R error| %.3g, "
+                "max |Q1^H error| %.3g, max |HP - Q1 R| %.3g\n",
+                (unsigned long long)directed_.channels, directed_.r, directed_.q, directed_.rec);
     bool ok = mismatches_ == 0 && own_mismatches_ == 0 && order_errors_ == 0 && accuracy_.channels > 0;
     ok = ok && accuracy_.r <= kMaxRError && accuracy_.q <= kMaxQError && accuracy_.rec <= kMaxRecError;
     return ok;
@@ -463,6 +509,7 @@ class Bench {
   uint64_t kind_count_[kKinds] = {};
   Errors accuracy_;
   Errors low_noise_;
+  Errors directed_;
 };
 
 }  // namespace
@@ -498,7 +545,8 @@ int main(int argc, char** argv) {
   }
 
   // RANDOM TRAFFIC WITH BACKPRESSURE
-  const Kind stress[] = {Kind::kZeroColumn, Kind::kMinSigma, Kind::kFullScale, Kind::kRankOne};
+  const Kind stress[] = {Kind::kZeroColumn, Kind::kMinSigma,  Kind::kFullScale, Kind::kRankOne,
+                         Kind::kBlockZero,  Kind::kBlockZero, Kind::kDependent, Kind::kDependent};
   for (int n = 1; n <= hx::kMaxStreams; ++n) {
     for (int m = n; m <= hx::kMaxAntennas; ++m) {
       for (int j = 0; j < 6; ++j) {
