@@ -1,15 +1,15 @@
 // Five-stage reciprocal square root by seed table and one Newton step.
 module hx_qr_rsqrt #(
-    localparam int unsigned InWidth = 31,
+    parameter int unsigned InWidth = 31,
     localparam int unsigned MantWidth = 24,
     localparam int unsigned SeedWidth = 17,
     localparam int unsigned CubeWidth = 25,
     localparam int unsigned OutWidth = 21,
-    localparam int unsigned HalfShiftWidth = 4
+    localparam int unsigned HalfShiftWidth = $clog2((InWidth + 1) / 2)
 ) (
     input  logic                      clk,
     input  logic                      rst_ni,
-    input  logic [       InWidth-1:0] d_i,      // 1 <= d < 2^31
+    input  logic [       InWidth-1:0] d_i,      // 1 <= d < 2^InWidth, zero gives zero
     output logic [      OutWidth-1:0] y_o,      // U1.20, valid five cycles after d_i
     output logic [HalfShiftWidth-1:0] e_half_o  // 1/sqrt(d) = y * 2^-20 * 2^-e_half
 );
@@ -17,11 +17,13 @@ module hx_qr_rsqrt #(
   localparam int unsigned ProdWidth = MantWidth + CubeWidth;
   localparam int unsigned DiffWidth = ProdWidth + 2;
   localparam int unsigned NewtonShift = 27;
+  localparam int unsigned ExpWidth = HalfShiftWidth + 1;
+  localparam logic [ExpWidth-1:0] MantPoint = ExpWidth'(22);
 
   // NORMALISE
   logic [InWidth:0] d_pad;
   logic [HalfShiftWidth-1:0] lead_pair;
-  logic [4:0] exp_even;
+  logic [ExpWidth-1:0] exp_even;
   logic [MantWidth-1:0] mant_d;
 
   assign d_pad = {1'b0, d_i};
@@ -34,10 +36,10 @@ module hx_qr_rsqrt #(
       end
     end
     exp_even = {lead_pair, 1'b0};
-    if (exp_even <= 5'd22) begin
-      mant_d = MantWidth'({1'b0, d_i} << (5'd22 - exp_even));
+    if (exp_even <= MantPoint) begin
+      mant_d = MantWidth'({1'b0, d_i} << (MantPoint - exp_even));
     end else begin
-      mant_d = MantWidth'(d_i >> (exp_even - 5'd22));
+      mant_d = MantWidth'(d_i >> (exp_even - MantPoint));
     end
   end
 
