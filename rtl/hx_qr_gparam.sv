@@ -1,0 +1,157 @@
+// Rotation parameters of one Givens array step, computed at once from the pivot column.
+module hx_qr_gparam
+  import hx_qr_pkg::*;
+(
+    input  logic                    clk,
+    input  logic                    rst_ni,
+    input  logic                    valid_i,
+    input  cword_t [     Slots-1:0] a_i,           // pivot column by slot, from a register
+    output logic                    node_valid_o,
+    output node_t  [     Nodes-1:0] node_o,
+    output logic                    coef_valid_o,
+    output coef_t  [UpperNodes-1:0] coef_o,
+    output word_t                   pivot_norm_o   // pn of the root
+);
+
+  localparam int unsigned NormWidth = 2 * WordWidth + 4;
+  localparam int unsigned HalfShiftWidth = $clog2((NormWidth + 1) / 2);
+  localparam int unsigned Root = Nodes - 1;
+  localparam int unsigned NodeStage = 9;  // root norm at 4, its reciprocal square root at 9
+  localparam int unsigned CoefStage = 13;  // partial norms at 10, coefficients three later
+  localparam int unsigned PivotNormStages = 2;  // root partial norm at 11
+  localparam logic [YWidth-1:0] YLow = YWidth'(1) << (YWidth - 2);
+  localparam logic [YWidth-1:0] YHigh = YWidth'(1) << (YWidth - 1);
+
+  if (NodeLatency != NodeStage || CoefLatency != CoefStage) begin : g_latency_mismatch
+    $error("hx_qr_pkg latencies differ from the parameter pipeline");
+  end
+
+  // VALID PIPELINE
+  logic [CoefLatency-1:0] valid_q;
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= '0;
+    end else begin
+      valid_q <= {valid_q[CoefLatency-2:0], valid_i};
+    end
+  end
+
+  assign node_valid_o = valid_q[NodeLatency-1];
+  assign coef_valid_o = valid_q[CoefLatency-1];
+
+  // PARTIAL NORMS
+  logic [Nodes-1:0][NormWidth-1:0] norm;
+
+  hx_qr_gparam_norm #(
+      .NormWidth(NormWidth)
+  ) u_norm (
+      .clk   (clk),
+      .a_i   (a_i),
+      .norm_o(norm)
+  );
+
+  // NODES
+  logic [Nodes-1:0] nonzero;
+  logic [Nodes-1:0][YWidth-1:0] y;
+  logic [Nodes-1:0][HalfShiftWidth-1:0] e_half;
+  word_t [Nodes-1:0] pn;
+
+  for (genvar v = 0; v < Nodes; v++) begin : g_node
+    hx_qr_gparam_node #(
+        .NormWidth(NormWidth)
+    ) u_node (
+        .clk      (clk),
+        .rst_ni   (rst_ni),
+        .norm_i   (norm[v]),
+        .nonzero_o(nonzero[v]),
+        .y_o      (y[v]),
+        .e_half_o (e_half[v]),
+        .pn_o     (pn[v])
+    );
+  end
+
+  // NODE OUTPUTS
+  // Nodes below the root are a cycle ahead of it, so only they are registered here.
+  node_t [Root-1:0] node_q;
+  node_t root_node;
+
+  always_ff @(posedge clk) begin
+    for (int unsigned v = 0; v < Root; v++) begin
+      node_q[v].nonzero <= nonzero[v];
+      node_q[v].y       <= y[v];
+      node_q[v].e       <= {e_half[v], 1'b0};
+    end
+  end
+
+  assign root_node.nonzero = nonzero[Root];
+  assign root_node.y = y[Root];
+  assign root_node.e = {e_half[Root], 1'b0};
+  assign node_o = {root_node, node_q};
+
+  // COEFFICIENTS
+  // Node v above the leaves has children 2 (v - Leaves) and 2 (v - Leaves) + 1.
+  for (genvar u = 0; u < UpperNodes; u++) begin : g_coef
+    localparam int unsigned Node = Leaves + u;
+    localparam int unsigned Lower = 2 * u;
+
+    logic nonzero_q;
+    logic [YWidth-1:0] y_q;
+    logic [HalfShiftWidth-1:0] e_half_q;
+
+    always_ff @(posedge clk) begin
+      nonzero_q <= node_o[Node].nonzero;
+      y_q       <= node_o[Node].y;
+      e_half_q  <= node_o[Node].e[ExpWidth-1:1];
+    end
+
+    hx_qr_gparam_coef #(
+        .HalfShiftWidth(HalfShiftWidth)
+    ) u_coef (
+        .clk       (clk),
+        .nonzero_i (nonzero_q),
+        .y_i       (y_q),
+        .e_half_i  (e_half_q),
+        .pn_lower_i(pn[Lower]),
+        .pn_upper_i(pn[Lower+1]),
+        .coef_o    (coef_o[u])
+    );
+  end
+
+  // PIVOT NORM
+  word_t [PivotNormStages-1:0] pivot_norm_q;
+
+  always_ff @(posedge clk) begin
+    pivot_norm_q <= {pivot_norm_q[PivotNormStages-2:0], pn[Root]};
+  end
+
+  assign pivot_norm_o = pivot_norm_q[PivotNormStages-1];
+
+  // ASSERTIONS
+  a_node_latency :
+  assert property (@(posedge clk) disable iff (!rst_ni) valid_i |-> ##NodeLatency node_valid_o);
+
+  a_coef_latency :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      node_valid_o |-> ##(CoefLatency - NodeLatency) coef_valid_o);
+
+  for (genvar v = 0; v < Nodes; v++) begin : g_node_checks
+    a_zero_node :
+    assert property (@(posedge clk) disable iff (!rst_ni)
+        node_valid_o && !node_o[v].nonzero |-> node_o[v].y == '0 && node_o[v].e == '0);
+
+    a_mantissa_range :
+    assert property (@(posedge clk) disable iff (!rst_ni)
+        node_valid_o && node_o[v].nonzero |-> node_o[v].y >= YLow && node_o[v].y < YHigh);
+  end
+
+  for (genvar u = 0; u < UpperNodes; u++) begin : g_tree_checks
+    a_nonzero_tree :
+    assert property (@(posedge clk) disable iff (!rst_ni)
+        node_valid_o |-> node_o[Leaves+u].nonzero == (node_o[2*u].nonzero || node_o[2*u+1].nonzero));
+  end
+
+  a_pivot_norm_sign :
+  assert property (@(posedge clk) disable iff (!rst_ni) coef_valid_o |-> !pivot_norm_o[WordWidth-1]);
+
+endmodule
