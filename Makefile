@@ -25,6 +25,7 @@ KNOWN_ISSUES := dv/tests/known_issues.txt
 UNIT_TESTS :=
 -include dv/model/model.mk
 -include $(sort $(wildcard dv/unit/*/unit.mk))
+-include $(sort $(wildcard dv/unit/*/*/unit.mk))
 
 # TOOL-SPECIFIC TARGETS
 include tools/tools.mk
