@@ -1,5 +1,6 @@
 #include <algorithm>
 #include <cmath>
+#include <complex>
 #include <cstdint>
 #include <cstdio>
 #include <cstdlib>
@@ -190,18 +191,29 @@ class Bench {
         if (rng_.chance(0.5)) ch.job.sigma2 = hx::kSigma2Min;
         break;
       case Kind::kDependent:
-        // One column is another times 1, j, -1 or -j. The H rows of the later pivot column then
-        // cancel to rounding residue of a few LSB.
+        // One column is another times 1, j, -1 or -j, or close to a random multiple of it. The H
+        // rows of the later pivot column then cancel to a residue of a few LSB.
         rayleigh(1.0);
         if (n >= 2) {
           const int from = rng_.range(0, n - 1);
           int to = rng_.range(0, n - 2);
           if (to >= from) ++to;
-          const int turn = rng_.range(0, 3);
-          for (int a = 0; a < m; ++a) {
-            hx::Cplx value = ch.h[from][a];
-            for (int t = 0; t < turn; ++t) value = {-value.q, value.i};
-            ch.h[to][a] = value;
+          if (rng_.chance(0.5)) {
+            const int turn = rng_.range(0, 3);
+            for (int a = 0; a < m; ++a) {
+              hx::Cplx value = ch.h[from][a];
+              for (int t = 0; t < turn; ++t) value = {-value.q, value.i};
+              ch.h[to][a] = value;
+            }
+          } else {
+            const std::complex<double> factor = std::polar(0.5 + rng_.uniform(), 6.283185307179586 * rng_.uniform());
+            const double spread = std::pow(10.0, -4.0 + 2.0 * rng_.uniform());
+            for (int a = 0; a < m; ++a) {
+              const std::complex<double> base(ch.h[from][a].i / 2048.0, ch.h[from][a].q / 2048.0);
+              const std::complex<double> value =
+                  factor * base + spread * std::sqrt(0.5) * std::complex<double>(rng_.normal(), rng_.normal());
+              ch.h[to][a] = {to_code(value.real()), to_code(value.imag())};
+            }
           }
         }
         break;
