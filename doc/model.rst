@@ -20,7 +20,8 @@ file                contents
 hx_pack.cpp         bit-field helpers, pack and unpack of every struct
 hx_front.cpp        header rules, σ² clamp, set register layout
 hx_detector.cpp     ``Detector``: APB registers, input parsing, job flow
-hx_qr.cpp           ``qr()``, sorted MMSE QR of ``qr.rst``
+hx_qr.cpp           ``qr()``, sorted MMSE QR of ``qr.rst``: the order from
+                    the pivoted Cholesky, R and Q1^H from the Givens array
 hx_cond.cpp         ``cond()``, κ, channel K and column scaling of ``cond.rst``
 hx_ctx.cpp          ``slot_desc()`` and the context broadcast beats
 hx_rot.cpp          ``rotate()``, root record and bundle sideband
@@ -259,8 +260,8 @@ inputs                                                         0.25σ², 1 near
 inputs                                                         0.25σ², worst
                                                                0.29σ², 14
                                                                near ties
-QR R, worst error against floating point      2^-9             3.5e-4          ``model-check``
-QR Q1^H, worst error against floating point   2^-11            2.1e-4          ``model-check``
+QR R, worst error against floating point      2^-9             4.3e-4          ``model-check``
+QR Q1^H, worst error against floating point   2^-11            1.2e-4          ``model-check``
 QR, worst entry of HP − Q1 R                  2^-8             4.9e-4          ``model-check``
 8x8 16-QAM, K = 10, gap at BER 10^-2          0.5 dB           0.00 dB         ``ber``
 4x4 256-QAM, K = 10, gap at BER 10^-2         0.5 dB           0.03 dB         ``ber``
