@@ -58,20 +58,20 @@ module hx_qr_gparam_node
   end
 
   // rnd(N, e/2) is (2N >> e/2 + 1) >> 1, which also holds for e = 0
-  logic [ScaledWidth-1:0] rounded;
-  logic [ ClampWidth-1:0] clamped_q;
+  logic [ ScaledWidth:0] rounded;
+  logic [ClampWidth-1:0] clamped_q;
 
-  assign rounded = (scaled_q + ScaledWidth'(1)) >> 1;
+  assign rounded = ({1'b0, scaled_q} + (ScaledWidth + 1)'(1)) >> 1;
 
   always_ff @(posedge clk) begin
-    if (rounded > ScaledWidth'(ClampMax)) begin
+    if (rounded > (ScaledWidth + 1)'(ClampMax)) begin
       clamped_q <= ClampMax;
     end else begin
       clamped_q <= ClampWidth'(rounded);
     end
   end
 
-  // ALIGN WITH THE ROOT
+  // ALIGN WITH THE MANTISSA
   logic [AlignStages-1:0][ClampWidth-1:0] clamped_pipe_q;
   logic [AlignStages:0] nonzero_pipe_q;
 
