@@ -1,6 +1,7 @@
 rtl/hx_pkg.sv
 rtl/hx_cond_pkg.sv
 rtl/hx_lvl_pkg.sv
+rtl/hx_qr_pkg.sv
 rtl/hx_lib/hx_clkgate.sv
 rtl/hx_lib/hx_fifo.sv
 rtl/hx_lib/hx_rf_1r1w.sv
@@ -27,10 +28,17 @@ rtl/hx_lvl_param.sv
 rtl/hx_out.sv
 rtl/hx_qr.sv
 rtl/hx_qr_factor.sv
+rtl/hx_qr_givens.sv
+rtl/hx_qr_gparam.sv
+rtl/hx_qr_gparam_coef.sv
+rtl/hx_qr_gparam_mul.sv
+rtl/hx_qr_gparam_node.sv
+rtl/hx_qr_gparam_norm.sv
 rtl/hx_qr_gram.sv
+rtl/hx_qr_grot.sv
+rtl/hx_qr_grot_scale.sv
 rtl/hx_qr_mul.sv
 rtl/hx_qr_out.sv
-rtl/hx_qr_qcol.sv
 rtl/hx_qr_rsqrt.sv
 rtl/hx_qr_schur.sv
 rtl/hx_qr_tables.sv

@@ -1,4 +1,4 @@
-// Sorted MMSE QR of the noise-augmented channel, two channels in flight.
+// Sorted MMSE QR of the noise-augmented channel, three channels in flight.
 module hx_qr
   import hx_pkg::*;
 (
@@ -17,13 +17,14 @@ module hx_qr
   // GRAM STAGE
   logic gram_valid;
   logic gram_ready;
-  logic factor_free_soon;
+  logic array_free_soon;
   hx_job_t gram_job;
   hx_sigma2_t gram_sigma2;
   hx_cplx16_t [MaxStreams-1:0][MaxAntennas-1:0] gram_h;
   logic [MaxStreams-1:0][MaxStreams-1:0][GExactWidth-1:0] gram_re;
   logic [MaxStreams-1:0][MaxStreams-1:0][GExactWidth-1:0] gram_im;
   hx_inv_sigma2_t gram_inv_sigma2;
+  hx_qr_pkg::word_t gram_sig;
 
   hx_qr_gram u_gram (
       .clk               (clk),
@@ -31,7 +32,7 @@ module hx_qr
       .chan_valid_i      (chan_valid_i),
       .chan_ready_o      (chan_ready_o),
       .chan_i            (chan_i),
-      .factor_free_soon_i(factor_free_soon),
+      .factor_free_soon_i(array_free_soon),
       .gram_valid_o      (gram_valid),
       .gram_ready_i      (gram_ready),
       .job_o             (gram_job),
@@ -39,26 +40,118 @@ module hx_qr
       .h_o               (gram_h),
       .g_re_o            (gram_re),
       .g_im_o            (gram_im),
-      .inv_sigma2_o      (gram_inv_sigma2)
+      .inv_sigma2_o      (gram_inv_sigma2),
+      .sig_o             (gram_sig)
   );
 
   // FACTOR STAGE
+  // The ordering engine and the Givens array take a channel together and release it together
+  // when its result enters the output register.
+  logic stage_load;
+  logic stage_release;
+  logic factor_idle;
+  logic array_idle;
+  logic array_done;
+  logic pivot_valid;
+  logic [2:0] pivot_step;
+  logic [2:0] pivot;
+  logic live;
+
+  assign gram_ready = factor_idle && array_idle;
+  assign stage_load = gram_valid && gram_ready;
+  assign live = !hx_rejected(gram_job.status) && (gram_job.cfg.streams != '0);
+
+  hx_job_t factor_job;
+  logic [MaxStreams-1:0][2:0] factor_perm;
+  logic [MaxStreams-1:0][MaxStreams-1:0][GExactWidth-1:0] factor_re;
+  logic [MaxStreams-1:0][MaxStreams-1:0][GExactWidth-1:0] factor_im;
+  hx_inv_sigma2_t factor_inv_sigma2;
+
   hx_qr_factor u_factor (
-      .clk         (clk),
-      .rst_ni      (rst_ni),
-      .gram_valid_i(gram_valid),
-      .gram_ready_o(gram_ready),
-      .free_soon_o (factor_free_soon),
-      .job_i       (gram_job),
-      .sigma2_i    (gram_sigma2),
-      .h_i         (gram_h),
-      .g_re_i      (gram_re),
-      .g_im_i      (gram_im),
-      .inv_sigma2_i(gram_inv_sigma2),
-      .res_valid_o (res_valid_o),
-      .res_ready_i (res_ready_i),
-      .res_o       (res_o)
+      .clk          (clk),
+      .rst_ni       (rst_ni),
+      .load_i       (stage_load),
+      .job_i        (gram_job),
+      .sigma2_i     (gram_sigma2),
+      .g_re_i       (gram_re),
+      .g_im_i       (gram_im),
+      .inv_sigma2_i (gram_inv_sigma2),
+      .idle_o       (factor_idle),
+      .release_i    (stage_release),
+      .pivot_valid_o(pivot_valid),
+      .pivot_step_o (pivot_step),
+      .pivot_o      (pivot),
+      .job_o        (factor_job),
+      .perm_o       (factor_perm),
+      .g_re_o       (factor_re),
+      .g_im_o       (factor_im),
+      .inv_sigma2_o (factor_inv_sigma2)
   );
+
+  hx_cplx_r_t [MaxStreams-1:0][MaxStreams-1:0] array_r_row;
+  hx_r_t [MaxStreams-1:0] array_r_diag;
+  hx_cplx16_t [MaxStreams-1:0][MaxAntennas-1:0] array_qh;
+
+  hx_qr_givens u_givens (
+      .clk          (clk),
+      .rst_ni       (rst_ni),
+      .load_i       (stage_load),
+      .live_i       (live),
+      .streams_i    (gram_job.cfg.streams),
+      .antennas_i   (gram_job.cfg.antennas),
+      .h_i          (gram_h),
+      .sig_i        (gram_sig),
+      .pivot_valid_i(pivot_valid),
+      .pivot_step_i (pivot_step),
+      .pivot_i      (pivot),
+      .idle_o       (array_idle),
+      .free_soon_o  (array_free_soon),
+      .done_o       (array_done),
+      .release_i    (stage_release),
+      .r_row_o      (array_r_row),
+      .r_diag_o     (array_r_diag),
+      .qh_o         (array_qh)
+  );
+
+  // RESULT
+  hx_qr_res_t result;
+  hx_qr_res_t res_q;
+  logic res_valid_q;
+  logic out_free;
+
+  hx_qr_out u_out (
+      .job_i       (factor_job),
+      .perm_i      (factor_perm),
+      .r_row_i     (array_r_row),
+      .r_diag_i    (array_r_diag),
+      .qh_i        (array_qh),
+      .g_re_i      (factor_re),
+      .g_im_i      (factor_im),
+      .inv_sigma2_i(factor_inv_sigma2),
+      .result_o    (result)
+  );
+
+  assign out_free = !res_valid_q || res_ready_i;
+  assign stage_release = array_done && out_free;
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      res_valid_q <= 1'b0;
+    end else if (stage_release) begin
+      res_valid_q <= 1'b1;
+    end else if (res_ready_i) begin
+      res_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (stage_release) begin
+      res_q <= result;
+    end
+  end
+
+  assign res_valid_o = res_valid_q;
+  assign res_o = res_q;
 
   // ASSERTIONS
   // Tags of the channels in flight, oldest first, to check that results leave in order.
@@ -124,6 +217,10 @@ module hx_qr
       res_o
   ))
   else $error("hx_qr: result dropped or changed under backpressure");
+
+  a_stage_together :
+  assert property (@(posedge clk) disable iff (!rst_ni) factor_idle == array_idle)
+  else $error("hx_qr: ordering engine and Givens array out of step");
 
   a_res_known :
   assert property (@(posedge clk) disable iff (!rst_ni) !$isunknown(res_valid_o))

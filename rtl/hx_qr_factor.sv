@@ -1,29 +1,33 @@
-// Factor stage of the QR unit: pivoted Cholesky of H^H H + sigma2 I, the R rows and the result.
+// Ordering engine of the QR unit: pivoted Cholesky of H^H H + sigma2 I for the detection order.
 module hx_qr_factor
   import hx_pkg::*;
 #(
     localparam int unsigned GExactWidth = 36,
     localparam int unsigned AWidth = 32,
     localparam int unsigned RowWidth = 24,
-    localparam int unsigned QColWidth = 18,
     localparam int unsigned RootWidth = 21
 ) (
     input logic clk,
     input logic rst_ni,
 
-    input  logic                                                              gram_valid_i,
-    output logic                                                              gram_ready_o,
-    output logic                                                              free_soon_o,
-    input  hx_job_t                                                           job_i,
-    input  hx_sigma2_t                                                        sigma2_i,
-    input  hx_cplx16_t     [MaxStreams-1:0][MaxAntennas-1:0]                  h_i,
-    input  logic           [MaxStreams-1:0][ MaxStreams-1:0][GExactWidth-1:0] g_re_i,
-    input  logic           [MaxStreams-1:0][ MaxStreams-1:0][GExactWidth-1:0] g_im_i,
-    input  hx_inv_sigma2_t                                                    inv_sigma2_i,
+    input  logic                                                             load_i,
+    input  hx_job_t                                                          job_i,
+    input  hx_sigma2_t                                                       sigma2_i,
+    input  logic           [MaxStreams-1:0][MaxStreams-1:0][GExactWidth-1:0] g_re_i,
+    input  logic           [MaxStreams-1:0][MaxStreams-1:0][GExactWidth-1:0] g_im_i,
+    input  hx_inv_sigma2_t                                                   inv_sigma2_i,
+    output logic                                                             idle_o,
+    input  logic                                                             release_i,
 
-    output logic       res_valid_o,
-    input  logic       res_ready_i,
-    output hx_qr_res_t res_o
+    output logic       pivot_valid_o,
+    output logic [2:0] pivot_step_o,
+    output logic [2:0] pivot_o,
+
+    output hx_job_t                                                          job_o,
+    output logic           [MaxStreams-1:0][           2:0]                  perm_o,
+    output logic           [MaxStreams-1:0][MaxStreams-1:0][GExactWidth-1:0] g_re_o,
+    output logic           [MaxStreams-1:0][MaxStreams-1:0][GExactWidth-1:0] g_im_o,
+    output hx_inv_sigma2_t                                                   inv_sigma2_o
 );
 
   localparam int unsigned StepCycles = 14;
@@ -38,14 +42,11 @@ module hx_qr_factor
   localparam logic [3:0] CycRow = 4'd9;
   localparam logic [3:0] CycOuter = 4'd10;
   localparam logic [3:0] CycUpdate = 4'd13;
-  // Cycle of the last step from which a channel taken by the Gram stage reaches the factor
-  // stage no earlier than it goes idle.
-  localparam logic [3:0] CycFreeSoon = 4'd7;
 
   typedef enum logic [1:0] {
     FcIdle,
     FcRun,
-    FcOut
+    FcHold
   } factor_state_e;
 
   typedef logic signed [AWidth-1:0] a_word_t;
@@ -58,16 +59,11 @@ module hx_qr_factor
   logic [MaxStreams-1:0] remaining_q;
   logic load;
   logic step_active;
-  logic q_done;
-  logic [2:0] q_done_step;
-  logic out_free;
+  logic last_select;
 
-  assign gram_ready_o = (state_q == FcIdle);
-  assign load = gram_valid_i && gram_ready_o;
+  assign idle_o = (state_q == FcIdle);
+  assign load = load_i;
   assign step_active = (state_q == FcRun) && (step_q < streams_q);
-  assign out_free = !res_valid_o || res_ready_i;
-  assign free_soon_o = (state_q != FcRun) || (step_q >= streams_q) ||
-      ((step_q == streams_q - 4'd1) && (cycle_q >= CycFreeSoon));
 
   // JOB REGISTERS
   hx_job_t job_q;
@@ -97,9 +93,9 @@ module hx_qr_factor
       unique case (state_q)
         FcIdle: begin
           if (load) begin
-            // A job with no streams has no pivot step, so it goes straight to the output.
+            // A job with no streams has no pivot step, so it only waits for its result.
             if (hx_rejected(job_i.status) || (job_i.cfg.streams == '0)) begin
-              state_q <= FcOut;
+              state_q <= FcHold;
             end else begin
               state_q <= FcRun;
             end
@@ -117,12 +113,13 @@ module hx_qr_factor
           end else begin
             cycle_q <= cycle_q + 4'd1;
           end
-          if (q_done && (4'(q_done_step) == streams_q - 4'd1)) begin
-            state_q <= FcOut;
+          // The order is complete with the last pivot, so the last Schur update is dropped.
+          if (last_select) begin
+            state_q <= FcHold;
           end
         end
-        FcOut: begin
-          if (out_free) begin
+        FcHold: begin
+          if (release_i) begin
             state_q <= FcIdle;
           end
         end
@@ -197,7 +194,6 @@ module hx_qr_factor
   end
 
   // PIVOT ROW
-  logic [2:0] pivot_q;
   logic [PivotWidth-1:0] pivot_diag_q;
   a_word_t [MaxStreams-1:0] prow_re_q;
   a_word_t [MaxStreams-1:0] prow_im_q;
@@ -208,7 +204,6 @@ module hx_qr_factor
 
   always_ff @(posedge clk) begin
     if (select_cycle) begin
-      pivot_q <= pivot;
       perm_q[step_q[2:0]] <= pivot;
       if (pivot_value < $signed({8'd0, sigma2_q})) begin
         pivot_diag_q <= PivotWidth'(sigma2_q);
@@ -240,8 +235,6 @@ module hx_qr_factor
   // PIVOT ROOT
   logic [RootWidth-1:0] root_mant;
   logic [3:0] root_half_shift;
-  logic [MaxStreams-1:0][RootWidth-1:0] root_mant_q;
-  logic [MaxStreams-1:0][3:0] root_half_shift_q;
 
   hx_qr_rsqrt u_rsqrt (
       .clk     (clk),
@@ -254,7 +247,6 @@ module hx_qr_factor
   // ROW PRODUCTS
   logic signed [RowProdWidth-1:0] prod_re[MaxStreams];
   logic signed [RowProdWidth-1:0] prod_im[MaxStreams];
-  logic signed [RowProdWidth-1:0] prod_diag;
   logic [ShiftWidth-1:0] row_shift_q;
   logic signed [RootWidth:0] root_signed;
   logic product_cycle;
@@ -293,30 +285,13 @@ module hx_qr_factor
     );
   end
 
-  logic unused_diag_valid;
-
-  hx_qr_mul #(
-      .AWidth(AWidth),
-      .BWidth(RootWidth + 1)
-  ) u_diag_mul (
-      .clk    (clk),
-      .rst_ni (rst_ni),
-      .valid_i(product_cycle),
-      .a_i    ($signed({1'b0, pivot_diag_q})),
-      .b_i    (root_signed),
-      .valid_o(unused_diag_valid),
-      .prod_o (prod_diag)
-  );
-
   always_ff @(posedge clk) begin
     if (product_cycle) begin
       row_shift_q <= ShiftWidth'(13) + ShiftWidth'(root_half_shift);
-      root_mant_q[step_q[2:0]] <= root_mant;
-      root_half_shift_q[step_q[2:0]] <= root_half_shift;
     end
   end
 
-  // R ROW
+  // PIVOT ROW OF R
   function automatic row_word_t round_row(input logic signed [RowProdWidth-1:0] value,
                                           input logic [ShiftWidth-1:0] shift);
     logic signed [RowProdWidth-1:0] rounded;
@@ -329,27 +304,16 @@ module hx_qr_factor
     return row_word_t'(rounded);
   endfunction
 
-  row_word_t [MaxStreams-1:0][MaxStreams-1:0] rr_re_q;  // [step][original column]
-  row_word_t [MaxStreams-1:0][MaxStreams-1:0] rr_im_q;
   row_word_t [MaxStreams-1:0] x_re_q;
   row_word_t [MaxStreams-1:0] x_im_q;
 
   always_ff @(posedge clk) begin
     if (step_active && (cycle_q == CycRow)) begin
       for (int unsigned j = 0; j < MaxStreams; j++) begin
-        if (3'(j) == pivot_q) begin
-          rr_re_q[step_q[2:0]][j] <= round_row(prod_diag, row_shift_q);
-          rr_im_q[step_q[2:0]][j] <= '0;
-          x_re_q[j] <= '0;
-          x_im_q[j] <= '0;
-        end else if (remaining_q[j]) begin
-          rr_re_q[step_q[2:0]][j] <= round_row(prod_re[j], row_shift_q);
-          rr_im_q[step_q[2:0]][j] <= round_row(prod_im[j], row_shift_q);
+        if (remaining_q[j]) begin
           x_re_q[j] <= round_row(prod_re[j], row_shift_q);
           x_im_q[j] <= round_row(prod_im[j], row_shift_q);
         end else begin
-          rr_re_q[step_q[2:0]][j] <= '0;
-          rr_im_q[step_q[2:0]][j] <= '0;
           x_re_q[j] <= '0;
           x_im_q[j] <= '0;
         end
@@ -490,72 +454,36 @@ module hx_qr_factor
     return a_word_t'(value);
   endfunction
 
-  // Q1 COLUMNS
-  logic [MaxStreams-1:0][MaxAntennas-1:0][QColWidth-1:0] q_re;
-  logic [MaxStreams-1:0][MaxAntennas-1:0][QColWidth-1:0] q_im;
-
-  hx_qr_qcol u_qcol (
-      .clk              (clk),
-      .rst_ni           (rst_ni),
-      .start_i          (step_active && (cycle_q == CycRoot)),
-      .step_i           (step_q[2:0]),
-      .pivot_i          (pivot_q),
-      .h_i              (h_i),
-      .load_i           (load),
-      .rr_re_i          (rr_re_q),
-      .rr_im_i          (rr_im_q),
-      .root_mant_i      (root_mant_q),
-      .root_half_shift_i(root_half_shift_q),
-      .q_re_o           (q_re),
-      .q_im_o           (q_im),
-      .done_o           (q_done),
-      .done_step_o      (q_done_step)
-  );
-
-  // RESULT
-  hx_qr_res_t result;
-  hx_qr_res_t res_q;
-  logic res_valid_q;
-
-  hx_qr_out u_out (
-      .job_i       (job_q),
-      .perm_i      (perm_q),
-      .rr_re_i     (rr_re_q),
-      .rr_im_i     (rr_im_q),
-      .q_re_i      (q_re),
-      .q_im_i      (q_im),
-      .g_re_i      (g_re_q),
-      .g_im_i      (g_im_q),
-      .inv_sigma2_i(inv_sigma2_q),
-      .result_o    (result)
-  );
-
-  always_ff @(posedge clk or negedge rst_ni) begin
-    if (!rst_ni) begin
-      res_valid_q <= 1'b0;
-    end else if ((state_q == FcOut) && out_free) begin
-      res_valid_q <= 1'b1;
-    end else if (res_ready_i) begin
-      res_valid_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if ((state_q == FcOut) && out_free) begin
-      res_q <= result;
-    end
-  end
-
-  assign res_valid_o = res_valid_q;
-  assign res_o = res_q;
+  // OUTPUTS
+  assign last_select = select_cycle && (step_q == streams_q - 4'd1);
+  assign pivot_valid_o = select_cycle;
+  assign pivot_step_o = step_q[2:0];
+  assign pivot_o = pivot;
+  assign job_o = job_q;
+  assign perm_o = perm_q;
+  assign g_re_o = g_re_q;
+  assign g_im_o = g_im_q;
+  assign inv_sigma2_o = inv_sigma2_q;
 
   // ASSERTIONS
-  a_res_stable :
+  a_load_idle :
+  assert property (@(posedge clk) disable iff (!rst_ni) load_i |-> state_q == FcIdle)
+  else $error("hx_qr_factor: channel loaded while busy");
+
+  a_release_held :
+  assert property (@(posedge clk) disable iff (!rst_ni) release_i |-> state_q == FcHold)
+  else $error("hx_qr_factor: released before the order was complete");
+
+  a_held_stable :
   assert property (@(posedge clk) disable iff (!rst_ni)
-      res_valid_o && !res_ready_i |=> res_valid_o && $stable(
-      res_o
+      (state_q == FcHold) && !release_i |=> $stable(
+      perm_o
+  ) && $stable(
+      job_o
+  ) && $stable(
+      g_re_o
   ))
-  else $error("hx_qr_factor: result changed while held");
+  else $error("hx_qr_factor: result fields changed while held");
 
   a_schur_first_aligned :
   assert property (@(posedge clk) disable iff (!rst_ni) first_update_q |-> $past(first_ready))

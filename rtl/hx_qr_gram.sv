@@ -1,6 +1,7 @@
-// Gram stage of the QR unit: exact H^H H one antenna per cycle, and 1/sigma2.
+// Gram stage of the QR unit: exact H^H H one antenna per cycle, 1/sigma2 and sigma.
 module hx_qr_gram
   import hx_pkg::*;
+  import hx_qr_pkg::word_t;
 #(
     localparam int unsigned GExactWidth = 36
 ) (
@@ -19,7 +20,8 @@ module hx_qr_gram
     output hx_cplx16_t [MaxStreams-1:0][MaxAntennas-1:0] h_o,  // masked
     output logic [MaxStreams-1:0][MaxStreams-1:0][GExactWidth-1:0] g_re_o,  // [i][j], i <= j
     output logic [MaxStreams-1:0][MaxStreams-1:0][GExactWidth-1:0] g_im_o,
-    output hx_inv_sigma2_t inv_sigma2_o
+    output hx_inv_sigma2_t inv_sigma2_o,
+    output word_t sig_o  // sigma, 2^-16
 );
 
   localparam int unsigned ProdWidth = 2 * SampleWidth;
@@ -211,8 +213,42 @@ module hx_qr_gram
 
   logic [5:0] inv_shift;
 
-  assign inv_shift = 6'd12 + {1'b0, root_half_shift_q, 1'b0};
+  assign inv_shift   = 6'd12 + {1'b0, root_half_shift_q, 1'b0};
   assign inv_rounded = ($unsigned(root_square) + (44'd1 << (inv_shift - 6'd1))) >> inv_shift;
+
+  // NOISE ROOT
+  localparam int unsigned SigProdWidth = Sigma2Width + 22 + 1;
+  localparam logic signed [SigProdWidth-1:0] SigMax = SigProdWidth'(2 ** (hx_qr_pkg::WordWidth - 1) - 1);
+
+  logic signed [SigProdWidth-1:0] sig_prod;
+  logic signed [SigProdWidth-1:0] sig_rounded;
+  logic unused_sig_valid;
+  logic [5:0] sig_shift;
+  word_t sig_q;
+
+  hx_qr_mul #(
+      .AWidth(Sigma2Width + 1),
+      .BWidth(22)
+  ) u_sig_mul (
+      .clk    (clk),
+      .rst_ni (rst_ni),
+      .valid_i(1'b1),
+      .a_i    ($signed({1'b0, sigma2_q})),
+      .b_i    ($signed({1'b0, root_mant})),
+      .valid_o(unused_sig_valid),
+      .prod_o (sig_prod)
+  );
+
+  assign sig_shift   = 6'd13 + {2'd0, root_half_shift_q};
+  assign sig_rounded = (sig_prod + (SigProdWidth'(1) <<< (sig_shift - 6'd1))) >>> sig_shift;
+
+  always_ff @(posedge clk) begin
+    if (accept) begin
+      sig_q <= '0;
+    end else if ((state_q == GrAccum) || (state_q == GrDrain)) begin
+      sig_q <= (sig_rounded > SigMax) ? word_t'(SigMax) : word_t'(sig_rounded);
+    end
+  end
 
   // OUTPUTS
   assign gram_valid_o = (state_q == GrHold);
@@ -220,6 +256,7 @@ module hx_qr_gram
   assign sigma2_o = sigma2_q;
   assign h_o = h_q;
   assign inv_sigma2_o = inv_sigma2_q;
+  assign sig_o = sig_q;
 
   // ASSERTIONS
   a_out_stable :
@@ -230,6 +267,8 @@ module hx_qr_gram
       g_re_o
   ) && $stable(
       inv_sigma2_o
+  ) && $stable(
+      sig_o
   ))
   else $error("hx_qr_gram: result changed while held");
 

@@ -1,46 +1,20 @@
-// Result assembly of the QR unit: detection order, output rounding and saturation.
+// Result assembly of the QR unit: detection order and the Gram matrix rounding.
 module hx_qr_out
   import hx_pkg::*;
 #(
-    localparam int unsigned GExactWidth = 36,
-    localparam int unsigned RowWidth = 24,
-    localparam int unsigned QColWidth = 18
+    localparam int unsigned GExactWidth = 36
 ) (
     input hx_job_t                                                           job_i,
     input logic           [MaxStreams-1:0][            2:0]                  perm_i,
-    input logic           [MaxStreams-1:0][ MaxStreams-1:0][   RowWidth-1:0] rr_re_i,
-    input logic           [MaxStreams-1:0][ MaxStreams-1:0][   RowWidth-1:0] rr_im_i,
-    input logic           [MaxStreams-1:0][MaxAntennas-1:0][  QColWidth-1:0] q_re_i,
-    input logic           [MaxStreams-1:0][MaxAntennas-1:0][  QColWidth-1:0] q_im_i,
+    input hx_cplx_r_t     [MaxStreams-1:0][ MaxStreams-1:0]                  r_row_i,
+    input hx_r_t          [MaxStreams-1:0]                                   r_diag_i,
+    input hx_cplx16_t     [MaxStreams-1:0][MaxAntennas-1:0]                  qh_i,
     input logic           [MaxStreams-1:0][ MaxStreams-1:0][GExactWidth-1:0] g_re_i,
     input logic           [MaxStreams-1:0][ MaxStreams-1:0][GExactWidth-1:0] g_im_i,
     input hx_inv_sigma2_t                                                    inv_sigma2_i,
 
     output hx_qr_res_t result_o
 );
-
-  // ROUNDING
-  function automatic hx_r_t round_r(input logic signed [RowWidth-1:0] value);
-    logic signed [RowWidth-1:0] rounded;
-    rounded = (value + RowWidth'(16)) >>> 5;
-    if (rounded > RowWidth'(2 ** (RWidth - 1) - 1)) begin
-      return hx_r_t'(2 ** (RWidth - 1) - 1);
-    end else if (rounded < -RowWidth'(2 ** (RWidth - 1))) begin
-      return hx_r_t'(-(2 ** (RWidth - 1)));
-    end
-    return hx_r_t'(rounded);
-  endfunction
-
-  function automatic logic signed [SampleWidth-1:0] round_q(input logic signed [QColWidth:0] value);
-    logic signed [QColWidth:0] rounded;
-    rounded = (value + (QColWidth + 1)'(2)) >>> 2;
-    if (rounded > (QColWidth + 1)'(2 ** (QWidth - 1) - 1)) begin
-      return QWidth'(2 ** (QWidth - 1) - 1);
-    end else if (rounded < -(QColWidth + 1)'(2 ** (QWidth - 1))) begin
-      return QWidth'(-(2 ** (QWidth - 1)));
-    end
-    return QWidth'(rounded);
-  endfunction
 
   // Gram entries are below 2^35 in magnitude, so the rounded value always fits 32 bits.
   function automatic hx_gram_real_t round_gram(input logic signed [GExactWidth:0] value);
@@ -54,9 +28,11 @@ module hx_qr_out
   // ASSEMBLY
   logic live;
   logic [3:0] streams;
+  logic [3:0] antennas;
 
   assign live = !hx_rejected(job_i.status);
   assign streams = job_i.cfg.streams;
+  assign antennas = job_i.cfg.antennas;
 
   always_comb begin
     logic [2:0] row_column;
@@ -73,19 +49,19 @@ module hx_qr_out
         if (k < 32'(streams)) begin
           row_column = perm_i[k];
           result_o.perm[k] = perm_i[k];
-          result_o.r.diag[k] = round_r($signed(rr_re_i[k][row_column]));
+          result_o.r.diag[k] = r_diag_i[k];
           result_o.gram.diag[k] = round_gram($signed({g_re_i[row_column][row_column][GExactWidth-1],
                                                       g_re_i[row_column][row_column]}));
           for (int unsigned a = 0; a < MaxAntennas; a++) begin
-            result_o.qh[k][a].i = round_q($signed({q_re_i[k][a][QColWidth-1], q_re_i[k][a]}));
-            result_o.qh[k][a].q = round_q(-$signed({q_im_i[k][a][QColWidth-1], q_im_i[k][a]}));
+            if (a < 32'(antennas)) begin
+              result_o.qh[k][a] = qh_i[k][a];
+            end
           end
           for (int unsigned l = k + 1; l < MaxStreams; l++) begin
             if (l < 32'(streams)) begin
               col_column = perm_i[l];
               index = hx_off_index(k, l);
-              result_o.r.off[index].i = round_r($signed(rr_re_i[k][col_column]));
-              result_o.r.off[index].q = round_r($signed(rr_im_i[k][col_column]));
+              result_o.r.off[index] = r_row_i[k][col_column];
               if (row_column < col_column) begin
                 result_o.gram.off[index].i = round_gram(
                   $signed(

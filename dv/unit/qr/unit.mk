@@ -1,7 +1,9 @@
 QR_DIR := dv/unit/qr
 QR_BUILD := build/unit/qr
-QR_RTL := $(addprefix $(CURDIR)/rtl/,hx_pkg.sv hx_qr_tables.sv hx_qr_mul.sv hx_qr_rsqrt.sv hx_qr_gram.sv \
-  hx_qr_qcol.sv hx_qr_schur.sv hx_qr_out.sv hx_qr_factor.sv hx_qr.sv)
+QR_RTL := $(addprefix $(CURDIR)/rtl/,hx_pkg.sv hx_qr_pkg.sv hx_qr_tables.sv hx_qr_mul.sv hx_qr_rsqrt.sv \
+  hx_qr_gram.sv hx_qr_schur.sv hx_qr_factor.sv hx_qr_gparam_mul.sv hx_qr_gparam_norm.sv \
+  hx_qr_gparam_node.sv hx_qr_gparam_coef.sv hx_qr_gparam.sv hx_qr_grot_scale.sv hx_qr_grot.sv \
+  hx_qr_givens.sv hx_qr_out.sv hx_qr.sv)
 QR_CPP := $(addprefix $(CURDIR)/,$(QR_DIR)/tb_qr.cpp $(QR_DIR)/qr_ref.cpp $(wildcard dv/model/hx_*.cpp))
 QR_SEEDS ?= 1 2
 
