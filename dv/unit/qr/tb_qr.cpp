@@ -402,21 +402,21 @@ class Bench {
       }
     }
 
-    // R and Q1^H against floating point; low-noise channels are measured but not held to a limit
-    Errors& errors = directed ? directed_ : (item.kind == Kind::kLowNoise ? low_noise_ : accuracy_);
+    // R and Q1^H against floating point; low-noise and directed channels are measured but not held
+    // to a limit
+    Errors channel;
     std::complex<double> r[hx::kMaxStreams][hx::kMaxStreams] = {};
     for (int k = 0; k < n; ++k) {
       r[k][k] = got.r.diag[k] / 2048.0;
-      const double err = std::abs(r[k][k] - ref.r[k][ref.perm[k]]);
-      errors.r = std::max(errors.r, err);
+      channel.r = std::max(channel.r, std::abs(r[k][k] - ref.r[k][ref.perm[k]]));
       for (int l = k + 1; l < n; ++l) {
         const hx::Cplx v = got.r.off[hx::off_index(k, l)];
         r[k][l] = std::complex<double>(v.i, v.q) / 2048.0;
-        errors.r = std::max(errors.r, std::abs(r[k][l] - ref.r[k][ref.perm[l]]));
+        channel.r = std::max(channel.r, std::abs(r[k][l] - ref.r[k][ref.perm[l]]));
       }
       for (int a = 0; a < m; ++a) {
         const std::complex<double> q(got.qh[k][a].i / 16384.0, got.qh[k][a].q / 16384.0);
-        errors.q = std::max(errors.q, std::abs(q - ref.qh[k][a]));
+        channel.q = std::max(channel.q, std::abs(q - ref.qh[k][a]));
       }
     }
     // H P - Q1 R
@@ -428,10 +428,22 @@ class Bench {
           sum += q1 * r[k][l];
         }
         const hx::Cplx h = item.channel.h[got.perm[l]][a];
-        errors.rec = std::max(errors.rec, std::abs(sum - std::complex<double>(h.i, h.q) / 2048.0));
+        channel.rec = std::max(channel.rec, std::abs(sum - std::complex<double>(h.i, h.q) / 2048.0));
       }
     }
+
+    Errors& errors = directed ? directed_ : (item.kind == Kind::kLowNoise ? low_noise_ : accuracy_);
+    errors.r = std::max(errors.r, channel.r);
+    errors.q = std::max(errors.q, channel.q);
+    errors.rec = std::max(errors.rec, channel.rec);
     ++errors.channels;
+    const bool over = channel.r > kMaxRError || channel.q > kMaxQError || channel.rec > kMaxRecError;
+    if (directed && over && directed_over_++ < 5) {
+      std::printf("qr: tag %u kind %s n %d m %d sigma2 %u over the accuracy-set limits (measured only): "
+                  "|R error| %.3g, |Q1^H error| %.3g, |HP - Q1 R| %.3g\n",
+                  item.channel.job.tag, kind_name(item.kind), n, m, item.channel.job.sigma2, channel.r, channel.q,
+                  channel.rec);
+    }
   }
 
   bool summary() const {
@@ -455,6 +467,8 @@ class Bench {
     std::printf("qr: directed set of %llu channels in floating-point order (measured only): max |R error| %.3g, "
                 "max |Q1^H error| %.3g, max |HP - Q1 R| %.3g\n",
                 (unsigned long long)directed_.channels, directed_.r, directed_.q, directed_.rec);
+    std::printf("qr: %llu directed channels over the accuracy-set limits (measured only)\n",
+                (unsigned long long)directed_over_);
     bool ok = mismatches_ == 0 && own_mismatches_ == 0 && order_errors_ == 0 && accuracy_.channels > 0;
     ok = ok && accuracy_.r <= kMaxRError && accuracy_.q <= kMaxQError && accuracy_.rec <= kMaxRecError;
     return ok;
@@ -522,6 +536,7 @@ class Bench {
   Errors accuracy_;
   Errors low_noise_;
   Errors directed_;
+  uint64_t directed_over_ = 0;
 };
 
 }  // namespace
