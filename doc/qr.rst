@@ -317,31 +317,46 @@ Accuracy
 
 The testbench compares R and Q1^H with a double-precision sorted MMSE QR
 (modified Gram-Schmidt with least-norm pivoting) of the same quantised
-inputs. Two sets of channels are measured, both with n from 1 to 8 and m
-from n to 8 and unit average entry power:
+inputs. Three sets of channels are measured, all with n from 1 to 8 and m
+from n to 8:
 
-* the accuracy set, Rayleigh channels and Kronecker channels with
-  exponential correlation ρ from 0.3 to 0.9 at both ends, with σ²
-  log-uniform in [2^−8, 1], held to the limits below;
+* the accuracy set, Rayleigh channels of unit average entry power and
+  Kronecker channels with exponential correlation ρ from 0.3 to 0.9 at both
+  ends, with σ² log-uniform in [2^−8, 1], held to the limits below;
 * the low-noise set, Rayleigh channels with σ² log-uniform in
-  [2^−14, 2^−8], measured only.
+  [2^−14, 2^−8], measured only;
+* the directed set, the zero-column, minimum-σ², block-zero and
+  dependent-column channels of the testbench (see Verification) whose
+  fixed-point order equals the floating-point order, measured only.
 
-We ran the testbench with seeds 1 to 10 (3,390 channels in the accuracy set
-and 720 in the low-noise set). The largest errors over all ten runs were:
+We ran ``make test-qr QR_SEEDS="1 2 3 4 5 6 7 8 9 10"``, which measured
+3,381 channels in the accuracy set, 720 in the low-noise set and 2,158 in
+the directed set. The largest errors over all ten runs were:
 
-==========================  ============  ============  =====================
-quantity                    accuracy set  low-noise     limit (accuracy set)
-==========================  ============  ============  =====================
-max abs error of R          0.000655      0.000436      2^−9 (4 LSB)
-max abs error of Q1^H       0.000594      0.000674      2^−10 (16 LSB)
-max abs entry of HP − Q1 R  0.000535      0.000558      2^−8
-==========================  ============  ============  =====================
+==========================  ============  ==========  ========  =====================
+quantity                    accuracy set  low-noise   directed  limit (accuracy set)
+==========================  ============  ==========  ========  =====================
+max abs error of R          0.000418      0.000369    0.242     2^−9 (4 LSB)
+max abs error of Q1^H       0.000166      0.000122    0.0659    2^−10 (16 LSB)
+max abs entry of HP − Q1 R  0.000564      0.000550    0.373     2^−8
+==========================  ============  ==========  ========  =====================
 
 Output rounding alone gives up to 0.000345 on a complex R entry (half an
 LSB of Q6.11 on each part).
 
-Full-scale, rank-one, zero-column and minimum-σ² channels are checked bit for
-bit only. Their floating-point error was not measured.
+In the same runs 64 channels of the directed set went over the limits of the
+accuracy set. The testbench prints the first five of each run. Of those 48,
+44 were dependent-column channels and 4 were block-zero channels. The
+largest error (0.242 on R) was on a 7x8 channel with one column close to a
+multiple of another. In such a channel a later pivot column cancels to a
+residue of a few LSB over some tree nodes. pn of those nodes is rounded to
+2^−16 units, which is coarse at that size, so cs and sn of the node above
+can be far from cs² + sn² = 1 and the rotation of the other columns is not
+orthogonal. No channel of the accuracy set or the low-noise set went over
+the limits.
+
+Full-scale and rank-one channels are checked bit for bit only. Their
+floating-point error was not measured.
 
 Limitations
 -----------
@@ -361,12 +376,55 @@ Verification
 
 ``make test-qr`` builds the unit testbench in ``dv/unit/qr`` with Verilator
 and compares every result field bit for bit with the reference model's QR in
-``dv/model``. The testbench's own implementation of this chapter is compared
-with the model on the same channels. The channels are random Rayleigh and
-correlated channels for every n from 1 to 8 and m from n to 8, a zero
-column, σ² at the minimum code and at zero, full-scale and rank-one inputs,
-and rejected jobs in between, with random backpressure on both sides. The
-testbench also checks the ordering against a floating-point sorted
-MMSE QR on channels whose two least residual norms differ by more than 5% at
-every step, measures latency and interval, and resets the unit with channels
-in flight before offering a channel in the first cycle after the reset.
+``dv/model``. The testbench's own implementation of this chapter
+(``qr_ref.cpp``) is compared with the model on the same channels, and any
+difference fails the run. The channels are:
+
+* Rayleigh and correlated channels for every n from 1 to 8 and m from n to
+  8, so the slots past m + n are empty whenever m + n < 16;
+* a zero column, σ² at the minimum code and at zero, full-scale and
+  rank-one inputs;
+* block-zero channels, in which every column has an aligned run of 1, 2, 4
+  or 8 antennas zeroed or kept alone, with σ² at the minimum code on half of
+  them, so that a pivot column is zero over whole leaves, level-2 nodes or
+  halves of the tree;
+* dependent-column channels, in which one column is another times 1, j, −1
+  or −j, or a random multiple of it plus noise of 10^−4 to 10^−2 on each
+  part, so that a later pivot column cancels to a few LSB;
+* rejected jobs in between, with random backpressure on both sides.
+
+The testbench also checks the ordering against the floating-point sorted
+MMSE QR on accuracy-set and low-noise channels whose two least residual
+norms differ by more than 5% at every step, holds the accuracy set to the
+limits above, and resets the unit with channels in flight before offering a
+channel in the first cycle after the reset. It measures latency (channel
+handshake to the first cycle of res_valid_o) and interval with no
+backpressure on eight channels of each shape, and fails on an 8x8 latency
+above 160 cycles, an interval above 160 cycles, or an interval above 80
+cycles for n ≤ 4. An assertion failure or a time-out also fails the run.
+
+With seeds 1 to 10, ``make test-qr`` passed every run. It compared 7,310
+results with the model and found no mismatch, and the testbench's own
+implementation agreed with the model on every one of them. The order matched
+floating point on all 3,104 channels checked. The largest latency and
+interval over the ten runs were:
+
+=====  ==============  ===============
+shape  latency/cycles  interval/cycles
+=====  ==============  ===============
+1x1    34              21
+1x8    41              28
+2x2    50              37
+2x8    56              43
+3x3    67              54
+3x8    72              59
+4x4    85              72
+4x8    89              76
+5x5    104             91
+5x8    107             94
+6x6    122             109
+6x8    124             111
+7x7    139             126
+7x8    140             127
+8x8    156             143
+=====  ==============  ===============
