@@ -58,7 +58,6 @@ module hx_qr_givens
   logic [MaxStreams-1:0][2:0] perm_q;
   logic [MaxStreams-1:0] perm_known_q;
   logic [MaxStreams-1:0] remaining_q;  // H columns not yet a pivot
-  logic started_q;
   logic [2:0] step_q;  // step whose parameters are in the parameter unit
 
   logic live_load;
@@ -67,13 +66,16 @@ module hx_qr_givens
   logic start_step;
   cword_t [Slots-1:0] next_pivot;
   logic [2:0] start_index;
+  logic [2:0] start_column;
 
   assign live_load = load_i && live_i;
 
   // CONTROL
   logic pipe_empty;
+  logic upstream_empty;  // nothing before the write-back stage
   logic last_open_q;
   logic [Columns-1:0] pending_q;  // columns still to select in the open step
+  tag_t [Stages-1:0] stage_q;  // entries of the rotation pipeline, M1 to C2
 
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -90,7 +92,8 @@ module hx_qr_givens
           end
         end
         GvRun: begin
-          if (last_open_q && (pending_q == '0) && pipe_empty) begin
+          // The last column's row is written in the cycle this condition holds.
+          if (last_open_q && (pending_q == '0) && upstream_empty) begin
             state_q <= GvDone;
           end
         end
@@ -106,7 +109,9 @@ module hx_qr_givens
 
   assign idle_o = (state_q == GvIdle);
   assign done_o = (state_q == GvDone);
-  assign free_soon_o = (state_q != GvRun) || (last_open_q && (pending_q == '0));
+  // A channel taken by the Gram stage now reaches this stage as it goes idle.
+  assign free_soon_o = (state_q != GvRun) ||
+      (last_open_q && (pending_q == '0) && !stage_q[0].valid && !stage_q[1].valid);
 
   // PIVOTS
   always_ff @(posedge clk or negedge rst_ni) begin
@@ -122,9 +127,9 @@ module hx_qr_givens
   end
 
   // STEP START
-  // Step 0 starts once its pivot is known. Every later step starts in the cycle its pivot
-  // column leaves the rotation pipeline, straight from the pipeline output.
-  tag_t [Stages-1:0] stage_q;
+  // Step 0 starts in the cycle the ordering engine chooses its pivot. Every later step starts
+  // in the cycle its pivot column leaves the rotation pipeline, straight from the pipeline
+  // output.
   cword_t [Slots-1:0] rotated;
   cword_t [Slots-1:0] out;
   logic write_back;
@@ -133,11 +138,12 @@ module hx_qr_givens
 
   assign write_tag = stage_q[StC2];
   assign next_step = {1'b0, write_tag.step} + 4'd1;
-  assign start_first = (state_q == GvRun) && !started_q && perm_known_q[0];
+  assign start_first = (state_q == GvRun) && pivot_valid_i && (pivot_step_i == '0);
   assign start_next = write_back && !write_tag.column[3] && (next_step < streams_q) &&
       perm_known_q[next_step[2:0]] && (write_tag.column[2:0] == perm_q[next_step[2:0]]);
   assign start_step = start_first || start_next;
   assign start_index = start_first ? 3'd0 : next_step[2:0];
+  assign start_column = start_first ? pivot_i : perm_q[next_step[2:0]];
 
   always_comb begin
     for (int unsigned s = 0; s + 1 < Slots; s++) begin
@@ -154,17 +160,14 @@ module hx_qr_givens
 
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
-      started_q <= 1'b0;
       step_q <= '0;
       remaining_q <= '0;
     end else if (live_load) begin
-      started_q <= 1'b0;
       step_q <= '0;
       remaining_q <= MaxStreams'((9'd1 << streams_i) - 9'd1);
     end else if (start_step) begin
-      started_q <= 1'b1;
       step_q <= start_index;
-      remaining_q[perm_q[start_index]] <= 1'b0;
+      remaining_q[start_column] <= 1'b0;
     end
   end
 
@@ -272,7 +275,7 @@ module hx_qr_givens
     end
   end
 
-  assign read_column = start_first ? {1'b0, perm_q[0]} : pick;
+  assign read_column = start_first ? {1'b0, pivot_i} : pick;
 
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -342,13 +345,15 @@ module hx_qr_givens
   end
 
   always_comb begin
-    pipe_empty = 1'b1;
-    for (int unsigned i = 0; i < Stages; i++) begin
+    upstream_empty = 1'b1;
+    for (int unsigned i = 0; i < StC2; i++) begin
       if (stage_q[i].valid) begin
-        pipe_empty = 1'b0;
+        upstream_empty = 1'b0;
       end
     end
   end
+
+  assign pipe_empty = upstream_empty && !stage_q[StC2].valid;
 
   // The parameters of a step reach the first column in the cycle they arrive, so that cycle
   // takes them from the parameter unit and later cycles from the bank.
@@ -502,8 +507,7 @@ module hx_qr_givens
   else $error("hx_qr_givens: pivot given out of order");
 
   a_start_remaining :
-  assert property (@(posedge clk) disable iff (!rst_ni)
-      start_step |-> remaining_q[perm_q[start_index]])
+  assert property (@(posedge clk) disable iff (!rst_ni) start_step |-> remaining_q[start_column])
   else $error("hx_qr_givens: step started on a column already used");
 
   a_next_pivot_known :

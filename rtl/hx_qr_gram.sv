@@ -112,15 +112,23 @@ module hx_qr_gram
           end
         end
       end
+    end else if (state_q == GrAccum) begin
+      for (int unsigned c = 0; c < MaxStreams; c++) begin
+        for (int unsigned a = 0; a < MaxAntennas; a++) begin
+          h_q[c][a] <= h_q[c][(a+1)%MaxAntennas];
+        end
+      end
     end
   end
 
   // GRAM ARRAY
+  // H rotates by one antenna a cycle, so the array always reads antenna slot 0 and needs no
+  // multiplexer in front of its multipliers. Eight rotations restore the order for h_o.
   hx_cplx16_t [MaxStreams-1:0] column_sample;
 
   always_comb begin
     for (int unsigned c = 0; c < MaxStreams; c++) begin
-      column_sample[c] = h_q[c][antenna_q];
+      column_sample[c] = h_q[c][0];
     end
   end
 
