@@ -9,8 +9,11 @@ H^H H in detection order and 1/σ². Jobs leave in the order they arrive.
 Design
 ------
 
-The unit is three pipeline stages with handshakes between them, so three
-channels can be in flight at once.
+The unit has a Gram stage, a factor stage and an output register with
+handshakes between them, so three channels can be in flight at once. The
+factor stage holds the ordering engine and the Givens array, which take a
+channel together and release it together when its result enters the output
+register.
 
 * The Gram stage (hx_qr_gram) accepts a channel, forms G = H^H H exactly,
   one antenna per cycle, and in parallel computes 1/σ² and σ with its own
@@ -24,8 +27,9 @@ channels can be in flight at once.
 * The Givens array (hx_qr_givens) factors the augmented matrix [H; σI]
   itself with complex Givens rotations in the order it is given. The same
   rotations are applied to identity columns appended to the H rows, so row k
-  of Q1^H comes out with row k of R. hx_qr_out puts the result in detection
-  order and rounds it into the output register.
+  of Q1^H comes out with row k of R. The array rounds each row to its output
+  format as it is written, and hx_qr_out puts the result in detection order
+  into the output register.
 
 Each step of the Givens array zeroes the pivot column below its first row
 with a tree of rotations over the sixteen rows (eight pairs, then four, two
@@ -312,6 +316,75 @@ handshake and a new channel must be accepted every 160 cycles. For four
 streams or fewer a new channel must be accepted every 80 cycles. The unit
 testbench measures both with no backpressure.
 
+The Gram stage takes a channel in cycle 0 and offers it to the factor stage
+from cycle 10. The ordering engine chooses pivot k in cycle 2 + 14k after
+the factor stage takes the channel, and the Givens array starts step 0 in
+the cycle pivot 0 is chosen.
+
+A step of the Givens array counts its cycles t from the cycle the parameter
+unit takes the pivot column a_k. Column j of the step (j = 0, 1, ...) moves
+through the rotation pipeline (hx_qr_grot) as follows:
+
+=========  ======  ==========================================================
+t          stage   work
+=========  ======  ==========================================================
+3 + j              selected and read from W
+4 + j      M1      partial products of conj(a)·b and of the leaf cross products
+5 + j      M2      exact products
+6 + j              leaf sums P and X
+7 + j              level-2 and level-3 sums
+8 + j              root sum
+9 + j      R1      shift by e[v]/2, with e from the parameter unit at t = 9
+10 + j     R2      rounding and saturation to 26 bits
+11 + j     Y1      partial products with y[v]
+12 + j     Y2      acc and leaf z, rounded and saturated to 24 bits
+13 + j     C1      partial products with cs and sn, which arrive at t = 13
+14 + j     C2      z of the upper nodes, written back to W with out[0] as
+                   the row of R or Q1^H
+=========  ======  ==========================================================
+
+The next step starts in the cycle after its pivot column is written back,
+straight from the pipeline output, so a step takes 15 cycles when the next
+pivot is column 0. The next pivot goes first whenever the ordering engine
+has chosen it. Otherwise the remaining H columns go first in index order,
+then the identity columns of antennas a < m, and the next pivot is moved
+forward as soon as it is chosen. The ordering engine is only one step ahead
+at the start, so the first two or three steps often take up to six cycles
+more. A column is selected only after its previous write-back, and a step
+with fifteen columns whose first column was the next pivot opens one cycle
+late. The parameters of two steps are kept in two banks by step parity,
+because the last columns of a step are still in R1 to C1 when the
+parameters of the next step arrive.
+
+The result enters the output register in the cycle after the last
+write-back of the last step. The Gram stage takes the next channel once
+the last column of the last step is two stages into the pipeline, so that
+the next channel reaches the factor stage as it becomes free.
+
+We ran ``make test-qr QR_SEEDS="1 2 3 4 5 6 7 8 9 10"``. The largest latency
+(channel handshake to the first cycle of res_valid_o) and interval over the
+ten runs were:
+
+=====  ==============  ===============
+shape  latency/cycles  interval/cycles
+=====  ==============  ===============
+1x1    29              19
+1x8    36              26
+2x2    45              35
+2x8    51              41
+3x3    62              52
+3x8    67              57
+4x4    80              70
+4x8    84              74
+5x5    99              89
+5x8    102             92
+6x6    118             108
+6x8    119             109
+7x7    134             124
+7x8    135             125
+8x8    152             142
+=====  ==============  ===============
+
 Accuracy
 --------
 
@@ -362,14 +435,21 @@ Limitations
 -----------
 
 * Synthesis of hx_qr alone at the slow corner (ASAP7 RVT, 2500 ps, the
-  block's port constraints) estimates the clock met with 7 ps of slack, on
-  the Q1 accumulation. It gives 434,799 cells, 51,055 of them registers,
-  and an area of 54,324 µm². The structural check of synthesis (latches,
-  combinational loops, undriven and multiply driven nets) passes. Place and
-  route has not been run.
-* The unit holds 140 two-stage multipliers (72 in the Schur outer products
-  of hx_qr_schur, 17 on the pivot row, 48 in the Q1 columns and three in the
-  reciprocal square roots) and 144 16x16 products in the Gram array.
+  port constraints of the detector) estimates the clock met with 91 ps of
+  slack, on the Schur update of the ordering engine. It gives 906,911
+  cells, 105,449 of them registers, and an area of 112,854 µm². The
+  structural check of synthesis (latches, combinational loops, undriven and
+  multiply driven nets) passes on the whole detector. Place and route has
+  not been run.
+* The rotation pipeline holds 202 two-stage multipliers: 128 of 24x24 bits
+  for the exact products, 46 for the products with y and 28 for the
+  products with cs and sn. The parameter unit holds 76 (32 squares, 15
+  reciprocal square roots, 15 norm products and 14 coefficient products).
+  The ordering engine holds 89 (72 in the Schur outer products, 16 on the
+  pivot row and one reciprocal square root), the Gram stage three, and the
+  Gram array 144 16x16 products.
+* W, the parameter banks and the rows of the result are flops, 12,288 bits
+  for W alone.
 
 Verification
 ------------
