@@ -63,7 +63,7 @@ module hx_qr_factor
 
   assign idle_o = (state_q == FcIdle);
   assign load = load_i;
-  assign step_active = (state_q == FcRun) && (step_q < streams_q);
+  assign step_active = (state_q == FcRun);
 
   // JOB REGISTERS
   hx_job_t job_q;
@@ -107,9 +107,7 @@ module hx_qr_factor
         FcRun: begin
           if (cycle_q == 4'(StepCycles - 1)) begin
             cycle_q <= '0;
-            if (step_q < streams_q) begin
-              step_q <= step_q + 4'd1;
-            end
+            step_q  <= step_q + 4'd1;
           end else begin
             cycle_q <= cycle_q + 4'd1;
           end
@@ -366,7 +364,7 @@ module hx_qr_factor
       second_update_q <= 1'b0;
     end else begin
       first_update_q  <= step_active && (cycle_q == CycUpdate - 4'd1);
-      second_update_q <= step_active && (cycle_q == CycUpdate) && (step_q + 4'd1 < streams_q);
+      second_update_q <= step_active && (cycle_q == CycUpdate);
     end
   end
 
@@ -469,6 +467,10 @@ module hx_qr_factor
   a_load_idle :
   assert property (@(posedge clk) disable iff (!rst_ni) load_i |-> state_q == FcIdle)
   else $error("hx_qr_factor: channel loaded while busy");
+
+  a_step_in_range :
+  assert property (@(posedge clk) disable iff (!rst_ni) step_active |-> step_q < streams_q)
+  else $error("hx_qr_factor: pivot step past the stream count");
 
   a_release_held :
   assert property (@(posedge clk) disable iff (!rst_ni) release_i |-> state_q == FcHold)
