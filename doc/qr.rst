@@ -486,25 +486,5 @@ cycles for n ≤ 4. An assertion failure or a time-out also fails the run.
 With seeds 1 to 10, ``make test-qr`` passed every run. It compared 7,310
 results with the model and found no mismatch, and the testbench's own
 implementation agreed with the model on every one of them. The order matched
-floating point on all 3,104 channels checked. The largest latency and
-interval over the ten runs were:
-
-=====  ==============  ===============
-shape  latency/cycles  interval/cycles
-=====  ==============  ===============
-1x1    34              21
-1x8    41              28
-2x2    50              37
-2x8    56              43
-3x3    67              54
-3x8    72              59
-4x4    85              72
-4x8    89              76
-5x5    104             91
-5x8    107             94
-6x6    122             109
-6x8    124             111
-7x7    139             126
-7x8    140             127
-8x8    156             143
-=====  ==============  ===============
+floating point on all 3,104 channels checked. The latency and interval it
+measured are given under Timing.
