@@ -24,8 +24,11 @@ module hx_qr_grot_scale
   localparam int unsigned ProdWidth = RoundWidth + YWidth + 1;
   localparam int unsigned MantShift = 20;
 
-  localparam logic signed [ShiftedWidth-1:0] RoundMax = ShiftedWidth'(2 ** (RoundWidth - 1) - 1);
-  localparam logic signed [ShiftedWidth-1:0] RoundMin = -ShiftedWidth'(2 ** (RoundWidth - 1));
+  localparam int unsigned LowWidth = RoundWidth + 2;
+  localparam logic signed [ShiftedWidth-1:0] ShiftedMax = ShiftedWidth'(2 ** RoundWidth - 2);
+  localparam logic signed [ShiftedWidth-1:0] ShiftedMin = -ShiftedWidth'(2 ** RoundWidth + 1);
+  localparam logic signed [RoundWidth-1:0] RoundMax = RoundWidth'(2 ** (RoundWidth - 1) - 1);
+  localparam logic signed [RoundWidth-1:0] RoundMin = -RoundWidth'(2 ** (RoundWidth - 1));
   localparam logic signed [ProdWidth-1:0] WordMax = ProdWidth'(2 ** (WordWidth - 1) - 1);
   localparam logic signed [ProdWidth-1:0] WordMin = -ProdWidth'(2 ** (WordWidth - 1));
 
@@ -43,19 +46,23 @@ module hx_qr_grot_scale
   end
 
   // R2: ROUND AND SATURATE
-  logic signed [ShiftedWidth-1:0] rounded;
-  logic signed [  RoundWidth-1:0] value_q;
+  // The bounds are compared on the shifted value, so that only the low bits that can pass the
+  // saturation go through the increment.
+  logic signed [  LowWidth-1:0] shifted_low;
+  logic signed [RoundWidth-1:0] rounded_low;
+  logic signed [RoundWidth-1:0] value_q;
 
-  assign rounded = (shifted_q + ShiftedWidth'(1)) >>> 1;
+  assign shifted_low = shifted_q[LowWidth-1:0];
+  assign rounded_low = RoundWidth'((shifted_low + LowWidth'(1)) >>> 1);
 
   always_ff @(posedge clk) begin
     if (enable_i[1]) begin
-      if (rounded > RoundMax) begin
-        value_q <= RoundWidth'(RoundMax);
-      end else if (rounded < RoundMin) begin
-        value_q <= RoundWidth'(RoundMin);
+      if (shifted_q > ShiftedMax) begin
+        value_q <= RoundMax;
+      end else if (shifted_q < ShiftedMin) begin
+        value_q <= RoundMin;
       end else begin
-        value_q <= RoundWidth'(rounded);
+        value_q <= rounded_low;
       end
     end
   end
