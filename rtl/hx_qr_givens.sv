@@ -208,12 +208,25 @@ module hx_qr_givens
 
   // Two banks by step parity, because the last columns of a step still read their parameters
   // when the parameters of the next step arrive.
-  node_t [1:0][Nodes-1:0] node_bank_q;
+  logic [Nodes-1:0][ExpWidth-2:0] node_shift;
+  logic [1:0][Nodes-1:0][ExpWidth-2:0] shift_bank_q;
+  logic [1:0][Nodes-1:0][YWidth-1:0] mant_bank_q;
+  logic [1:0][Nodes-1:0] nonzero_bank_q;
   coef_t [1:0][UpperNodes-1:0] coef_bank_q;
+
+  always_comb begin
+    for (int unsigned v = 0; v < Nodes; v++) begin
+      node_shift[v] = node[v].e[ExpWidth-1:1];
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (node_valid) begin
-      node_bank_q[step_q[0]] <= node;
+      shift_bank_q[step_q[0]] <= node_shift;
+      for (int unsigned v = 0; v < Nodes; v++) begin
+        mant_bank_q[step_q[0]][v] <= node[v].y;
+        nonzero_bank_q[step_q[0]][v] <= node[v].nonzero;
+      end
     end
     if (coef_valid) begin
       coef_bank_q[step_q[0]] <= coef;
@@ -357,25 +370,25 @@ module hx_qr_givens
 
   // The parameters of a step reach the first column in the cycle they arrive, so that cycle
   // takes them from the parameter unit and later cycles from the bank.
-  node_t [Nodes-1:0] shift_node;
+  logic [Nodes-1:0][ExpWidth-2:0] stage_shift;
   coef_t [UpperNodes-1:0] stage_coef;
 
-  assign shift_node = node_valid ? node : node_bank_q[stage_q[StR1].step[0]];
-  assign stage_coef = coef_valid ? coef : coef_bank_q[stage_q[StC1].step[0]];
+  assign stage_shift = node_valid ? node_shift : shift_bank_q[stage_q[StR1].step[0]];
+  assign stage_coef  = coef_valid ? coef : coef_bank_q[stage_q[StC1].step[0]];
 
   hx_qr_grot u_grot (
-      .clk         (clk),
-      .rst_ni      (rst_ni),
-      .valid_i     (stage_q[0].valid),
-      .a_i         (a_q),
-      .b_i         (b_q),
-      .shift_node_i(shift_node),
-      .scale_node_i(node_bank_q[stage_q[StY1].step[0]]),
-      .pass_node_i (node_bank_q[stage_q[StY2].step[0]]),
-      .pass_i      (pass_q),
-      .coef_i      (stage_coef),
-      .valid_o     (grot_valid),
-      .out_o       (out)
+      .clk      (clk),
+      .rst_ni   (rst_ni),
+      .valid_i  (stage_q[0].valid),
+      .a_i      (a_q),
+      .b_i      (b_q),
+      .shift_i  (stage_shift),
+      .mant_i   (mant_bank_q[stage_q[StY1].step[0]]),
+      .nonzero_i(nonzero_bank_q[stage_q[StY2].step[0]]),
+      .pass_i   (pass_q),
+      .coef_i   (stage_coef),
+      .valid_o  (grot_valid),
+      .out_o    (out)
   );
 
   assign write_back = write_tag.valid;
@@ -549,6 +562,12 @@ module hx_qr_givens
       write_tag.column
   )][Slots-1] == '0)
   else $error("hx_qr_givens: slot 15 of a rotated column not zero");
+
+  for (genvar v = 0; v < Nodes; v++) begin : g_node_checks
+    a_even_shift :
+    assert property (@(posedge clk) disable iff (!rst_ni) node_valid |-> !node[v].e[0])
+    else $error("hx_qr_givens: odd shift from the parameter unit");
+  end
 
   a_done_drained :
   assert property (@(posedge clk) disable iff (!rst_ni)

@@ -5,14 +5,14 @@ module hx_qr_grot
     input logic clk,
     input logic rst_ni,
 
-    input logic                    valid_i,       // stage M1
-    input cword_t [     Slots-1:0] a_i,           // pivot column
-    input cword_t [     Slots-1:0] b_i,           // column to rotate
-    input node_t  [     Nodes-1:0] shift_node_i,  // stage R1, only e is used
-    input node_t  [     Nodes-1:0] scale_node_i,  // stage Y1, only y is used
-    input node_t  [     Nodes-1:0] pass_node_i,   // stage Y2, only nonzero is used
-    input cword_t [     Slots-1:0] pass_i,        // stage Y2, the column as it entered
-    input coef_t  [UpperNodes-1:0] coef_i,        // stage C1
+    input logic                                  valid_i,    // stage M1
+    input cword_t [     Slots-1:0]               a_i,        // pivot column
+    input cword_t [     Slots-1:0]               b_i,        // column to rotate
+    input logic   [     Nodes-1:0][ExpWidth-2:0] shift_i,    // e[v] / 2, stage R1
+    input logic   [     Nodes-1:0][  YWidth-1:0] mant_i,     // y[v], stage Y1
+    input logic   [     Nodes-1:0]               nonzero_i,  // stage Y2
+    input cword_t [     Slots-1:0]               pass_i,     // stage Y2, the column as it entered
+    input coef_t  [UpperNodes-1:0]               coef_i,     // stage C1
 
     output logic               valid_o,  // stage C2
     output cword_t [Slots-1:0] out_o     // out[s] of the step, not registered
@@ -186,9 +186,9 @@ module hx_qr_grot
         .clk      (clk),
         .enable_i (scale_enable),
         .sum_i    (node_p_q[v].re),
-        .shift_i  (shift_node_i[v].e[ExpWidth-1:1]),
-        .y_i      (scale_node_i[v].y),
-        .nonzero_i(pass_node_i[v].nonzero),
+        .shift_i  (shift_i[v]),
+        .y_i      (mant_i[v]),
+        .nonzero_i(nonzero_i[v]),
         .pass_i   (pass_i[First].re),
         .value_o  (acc[v].re)
     );
@@ -199,9 +199,9 @@ module hx_qr_grot
         .clk      (clk),
         .enable_i (scale_enable),
         .sum_i    (node_p_q[v].im),
-        .shift_i  (shift_node_i[v].e[ExpWidth-1:1]),
-        .y_i      (scale_node_i[v].y),
-        .nonzero_i(pass_node_i[v].nonzero),
+        .shift_i  (shift_i[v]),
+        .y_i      (mant_i[v]),
+        .nonzero_i(nonzero_i[v]),
         .pass_i   (pass_i[First].im),
         .value_o  (acc[v].im)
     );
@@ -214,9 +214,9 @@ module hx_qr_grot
         .clk      (clk),
         .enable_i (scale_enable),
         .sum_i    (node_x_q[j].re),
-        .shift_i  (shift_node_i[j].e[ExpWidth-1:1]),
-        .y_i      (scale_node_i[j].y),
-        .nonzero_i(pass_node_i[j].nonzero),
+        .shift_i  (shift_i[j]),
+        .y_i      (mant_i[j]),
+        .nonzero_i(nonzero_i[j]),
         .pass_i   (pass_i[2*j+1].re),
         .value_o  (leaf_z[j].re)
     );
@@ -227,9 +227,9 @@ module hx_qr_grot
         .clk      (clk),
         .enable_i (scale_enable),
         .sum_i    (node_x_q[j].im),
-        .shift_i  (shift_node_i[j].e[ExpWidth-1:1]),
-        .y_i      (scale_node_i[j].y),
-        .nonzero_i(pass_node_i[j].nonzero),
+        .shift_i  (shift_i[j]),
+        .y_i      (mant_i[j]),
+        .nonzero_i(nonzero_i[j]),
         .pass_i   (pass_i[2*j+1].im),
         .value_o  (leaf_z[j].im)
     );
