@@ -435,9 +435,9 @@ Limitations
 -----------
 
 * Synthesis of hx_qr alone at the slow corner (ASAP7 RVT, 2500 ps, the
-  port constraints of the detector) estimates the clock met with 51 ps of
-  slack, on the level-3 sums of the rotation pipeline. It gives 870,976
-  cells, 105,449 of them registers, and an area of 110,548 µm². The
+  port constraints of the detector) estimates the clock met with 54 ps of
+  slack, on the accumulation of the Gram array. It gives 872,280 cells,
+  105,449 of them registers, and an area of 110,560 µm². The
   structural check of synthesis (latches, combinational loops, undriven and
   multiply driven nets) passes on the whole detector. Place and route has
   not been run.
