@@ -318,8 +318,8 @@ testbench measures both with no backpressure.
 
 The Gram stage takes a channel in cycle 0 and offers it to the factor stage
 from cycle 10. The ordering engine chooses pivot k in cycle 2 + 14k after
-the factor stage takes the channel, and the Givens array starts step 0 in
-the cycle pivot 0 is chosen.
+the factor stage takes the channel, and the Givens array reads the first
+pivot column in that cycle and hands it to the parameter unit in the next.
 
 A step of the Givens array counts its cycles t from the cycle the parameter
 unit takes the pivot column a_k. Column j of the step (j = 0, 1, ...) moves
