@@ -403,7 +403,7 @@ from n to 8:
   fixed-point order equals the floating-point order, measured only.
 
 We ran ``make test-qr QR_SEEDS="1 2 3 4 5 6 7 8 9 10"``, which measured
-3,381 channels in the accuracy set, 720 in the low-noise set and 2,158 in
+3,383 channels in the accuracy set, 720 in the low-noise set and 2,158 in
 the directed set. The largest errors over all ten runs were:
 
 ==========================  ============  ==========  ========  =====================
@@ -483,7 +483,7 @@ backpressure on eight channels of each shape, and fails on an 8x8 latency
 above 160 cycles, an interval above 160 cycles, or an interval above 80
 cycles for n ≤ 4. An assertion failure or a time-out also fails the run.
 
-With seeds 1 to 10, ``make test-qr`` passed every run. It compared 7,310
+With seeds 1 to 10, ``make test-qr`` passed every run. It compared 7,312
 results with the model and found no mismatch, and the testbench's own
 implementation agreed with the model on every one of them. The order matched
 floating point on all 3,104 channels checked. The latency and interval it
