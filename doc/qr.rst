@@ -218,21 +218,30 @@ For every node v:
 
     N[v] = Σ_{s in v} (a[s].re² + a[s].im²)                 // exact, 2^−32
     if N[v] > 0:
-        (y[v], e[v]) = rsqrt(N[v])
+        (y[v], e[v]) = rsqrt(N[v]) ; mn[v] = the mn of that rsqrt
         pn[v] = sat(rnd(sat(rnd(N[v], e[v]/2), 26) · y[v], 20), 24)
+        pm[v] = rnd(mn[v] · y[v], 24)
     else:
-        pn[v] = 0
+        pn[v] = 0 ; pm[v] = 0
 
-pn[v] is the norm of the pivot column over v in 2^−16 units. For every node
-v above the leaves, with children L and R:
+pn[v] is the norm of the pivot column over v in 2^−16 units, and pm[v] is
+the same norm as a mantissa of about 19 bits, √N[v] ≈ pm[v] · 2^(e[v]/2 − 18).
+Only the root's pn is used, as the diagonal of R. For every node v above the
+leaves, with children L and R:
 
 .. code-block:: text
 
     if N[v] > 0:
-        cs[v] = satu(rnd(pn[L] · y[v], 4 + e[v]/2), 17)      // U1.16
-        sn[v] = satu(rnd(pn[R] · y[v], 4 + e[v]/2), 17)
+        cs[v] = satu(rnd(pm[L] · y[v], 22 + (e[v] − e[L])/2), 17)   // U1.16
+        sn[v] = satu(rnd(pm[R] · y[v], 22 + (e[v] − e[R])/2), 17)
     else:
         cs[v] = 2^16 ; sn[v] = 0
+
+A child with N = 0 has pm = 0 and gives a zero coefficient. e[v] is never
+below the e of its children, so the shift is at least 22. The coefficients
+come from the mantissas, not from the rounded norms pn, because a node whose
+pivot entries have almost cancelled has a norm of a few units of 2^−16, and
+a coefficient formed from it would make the rotation far from unitary.
 
 Every column c that is not a pivot of steps 0 .. k (the H columns still to
 come and all eight identity columns) is rotated. With b[s] = W[s][c], each
