@@ -28,8 +28,9 @@ inline C64 cmul_conj(C64 a, C64 b) { return {a.re * b.re + a.im * b.im, a.re * b
 inline C64 rnd(C64 x, int s) { return {rnd(x.re, s), rnd(x.im, s)}; }
 
 struct Rsqrt {
-  int64_t y;  // U1.20 mantissa
-  int e;      // even shift, 1/sqrt(d) = y * 2^-20 * 2^(-e/2)
+  int64_t y;       // U1.20 mantissa
+  int e;           // even shift, 1/sqrt(d) = y * 2^-20 * 2^(-e/2)
+  int64_t mn = 0;  // U2.22 normalised argument, d * 2^(22 - e) truncated
 };
 
 Rsqrt rsqrt(int64_t d);  // 1 <= d < 2^62

@@ -33,7 +33,7 @@ Rsqrt rsqrt(int64_t d) {
   int64_t mn = e <= 22 ? d << (22 - e) : d >> (e - 22);
   int i = int(mn >> 14) - 256;
   int64_t dd = 3 * tables().seed[i] * (int64_t(1) << 30) - mn * tables().cube[i];
-  return Rsqrt{rnd(dd, 27), e};
+  return Rsqrt{rnd(dd, 27), e, mn};
 }
 
 int64_t rsqrt_seed(int index) { return tables().seed[index]; }
@@ -64,6 +64,7 @@ struct Node {
   int64_t y = 0;
   int e = 0;
   int64_t pn = 0;  // 2^-16
+  int64_t pm = 0;  // norm mantissa, sqrt(N) = pm * 2^(e/2 - 18)
   int64_t cs = 0;  // U1.16, nodes above the leaves only
   int64_t sn = 0;
 };
@@ -90,13 +91,16 @@ Tree node_params(const Column& a) {
     node.y = r.y;
     node.e = r.e;
     node.pn = over_norm(node.norm2, node);
+    node.pm = rnd(r.mn * r.y, 24);
   }
 
   for (int v = kLeaves; v < kNodes; ++v) {
     Node& node = nodes[v];
     if (node.norm2 > 0) {
-      node.cs = satu(rnd(nodes[lower_child(v)].pn * node.y, 4 + node.e / 2), kCoefWidth);
-      node.sn = satu(rnd(nodes[upper_child(v)].pn * node.y, 4 + node.e / 2), kCoefWidth);
+      const Node& lower = nodes[lower_child(v)];
+      const Node& upper = nodes[upper_child(v)];
+      node.cs = satu(rnd(lower.pm * node.y, 22 + (node.e - lower.e) / 2), kCoefWidth);
+      node.sn = satu(rnd(upper.pm * node.y, 22 + (node.e - upper.e) / 2), kCoefWidth);
     } else {
       node.cs = kOne;
       node.sn = 0;
