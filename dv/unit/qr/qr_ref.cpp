@@ -55,8 +55,9 @@ int64_t seed(int index) {
 }
 
 struct Rsqrt {
-  int64_t y = 0;  // U1.20
-  int e = 0;      // even
+  int64_t y = 0;           // U1.20
+  int e = 0;               // even
+  int64_t normalised = 0;  // mn, U2.22
 };
 
 Rsqrt rsqrt(int64_t d) {
@@ -65,6 +66,7 @@ Rsqrt rsqrt(int64_t d) {
   Rsqrt out;
   out.e = msb - (msb % 2);
   const int64_t mn = (out.e <= 22) ? (d << (22 - out.e)) : (d >> (out.e - 22));
+  out.normalised = mn;
   const int index = static_cast<int>((mn >> 14) - 256);
   const int64_t s = seed(index);
   const int64_t cube = rnd(s * s * s, 24);
@@ -97,6 +99,7 @@ struct Step {
   int64_t norm2[kNodes] = {};  // 2^-32
   Rsqrt inv[kNodes];
   int64_t pn[kNodes] = {};     // 2^-16
+  int64_t pm[kNodes] = {};     // norm mantissa, 2^(e/2 - 18)
   int64_t cs[kNodes] = {};     // U1.16, nodes above the leaves
   int64_t sn[kNodes] = {};
 };
@@ -117,13 +120,17 @@ Step parameters(const C (&pivot)[kSlots]) {
     if (step.norm2[v] > 0) {
       step.inv[v] = rsqrt(step.norm2[v]);
       step.pn[v] = scale(step.norm2[v], step.inv[v]);
+      step.pm[v] = rnd(step.inv[v].normalised * step.inv[v].y, 24);
     }
   }
   for (int v = kLeaves; v < kNodes; ++v) {
     if (step.norm2[v] > 0) {
-      const int shift = 4 + step.inv[v].e / 2;
-      step.cs[v] = satu(rnd(step.pn[lower_child(v)] * step.inv[v].y, shift), 17);
-      step.sn[v] = satu(rnd(step.pn[upper_child(v)] * step.inv[v].y, shift), 17);
+      const int lower = lower_child(v);
+      const int upper = upper_child(v);
+      const int lower_shift = 22 + (step.inv[v].e - step.inv[lower].e) / 2;
+      const int upper_shift = 22 + (step.inv[v].e - step.inv[upper].e) / 2;
+      step.cs[v] = satu(rnd(step.pm[lower] * step.inv[v].y, lower_shift), 17);
+      step.sn[v] = satu(rnd(step.pm[upper] * step.inv[v].y, upper_shift), 17);
     } else {
       step.cs[v] = int64_t{1} << 16;
       step.sn[v] = 0;
