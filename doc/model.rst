@@ -260,9 +260,9 @@ inputs                                                         0.25σ², 1 near
 inputs                                                         0.25σ², worst
                                                                0.29σ², 14
                                                                near ties
-QR R, worst error against floating point      2^-9             4.3e-4          ``model-check``
-QR Q1^H, worst error against floating point   2^-11            1.2e-4          ``model-check``
-QR, worst entry of HP − Q1 R                  2^-8             4.9e-4          ``model-check``
+QR R, worst error against floating point      2^-9             3.7e-4          ``model-check``
+QR Q1^H, worst error against floating point   2^-11            1.4e-4          ``model-check``
+QR, worst entry of HP − Q1 R                  2^-8             5.7e-4          ``model-check``
 8x8 16-QAM, K = 10, gap at BER 10^-2          0.5 dB           0.00 dB         ``ber``
 4x4 256-QAM, K = 10, gap at BER 10^-2         0.5 dB           0.03 dB         ``ber``
 noise-free vectors, every shape, 300          all correct      all correct     ``model-check``
