@@ -17,7 +17,12 @@ module hx_qr_gparam
   localparam int unsigned HalfShiftWidth = $clog2((NormWidth + 1) / 2);
   localparam int unsigned Root = Nodes - 1;
   localparam int unsigned NodeStage = 9;  // root norm at 4, its reciprocal square root at 9
-  localparam int unsigned CoefStage = 13;  // partial norms at 10, coefficients three later
+  localparam int unsigned CoefStage = 13;  // norm mantissas at 10, coefficients three later
+  localparam int unsigned PmWidth = 20;  // pm is at most 2^19
+  localparam int unsigned CoefShift = 22;  // least shift of the coefficient products
+  localparam int unsigned ExtraMax = PmWidth + YWidth + 1 - CoefShift;
+  localparam int unsigned ExtraWidth = $clog2(ExtraMax + 1);
+  localparam logic [HalfShiftWidth-1:0] ExtraCap = HalfShiftWidth'(ExtraMax);
   localparam int unsigned PivotNormStages = 2;  // root partial norm at 11
   localparam logic [YWidth-1:0] YLow = YWidth'(1) << (YWidth - 2);
   localparam logic [YWidth-1:0] YHigh = YWidth'(1) << (YWidth - 1);
@@ -55,11 +60,14 @@ module hx_qr_gparam
   logic [Nodes-1:0] nonzero;
   logic [Nodes-1:0][YWidth-1:0] y;
   logic [Nodes-1:0][HalfShiftWidth-1:0] e_half;
+  logic [Nodes-1:0][PmWidth-1:0] pm;
   word_t [Nodes-1:0] pn;
 
   for (genvar v = 0; v < Nodes; v++) begin : g_node
     hx_qr_gparam_node #(
-        .NormWidth(NormWidth)
+        .NormWidth(NormWidth),
+        .PmWidth  (PmWidth),
+        .PivotNorm(v == Root)
     ) u_node (
         .clk      (clk),
         .rst_ni   (rst_ni),
@@ -67,9 +75,14 @@ module hx_qr_gparam
         .nonzero_o(nonzero[v]),
         .y_o      (y[v]),
         .e_half_o (e_half[v]),
+        .pm_o     (pm[v]),
         .pn_o     (pn[v])
     );
   end
+
+  // Only the root has a pn and only the nodes below it a pm.
+  logic unused_norms;
+  assign unused_norms = ^{pm[Root], pn[Root-1:0]};
 
   // NODE OUTPUTS
   // Nodes below the root are a cycle ahead of it, so only they are registered here.
@@ -90,32 +103,54 @@ module hx_qr_gparam
   assign node_o = {root_node, node_q};
 
   // COEFFICIENTS
-  // Node v above the leaves has children 2 (v - Leaves) and 2 (v - Leaves) + 1.
+  // Node v above the leaves has children 2 (v - Leaves) and 2 (v - Leaves) + 1. Every
+  // shift of CoefShift + ExtraMax or more gives a zero coefficient, so the difference of half
+  // shifts is capped at ExtraMax.
   for (genvar u = 0; u < UpperNodes; u++) begin : g_coef
     localparam int unsigned Node = Leaves + u;
     localparam int unsigned Lower = 2 * u;
+    localparam int unsigned Upper = 2 * u + 1;
+
+    logic [HalfShiftWidth-1:0] node_e_half;
+    logic [HalfShiftWidth-1:0] cs_difference;
+    logic [HalfShiftWidth-1:0] sn_difference;
+    logic [ExtraWidth-1:0] cs_extra;
+    logic [ExtraWidth-1:0] sn_extra;
+
+    assign node_e_half = node_o[Node].e[ExpWidth-1:1];
+    assign cs_difference = node_e_half - node_o[Lower].e[ExpWidth-1:1];
+    assign sn_difference = node_e_half - node_o[Upper].e[ExpWidth-1:1];
+    assign cs_extra = ExtraWidth'((cs_difference > ExtraCap) ? ExtraCap : cs_difference);
+    assign sn_extra = ExtraWidth'((sn_difference > ExtraCap) ? ExtraCap : sn_difference);
 
     logic nonzero_q;
     logic [YWidth-1:0] y_q;
-    logic [HalfShiftWidth-1:0] e_half_q;
+    logic [ExtraWidth-1:0] cs_extra_q;
+    logic [ExtraWidth-1:0] sn_extra_q;
 
     always_ff @(posedge clk) begin
-      nonzero_q <= node_o[Node].nonzero;
-      y_q       <= node_o[Node].y;
-      e_half_q  <= node_o[Node].e[ExpWidth-1:1];
+      nonzero_q  <= node_o[Node].nonzero;
+      y_q        <= node_o[Node].y;
+      cs_extra_q <= cs_extra;
+      sn_extra_q <= sn_extra;
     end
 
     hx_qr_gparam_coef #(
-        .HalfShiftWidth(HalfShiftWidth)
+        .PmWidth(PmWidth)
     ) u_coef (
         .clk       (clk),
         .nonzero_i (nonzero_q),
         .y_i       (y_q),
-        .e_half_i  (e_half_q),
-        .pn_lower_i(pn[Lower]),
-        .pn_upper_i(pn[Lower+1]),
+        .cs_extra_i(cs_extra_q),
+        .sn_extra_i(sn_extra_q),
+        .pm_lower_i(pm[Lower]),
+        .pm_upper_i(pm[Upper]),
         .coef_o    (coef_o[u])
     );
+
+    a_child_shift :
+    assert property (@(posedge clk) disable iff (!rst_ni)
+        node_valid_o |-> node_o[Node].e >= node_o[Lower].e && node_o[Node].e >= node_o[Upper].e);
   end
 
   // PIVOT NORM

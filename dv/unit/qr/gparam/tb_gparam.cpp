@@ -68,6 +68,7 @@ const Tables& tables() {
 struct Rsqrt {
   int64_t y = 0;
   int e = 0;
+  int64_t mn = 0;
 };
 
 Rsqrt rsqrt(int64_t d) {
@@ -80,7 +81,7 @@ Rsqrt rsqrt(int64_t d) {
   const int64_t mn = e <= 22 ? d << (22 - e) : d >> (e - 22);
   const int i = static_cast<int>((mn >> 14) - 256);
   const int64_t dd = 3 * tables().seed[i] * (int64_t{1} << 30) - mn * tables().cube[i];
-  return Rsqrt{rnd(dd, 27), e};
+  return Rsqrt{rnd(dd, 27), e, mn};
 }
 
 struct Part {
@@ -106,6 +107,7 @@ struct Expected {
   std::array<Coef, kUpper> coef;
   int64_t pivot_norm = 0;
   std::array<int64_t, kNodes> pn{};
+  std::array<int64_t, kNodes> pm{};
   std::array<int64_t, kNodes> norm{};
 };
 
@@ -125,9 +127,11 @@ Expected reference(const Column& a) {
       const Rsqrt r = rsqrt(n);
       out.node[v] = Node{true, r.y, r.e};
       out.pn[v] = sat(rnd(sat(rnd(n, r.e / 2), 26) * r.y, 20), 24);
+      out.pm[v] = rnd(r.mn * r.y, 24);
     } else {
       out.node[v] = Node{};
       out.pn[v] = 0;
+      out.pm[v] = 0;
     }
   }
   for (int u = 0; u < kUpper; ++u) {
@@ -135,9 +139,10 @@ Expected reference(const Column& a) {
     const int lower = 2 * u;
     const int upper = 2 * u + 1;
     if (out.norm[v] > 0) {
-      const int shift = 4 + out.node[v].e / 2;
-      out.coef[u].cs = satu(rnd(out.pn[lower] * out.node[v].y, shift), kCoefWidth);
-      out.coef[u].sn = satu(rnd(out.pn[upper] * out.node[v].y, shift), kCoefWidth);
+      const int cs_shift = 22 + (out.node[v].e - out.node[lower].e) / 2;
+      const int sn_shift = 22 + (out.node[v].e - out.node[upper].e) / 2;
+      out.coef[u].cs = satu(rnd(out.pm[lower] * out.node[v].y, cs_shift), kCoefWidth);
+      out.coef[u].sn = satu(rnd(out.pm[upper] * out.node[v].y, sn_shift), kCoefWidth);
     } else {
       out.coef[u] = Coef{int64_t{1} << 16, 0};
     }
@@ -295,6 +300,7 @@ int main(int argc, char** argv) {
   std::array<long, 4> zero_nodes{};  // by level
   long clamp_hits = 0;
   long pn_saturated = 0;
+  long wide_shifts = 0;  // coefficient shifts of 42 or more from a nonzero child
   long coef_saturated = 0;
   long resets = 0;
   long after_reset_checks = 0;
@@ -370,10 +376,19 @@ int main(int argc, char** argv) {
         if (e != static_cast<uint64_t>(want.node[v].e)) report("node e", cycle, v, e, want.node[v].e);
         if (!want.node[v].nonzero) {
           ++zero_nodes[v < 8 ? 0 : (v < 12 ? 1 : (v < 14 ? 2 : 3))];
-        } else if (rnd(want.norm[v], want.node[v].e / 2) > (int64_t{1} << 25) - 1) {
+        } else if (v == kNodes - 1 &&
+                   rnd(want.norm[v], want.node[v].e / 2) > (int64_t{1} << 25) - 1) {
           ++clamp_hits;
         }
-        if (want.pn[v] == kWordMax) ++pn_saturated;
+      }
+      if (want.pn[kNodes - 1] == kWordMax) ++pn_saturated;
+      for (int u = 0; u < kUpper; ++u) {
+        const int v = kLeaves + u;
+        for (int child = 2 * u; child <= 2 * u + 1; ++child) {
+          if (want.pm[child] > 0 && want.node[v].e - want.node[child].e >= 2 * (42 - 22)) {
+            ++wide_shifts;
+          }
+        }
       }
       ++node_checks;
       ++kind_checks[static_cast<int>(node_sample.kind)];
@@ -417,14 +432,15 @@ int main(int argc, char** argv) {
               static_cast<unsigned long long>(seed), cycles, resets, node_checks, coef_checks);
   for (int k = 0; k < kKinds; ++k) std::printf("  %-10s %ld\n", kKindNames[k], kind_checks[k]);
   std::printf("  zero nodes by level %ld %ld %ld %ld, clamped norms %ld, saturated pn %ld, "
-              "saturated coefficients %ld, columns in the first cycle after reset %ld\n",
+              "saturated coefficients %ld, shifts of 42 or more %ld, "
+              "columns in the first cycle after reset %ld\n",
               zero_nodes[0], zero_nodes[1], zero_nodes[2], zero_nodes[3], clamp_hits, pn_saturated,
-              coef_saturated, after_reset_checks);
+              coef_saturated, wide_shifts, after_reset_checks);
 
   bool covered = node_checks > 1000 && coef_checks > 1000 && resets > 0 && after_reset_checks > 0;
   for (long count : kind_checks) covered = covered && count > 0;
   for (long count : zero_nodes) covered = covered && count > 0;
-  covered = covered && clamp_hits > 0 && pn_saturated > 0;
+  covered = covered && clamp_hits > 0 && pn_saturated > 0 && wide_shifts > 0;
   if (!covered) {
     std::fprintf(stderr, "hx_qr_gparam: stimulus did not reach every case\n");
     return 1;
