@@ -418,24 +418,17 @@ the directed set. The largest errors over all ten runs were:
 ==========================  ============  ==========  ========  =====================
 quantity                    accuracy set  low-noise   directed  limit (accuracy set)
 ==========================  ============  ==========  ========  =====================
-max abs error of R          0.000418      0.000369    0.242     2^−9 (4 LSB)
-max abs error of Q1^H       0.000166      0.000122    0.0659    2^−10 (16 LSB)
-max abs entry of HP − Q1 R  0.000564      0.000550    0.373     2^−8
+max abs error of R          0.000404      0.000369    0.000752  2^−9 (4 LSB)
+max abs error of Q1^H       0.000208      0.000253    0.000341  2^−10 (16 LSB)
+max abs entry of HP − Q1 R  0.000600      0.000605    0.000566  2^−8
 ==========================  ============  ==========  ========  =====================
 
 Output rounding alone gives up to 0.000345 on a complex R entry (half an
 LSB of Q6.11 on each part).
 
-In the same runs 64 channels of the directed set went over the limits of the
-accuracy set. The testbench prints the first five of each run. Of those 48,
-44 were dependent-column channels and 4 were block-zero channels. The
-largest error (0.242 on R) was on a 7x8 channel with one column close to a
-multiple of another. In such a channel a later pivot column cancels to a
-residue of a few LSB over some tree nodes. pn of those nodes is rounded to
-2^−16 units, which is coarse at that size, so cs and sn of the node above
-can be far from cs² + sn² = 1 and the rotation of the other columns is not
-orthogonal. No channel of the accuracy set or the low-noise set went over
-the limits.
+No channel of any of the three sets went over the limits of the accuracy
+set in these runs. This includes the dependent-column channels, in which a
+later pivot column cancels to a residue of a few LSB over some tree nodes.
 
 Full-scale and rank-one channels are checked bit for bit only. Their
 floating-point error was not measured.
