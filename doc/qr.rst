@@ -225,7 +225,8 @@ For every node v:
         pn[v] = 0 ; pm[v] = 0
 
 pn[v] is the norm of the pivot column over v in 2^−16 units, and pm[v] is
-the same norm as a mantissa of about 19 bits, √N[v] ≈ pm[v] · 2^(e[v]/2 − 18).
+the same norm as a mantissa, √N[v] ≈ pm[v] · 2^(e[v]/2 − 18). For N[v] > 0,
+2^18 ≤ pm[v] ≤ 2^19, and pm[v] = 2^19 for 32 values of mn near 2^24.
 Only the root's pn is used, as the diagonal of R. For every node v above the
 leaves, with children L and R:
 
