@@ -218,21 +218,31 @@ For every node v:
 
     N[v] = Σ_{s in v} (a[s].re² + a[s].im²)                 // exact, 2^−32
     if N[v] > 0:
-        (y[v], e[v]) = rsqrt(N[v])
+        (y[v], e[v]) = rsqrt(N[v]) ; mn[v] = the mn of that rsqrt
         pn[v] = sat(rnd(sat(rnd(N[v], e[v]/2), 26) · y[v], 20), 24)
+        pm[v] = rnd(mn[v] · y[v], 24)
     else:
-        pn[v] = 0
+        pn[v] = 0 ; pm[v] = 0
 
-pn[v] is the norm of the pivot column over v in 2^−16 units. For every node
-v above the leaves, with children L and R:
+pn[v] is the norm of the pivot column over v in 2^−16 units, and pm[v] is
+the same norm as a mantissa, √N[v] ≈ pm[v] · 2^(e[v]/2 − 18). For N[v] > 0,
+2^18 ≤ pm[v] ≤ 2^19, and pm[v] = 2^19 for 32 values of mn near 2^24.
+Only the root's pn is used, as the diagonal of R. For every node v above the
+leaves, with children L and R:
 
 .. code-block:: text
 
     if N[v] > 0:
-        cs[v] = satu(rnd(pn[L] · y[v], 4 + e[v]/2), 17)      // U1.16
-        sn[v] = satu(rnd(pn[R] · y[v], 4 + e[v]/2), 17)
+        cs[v] = satu(rnd(pm[L] · y[v], 22 + (e[v] − e[L])/2), 17)   // U1.16
+        sn[v] = satu(rnd(pm[R] · y[v], 22 + (e[v] − e[R])/2), 17)
     else:
         cs[v] = 2^16 ; sn[v] = 0
+
+A child with N = 0 has pm = 0 and gives a zero coefficient. e[v] is never
+below the e of its children, so the shift is at least 22. The coefficients
+come from the mantissas, not from the rounded norms pn, because a node whose
+pivot entries have almost cancelled has a norm of a few units of 2^−16, and
+a coefficient formed from it would make the rotation far from unitary.
 
 Every column c that is not a pivot of steps 0 .. k (the H columns still to
 come and all eight identity columns) is rotated. With b[s] = W[s][c], each
@@ -403,30 +413,23 @@ from n to 8:
   fixed-point order equals the floating-point order, measured only.
 
 We ran ``make test-qr QR_SEEDS="1 2 3 4 5 6 7 8 9 10"``, which measured
-3,381 channels in the accuracy set, 720 in the low-noise set and 2,158 in
+3,383 channels in the accuracy set, 720 in the low-noise set and 2,158 in
 the directed set. The largest errors over all ten runs were:
 
 ==========================  ============  ==========  ========  =====================
 quantity                    accuracy set  low-noise   directed  limit (accuracy set)
 ==========================  ============  ==========  ========  =====================
-max abs error of R          0.000418      0.000369    0.242     2^−9 (4 LSB)
-max abs error of Q1^H       0.000166      0.000122    0.0659    2^−10 (16 LSB)
-max abs entry of HP − Q1 R  0.000564      0.000550    0.373     2^−8
+max abs error of R          0.000404      0.000369    0.000752  2^−9 (4 LSB)
+max abs error of Q1^H       0.000208      0.000253    0.000341  2^−10 (16 LSB)
+max abs entry of HP − Q1 R  0.000600      0.000605    0.000566  2^−8
 ==========================  ============  ==========  ========  =====================
 
 Output rounding alone gives up to 0.000345 on a complex R entry (half an
 LSB of Q6.11 on each part).
 
-In the same runs 64 channels of the directed set went over the limits of the
-accuracy set. The testbench prints the first five of each run. Of those 48,
-44 were dependent-column channels and 4 were block-zero channels. The
-largest error (0.242 on R) was on a 7x8 channel with one column close to a
-multiple of another. In such a channel a later pivot column cancels to a
-residue of a few LSB over some tree nodes. pn of those nodes is rounded to
-2^−16 units, which is coarse at that size, so cs and sn of the node above
-can be far from cs² + sn² = 1 and the rotation of the other columns is not
-orthogonal. No channel of the accuracy set or the low-noise set went over
-the limits.
+No channel of any of the three sets went over the limits of the accuracy
+set in these runs. This includes the dependent-column channels, in which a
+later pivot column cancels to a residue of a few LSB over some tree nodes.
 
 Full-scale and rank-one channels are checked bit for bit only. Their
 floating-point error was not measured.
@@ -483,7 +486,7 @@ backpressure on eight channels of each shape, and fails on an 8x8 latency
 above 160 cycles, an interval above 160 cycles, or an interval above 80
 cycles for n ≤ 4. An assertion failure or a time-out also fails the run.
 
-With seeds 1 to 10, ``make test-qr`` passed every run. It compared 7,310
+With seeds 1 to 10, ``make test-qr`` passed every run. It compared 7,312
 results with the model and found no mismatch, and the testbench's own
 implementation agreed with the model on every one of them. The order matched
 floating point on all 3,104 channels checked. The latency and interval it
