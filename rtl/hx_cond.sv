@@ -3,14 +3,17 @@ module hx_cond
   import hx_pkg::*;
   import hx_cond_pkg::*;
 (
-    input  logic       clk,
-    input  logic       rst_ni,
-    input  logic       res_valid_i,
-    output logic       res_ready_o,
-    input  hx_qr_res_t res_i,
-    output logic       ctx_valid_o,
-    input  logic       ctx_ready_i,
-    output hx_ctx_t    ctx_o
+    input  logic         clk,
+    input  logic         rst_ni,
+    input  logic         order_valid_i,
+    output logic         order_ready_o,
+    input  hx_qr_order_t order_i,
+    input  logic         res_valid_i,
+    output logic         res_ready_o,
+    input  hx_qr_res_t   res_i,
+    output logic         ctx_valid_o,
+    input  logic         ctx_ready_i,
+    output hx_ctx_t      ctx_o
 );
 
   localparam int unsigned ScaleWidth = 16;
@@ -32,16 +35,26 @@ module hx_cond
   endfunction
 
   // INPUT SLOT
+  // The order of a channel opens the slot and starts the estimate. Its result is taken into the
+  // same slot afterwards, and the next order waits until the slot has been handed off.
   logic live_q;
   logic slot_full_q;
   logic slot_skip_q;
+  logic slot_late_q;  // result of the slot's channel taken
   hx_qr_res_t slot_q;
   logic accept;
+  logic late_accept;
   logic [3:0] streams;
 
-  assign res_ready_o = live_q && !slot_full_q;
-  assign accept = res_valid_i && res_ready_o;
+  assign order_ready_o = live_q && !slot_full_q;
+  assign res_ready_o = live_q && slot_full_q && !slot_late_q;
+  assign accept = order_valid_i && order_ready_o;
+  assign late_accept = res_valid_i && res_ready_o;
   assign streams = slot_q.job.cfg.streams;
+
+  // The order fields of the result repeat those of the order, which are kept instead.
+  logic unused_res;
+  assign unused_res = ^{res_i.job, res_i.perm, res_i.gram};
 
   // GRAM NORMALISATION
   logic [2:0] norm_stage_q;
@@ -183,7 +196,14 @@ module hx_cond
   // SLOT REGISTER
   always_ff @(posedge clk) begin
     if (accept) begin
-      slot_q <= res_i;
+      slot_q.job  <= order_i.job;
+      slot_q.perm <= order_i.perm;
+      slot_q.gram <= order_i.gram;
+    end
+    if (late_accept) begin
+      slot_q.r          <= res_i.r;
+      slot_q.qh         <= res_i.qh;
+      slot_q.inv_sigma2 <= res_i.inv_sigma2;
     end else if (scale_write_q) begin
       for (int unsigned row = 0; row < MaxStreams; row++) begin
         if (3'(row) == scale_write_col_q) begin
@@ -205,8 +225,8 @@ module hx_cond
   logic handoff;
   logic out_busy_q;
 
-  assign estimate_ready = slot_skip_q
-                       || (started_q && power_done && chol_done && !scale_active_q && !scale_write_q);
+  assign estimate_ready = slot_late_q && (slot_skip_q || (started_q && power_done && chol_done &&
+                                                           !scale_active_q && !scale_write_q));
   assign handoff = slot_full_q && estimate_ready && !out_busy_q;
 
   // FINISHING PIPELINE
@@ -266,6 +286,7 @@ module hx_cond
       live_q         <= 1'b0;
       slot_full_q    <= 1'b0;
       slot_skip_q    <= 1'b0;
+      slot_late_q    <= 1'b0;
       norm_stage_q   <= '0;
       started_q      <= 1'b0;
       scale_active_q <= 1'b0;
@@ -275,21 +296,25 @@ module hx_cond
       out_valid_q    <= 1'b0;
     end else begin
       live_q        <= 1'b1;
-      norm_stage_q  <= {norm_stage_q[1:0], accept && !hx_rejected(res_i.job.status)};
+      norm_stage_q  <= {norm_stage_q[1:0], accept && !hx_rejected(order_i.job.status)};
       scale_write_q <= scale_active_q;
 
       if (accept) begin
         slot_full_q <= 1'b1;
-        slot_skip_q <= hx_rejected(res_i.job.status);
+        slot_skip_q <= hx_rejected(order_i.job.status);
+        slot_late_q <= 1'b0;
         started_q   <= 1'b0;
       end else if (handoff) begin
         slot_full_q <= 1'b0;
+        slot_late_q <= 1'b0;
+      end else if (late_accept) begin
+        slot_late_q <= 1'b1;
       end
       if (units_start) begin
         started_q <= 1'b1;
       end
 
-      if (accept && !hx_rejected(res_i.job.status)) begin
+      if (late_accept && !slot_skip_q) begin
         scale_active_q <= 1'b1;
         scale_col_q    <= '0;
       end else if (scale_active_q) begin
@@ -322,8 +347,8 @@ module hx_cond
   logic [1:0] in_flight_q;
 
   assign ctx_held = ctx_valid_o && !ctx_ready_i;
-  assign estimate_taken = accept && !hx_rejected(res_i.job.status);
-  assign streams_taken_ok = (res_i.job.cfg.streams != '0) && (res_i.job.cfg.streams <= 4'd8);
+  assign estimate_taken = accept && !hx_rejected(order_i.job.status);
+  assign streams_taken_ok = (order_i.job.cfg.streams != '0) && (order_i.job.cfg.streams <= 4'd8);
 
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -356,6 +381,40 @@ module hx_cond
   a_output_has_job :
   assert property (@(posedge clk) disable iff (!rst_ni) ctx_valid_o |-> in_flight_q != '0)
   else $error("hx_cond: context offered with no job inside");
+
+  // Order and result ports
+  logic order_held;
+  logic res_held;
+
+  assign order_held = order_valid_i && !order_ready_o;
+  assign res_held   = res_valid_i && !res_ready_o;
+
+  a_order_stable :
+  assert property (@(posedge clk) disable iff (!rst_ni) order_held |=> order_valid_i && $stable(
+      order_i
+  ))
+  else $error("hx_cond: order withdrawn or changed while offered");
+
+  a_res_stable :
+  assert property (@(posedge clk) disable iff (!rst_ni) res_held |=> res_valid_i && $stable(res_i))
+  else $error("hx_cond: result withdrawn or changed while offered");
+
+  a_late_after_order :
+  assert property (@(posedge clk) disable iff (!rst_ni) late_accept |-> slot_full_q && !accept)
+  else $error("hx_cond: result taken without its order");
+
+  a_late_tag :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      late_accept |-> res_i.job.tag == slot_q.job.tag)
+  else $error("hx_cond: result of another channel than the order in the slot");
+
+  a_order_after_late :
+  assert property (@(posedge clk) disable iff (!rst_ni) accept |-> !slot_full_q)
+  else $error("hx_cond: order taken before the slot was handed off");
+
+  a_handoff_complete :
+  assert property (@(posedge clk) disable iff (!rst_ni) handoff |-> slot_late_q)
+  else $error("hx_cond: slot handed off without its result");
   // verilator lint_on SYNCASYNCNET
 `endif
 

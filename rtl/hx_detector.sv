@@ -120,6 +120,9 @@ module hx_detector
   );
 
   // PREPROCESSING
+  logic order_valid;
+  logic order_ready;
+  hx_qr_order_t order;
   logic qr_valid;
   logic qr_ready;
   hx_qr_res_t qr_res;
@@ -128,25 +131,31 @@ module hx_detector
   hx_ctx_t ctx;
 
   hx_qr u_qr (
-      .clk         (clk),
-      .rst_ni      (rst_n),
-      .chan_valid_i(chan_valid),
-      .chan_ready_o(chan_ready),
-      .chan_i      (chan),
-      .res_valid_o (qr_valid),
-      .res_ready_i (qr_ready),
-      .res_o       (qr_res)
+      .clk          (clk),
+      .rst_ni       (rst_n),
+      .chan_valid_i (chan_valid),
+      .chan_ready_o (chan_ready),
+      .chan_i       (chan),
+      .order_valid_o(order_valid),
+      .order_ready_i(order_ready),
+      .order_o      (order),
+      .res_valid_o  (qr_valid),
+      .res_ready_i  (qr_ready),
+      .res_o        (qr_res)
   );
 
   hx_cond u_cond (
-      .clk        (clk),
-      .rst_ni     (rst_n),
-      .res_valid_i(qr_valid),
-      .res_ready_o(qr_ready),
-      .res_i      (qr_res),
-      .ctx_valid_o(ctx_valid),
-      .ctx_ready_i(ctx_ready),
-      .ctx_o      (ctx)
+      .clk          (clk),
+      .rst_ni       (rst_n),
+      .order_valid_i(order_valid),
+      .order_ready_o(order_ready),
+      .order_i      (order),
+      .res_valid_i  (qr_valid),
+      .res_ready_o  (qr_ready),
+      .res_i        (qr_res),
+      .ctx_valid_o  (ctx_valid),
+      .ctx_ready_i  (ctx_ready),
+      .ctx_o        (ctx)
   );
 
   // CONTEXT STORE

@@ -206,6 +206,13 @@ package hx_pkg;
     hx_inv_sigma2_t inv_sigma2;
   } hx_qr_res_t;
 
+  // QR ORDER, QR to condition-number estimator as soon as the detection order is final
+  typedef struct packed {
+    hx_job_t job;
+    logic [MaxStreams-1:0][2:0] perm;
+    hx_gram_t gram;  // H^H H in detection order, as in hx_qr_res_t
+  } hx_qr_order_t;
+
   // CONTEXT, condition-number estimator to context store
   typedef struct packed {
     hx_job_t job;

@@ -2,14 +2,17 @@
 module hx_qr
   import hx_pkg::*;
 (
-    input  logic       clk,
-    input  logic       rst_ni,
-    input  logic       chan_valid_i,
-    output logic       chan_ready_o,
-    input  hx_chan_t   chan_i,
-    output logic       res_valid_o,
-    input  logic       res_ready_i,
-    output hx_qr_res_t res_o
+    input  logic         clk,
+    input  logic         rst_ni,
+    input  logic         chan_valid_i,
+    output logic         chan_ready_o,
+    input  hx_chan_t     chan_i,
+    output logic         order_valid_o,
+    input  logic         order_ready_i,
+    output hx_qr_order_t order_o,
+    output logic         res_valid_o,
+    input  logic         res_ready_i,
+    output hx_qr_res_t   res_o
 );
 
   localparam int unsigned GExactWidth = 36;
@@ -118,6 +121,7 @@ module hx_qr
   hx_qr_res_t res_q;
   logic res_valid_q;
   logic out_free;
+  logic order_owed_q;  // order of the factor stage's channel not yet captured
 
   hx_qr_out u_out (
       .job_i       (factor_job),
@@ -132,7 +136,7 @@ module hx_qr
   );
 
   assign out_free = !res_valid_q || res_ready_i;
-  assign stage_release = array_done && out_free;
+  assign stage_release = array_done && out_free && !order_owed_q;
 
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -152,6 +156,74 @@ module hx_qr
 
   assign res_valid_o = res_valid_q;
   assign res_o = res_q;
+
+  // ORDER REGISTER
+  // The order of a channel is captured as soon as it is final and waits here, so the factor
+  // stage never waits for the estimator to take it. A channel without pivot steps is captured in
+  // its load cycle. The stage is released only after its order was captured, which keeps the
+  // order ahead of the result. An estimator that takes every order before its result never sees
+  // this wait.
+  hx_qr_order_t order;
+  hx_qr_order_t order_q;
+  logic order_valid_q;
+  logic order_final_q;
+  logic order_free;
+  logic last_pivot;
+  logic capture_load;
+  logic capture_final;
+  logic order_capture;
+
+  assign last_pivot = pivot_valid && ({1'b0, pivot_step} == factor_job.cfg.streams - 4'd1);
+  assign order_free = !order_valid_q || order_ready_i;
+  assign capture_load = stage_load && !live && order_free;
+  assign capture_final = order_owed_q && order_final_q && order_free;
+  assign order_capture = capture_load || capture_final;
+
+  always_comb begin
+    order = '0;
+    if (capture_load) begin
+      order.job = gram_job;
+    end else begin
+      order.job  = result.job;
+      order.perm = result.perm;
+      order.gram = result.gram;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      order_valid_q <= 1'b0;
+      order_owed_q  <= 1'b0;
+      order_final_q <= 1'b0;
+    end else begin
+      if (order_capture) begin
+        order_valid_q <= 1'b1;
+      end else if (order_ready_i) begin
+        order_valid_q <= 1'b0;
+      end
+
+      if (stage_load) begin
+        order_owed_q <= !capture_load;
+      end else if (capture_final) begin
+        order_owed_q <= 1'b0;
+      end
+
+      if (stage_load) begin
+        order_final_q <= !live;
+      end else if (last_pivot) begin
+        order_final_q <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (order_capture) begin
+      order_q <= order;
+    end
+  end
+
+  assign order_valid_o = order_valid_q;
+  assign order_o = order_q;
 
   // ASSERTIONS
   // Tags of the channels in flight, oldest first, to check that results leave in order.
@@ -225,5 +297,74 @@ module hx_qr
   a_res_known :
   assert property (@(posedge clk) disable iff (!rst_ni) !$isunknown(res_valid_o))
   else $error("hx_qr: unknown result valid");
+
+  // Order port: tags of the channels whose order has not been taken, oldest first, and the
+  // number of orders captured ahead of their results.
+  localparam int unsigned OrderTrackDepth = 5;
+
+  hx_tag_t [OrderTrackDepth-1:0] order_tag_q;
+  logic [2:0] order_count_q;
+  logic [1:0] order_ahead_q;
+  logic order_fire;
+
+  assign order_fire = order_valid_o && order_ready_i;
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      order_count_q <= '0;
+      order_tag_q   <= '0;
+      order_ahead_q <= '0;
+    end else begin
+      if (order_fire) begin
+        for (int unsigned i = 0; i + 1 < OrderTrackDepth; i++) begin
+          order_tag_q[i] <= order_tag_q[i+1];
+        end
+      end
+      if (chan_fire) begin
+        order_tag_q[order_count_q-3'(order_fire)] <= chan_i.job.tag;
+      end
+      order_count_q <= order_count_q + 3'(chan_fire) - 3'(order_fire);
+      order_ahead_q <= order_ahead_q + 2'(order_capture) - 2'(stage_release);
+    end
+  end
+
+  a_order_in_order :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      order_valid_o |-> (order_count_q != '0) && (order_o.job.tag == order_tag_q[0]))
+  else $error("hx_qr: order out of order or without a channel");
+
+  a_order_track_bound :
+  assert property (@(posedge clk) disable iff (!rst_ni) order_count_q < 3'(OrderTrackDepth))
+  else $error("hx_qr: more orders owed than channels in flight");
+
+  a_order_before_result :
+  assert property (@(posedge clk) disable iff (!rst_ni) stage_release |-> order_ahead_q == 2'd1)
+  else $error("hx_qr: result released before its order was offered");
+
+  a_order_once :
+  assert property (@(posedge clk) disable iff (!rst_ni) order_capture |-> order_ahead_q == '0)
+  else $error("hx_qr: second order captured for one channel");
+
+  a_order_tag_matches :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      stage_release |-> result.job.tag == order_q.job.tag)
+  else $error("hx_qr: result and the last order belong to different channels");
+
+  a_order_hold :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      order_valid_o && !order_ready_i |=> order_valid_o && $stable(
+      order_o
+  ))
+  else $error("hx_qr: order dropped or changed under backpressure");
+
+  a_order_rejected_empty :
+  assert property (@(posedge clk) disable iff (!rst_ni) order_valid_o && hx_rejected(
+      order_o.job.status
+  ) |-> (order_o.perm == '0) && (order_o.gram == '0))
+  else $error("hx_qr: rejected job with an order");
+
+  a_order_known :
+  assert property (@(posedge clk) disable iff (!rst_ni) !$isunknown(order_valid_o))
+  else $error("hx_qr: unknown order valid");
 
 endmodule

@@ -38,6 +38,7 @@ struct Options {
   int accuracy = 0;  // 8x8 Rayleigh channels in the accuracy run
   double accept_rate = 1.0;
   double ready_rate = 1.0;
+  int late_gap = -1;  // cycles from offering the order to offering the result, -1 for a random gap
   std::string coverage;  // coverage data file, for a build with coverage
 };
 
@@ -161,12 +162,26 @@ void print_ctx_diff(const hx::Ctx& got, const hx::Ctx& want) {
   if (got.inv_sigma2 != want.inv_sigma2) std::printf("  inv_sigma2 differs\n");
 }
 
+// Layout of hx_qr_order_t: gram in the low bits, then perm, then job
+constexpr int kOrderGramLsb = 0;
+constexpr int kOrderPermLsb = kOrderGramLsb + hx::kGramBits;
+constexpr int kOrderJobLsb = kOrderPermLsb + 3 * hx::kMaxStreams;
+constexpr int kOrderBits = kOrderJobLsb + hx::kJobBits;
+
+void place(hx::Words& words, int lsb, const hx::Words& field, int width) {
+  for (int b = 0; b < width; b += 32) {
+    const int chunk = std::min(32, width - b);
+    hx::set_bits(words.data(), lsb + b, chunk, hx::get_bits(field.data(), b, chunk));
+  }
+}
+
 class Bench {
  public:
   explicit Bench(uint64_t seed) : rng_(seed), handshake_rng_(seed ^ 0x5A5A5A5Aull) {
     // a falling edge on rst_ni, so the asynchronous reset acts before the first clock
     top_.clk = 0;
     top_.rst_ni = 0;
+    top_.order_valid_i = 0;
     top_.res_valid_i = 0;
     top_.ctx_ready_i = 0;
     top_.eval();
@@ -185,23 +200,58 @@ class Bench {
     top_.rst_ni = 1;
     pending_.clear();
     expected_.clear();
+    late_.clear();
+    order_offering_ = false;
+    late_offering_ = false;
     return ok;
   }
 
-  // One clock cycle; returns false on a failure.
+  // Gap from offering a channel's order to offering its result: right behind it, a short random
+  // gap, or long after the estimate has finished.
+  int draw_gap(const Options& options) {
+    if (options.late_gap >= 0) return std::max(1, options.late_gap);
+    int pick = handshake_rng_.range(0, 3);
+    if (pick == 0) return 1;
+    if (pick == 3) return handshake_rng_.range(120, 300);
+    return handshake_rng_.range(1, 40);
+  }
+
+  // One clock cycle; returns false on a failure. Each part is held on its port until taken, and
+  // a result is offered no earlier than the cycle after its order was first offered.
   bool tick(const Options& options) {
     bool ok = true;
-    top_.res_valid_i = 0;
-    if (!pending_.empty() && handshake_rng_.chance(options.accept_rate)) {
-      top_.res_valid_i = 1;
-      hx::Words words = hx::pack(pending_.front().res);
+    if (!order_offering_ && !pending_.empty() && handshake_rng_.chance(options.accept_rate)) {
+      order_offering_ = true;
+      const hx::QrRes& res = pending_.front().res;
+      hx::Words words(hx::words_for(kOrderBits));
+      hx::Words job_words = hx::pack(res.job);
+      hx::Words gram_words = hx::pack(res.gram);
+      place(words, kOrderJobLsb, job_words, hx::kJobBits);
+      place(words, kOrderGramLsb, gram_words, hx::kGramBits);
+      for (int k = 0; k < hx::kMaxStreams; ++k) hx::set_bits(words.data(), kOrderPermLsb + 3 * k, 3, res.perm[k]);
+      for (size_t w = 0; w < words.size(); ++w) top_.order_i[w] = words[w];
+      late_.push_back({res, cycle_ + draw_gap(options)});
+    }
+    if (!late_offering_ && !late_.empty() && cycle_ >= late_.front().earliest &&
+        handshake_rng_.chance(options.accept_rate)) {
+      late_offering_ = true;
+      hx::Words words = hx::pack(late_.front().res);
       for (size_t w = 0; w < words.size(); ++w) top_.res_i[w] = words[w];
     }
+    top_.order_valid_i = order_offering_;
+    top_.res_valid_i = late_offering_;
     top_.ctx_ready_i = handshake_rng_.chance(options.ready_rate) ? 1 : 0;
     top_.eval();
 
-    bool accepted = top_.res_valid_i && top_.res_ready_o;
+    bool accepted = top_.order_valid_i && top_.order_ready_o;
+    bool late_accepted = top_.res_valid_i && top_.res_ready_o;
     bool delivered = top_.ctx_valid_o && top_.ctx_ready_i;
+    if (late_accepted) {
+      late_.pop_front();
+      late_offering_ = false;
+      late_accept_cycle_.push_back(cycle_);
+      idle_ = 0;
+    }
     if (delivered) {
       hx::Words words(hx::words_for(hx::kCtxBits));
       for (size_t w = 0; w < words.size(); ++w) words[w] = top_.ctx_o[w];
@@ -226,6 +276,13 @@ class Bench {
         if (want.true_kappa > 0.0) kappa_pairs_.push_back({got.kappa / 256.0, want.true_kappa});
         latencies_.push_back({want.res.job.cfg.streams, cycle_ - accept_cycle_.front()});
         accept_cycle_.pop_front();
+        if (late_accept_cycle_.empty()) {
+          std::printf("FAIL: context delivered before its result was taken at cycle %ld\n", cycle_);
+          ok = false;
+        } else {
+          late_latencies_.push_back({want.res.job.cfg.streams, cycle_ - late_accept_cycle_.front()});
+          late_accept_cycle_.pop_front();
+        }
         expected_.pop_front();
       }
       ++delivered_count_;
@@ -237,6 +294,7 @@ class Bench {
       expected_.push_back(pending_.front());
       accept_cycle_.push_back(cycle_);
       pending_.pop_front();
+      order_offering_ = false;
       idle_ = 0;
     }
 
@@ -245,7 +303,7 @@ class Bench {
     top_.clk = 0;
     top_.eval();
     ++cycle_;
-    if (!expected_.empty() || !pending_.empty()) {
+    if (!expected_.empty() || !pending_.empty() || !late_.empty()) {
       if (++idle_ > kTimeout) {
         std::printf("FAIL: no progress for %d cycles at cycle %ld\n", kTimeout, cycle_);
         ok = false;
@@ -255,7 +313,7 @@ class Bench {
   }
 
   bool run(const Options& options) {
-    while (!pending_.empty() || !expected_.empty()) {
+    while (!pending_.empty() || !expected_.empty() || !late_.empty()) {
       if (!tick(options)) return false;
     }
     return true;
@@ -263,7 +321,7 @@ class Bench {
 
   void push(const Job& job) { pending_.push_back(job); }
 
-  bool busy() const { return !pending_.empty() || !expected_.empty(); }
+  bool busy() const { return !pending_.empty() || !expected_.empty() || !late_.empty(); }
 
   // Reset with jobs in flight; the jobs still inside are lost, and the ports must stay quiet.
   bool reset_in_flight() {
@@ -273,6 +331,10 @@ class Bench {
     top_.rst_ni = 1;
     expected_.clear();
     accept_cycle_.clear();
+    late_accept_cycle_.clear();
+    late_.clear();
+    order_offering_ = false;
+    late_offering_ = false;
     last_accept_ = -1;
     return ok;
   }
@@ -280,20 +342,23 @@ class Bench {
   tb::Rng& rng() { return rng_; }
   std::vector<std::pair<double, double>>& kappa_pairs() { return kappa_pairs_; }
   std::vector<std::pair<int, long>>& latencies() { return latencies_; }
+  std::vector<std::pair<int, long>>& late_latencies() { return late_latencies_; }
   std::vector<std::pair<int, long>>& intervals() { return intervals_; }
   void clear_measurements() {
     latencies_.clear();
+    late_latencies_.clear();
     intervals_.clear();
     last_accept_ = -1;
   }
 
  private:
   bool tick_checked_reset() {
+    top_.order_valid_i = 1;
     top_.res_valid_i = 1;
     top_.ctx_ready_i = 1;
     top_.eval();
     bool ok = true;
-    if (top_.res_ready_o || top_.ctx_valid_o) {
+    if (top_.order_ready_o || top_.res_ready_o || top_.ctx_valid_o) {
       std::printf("FAIL: handshake signal high during reset at cycle %ld\n", cycle_);
       ok = false;
     }
@@ -311,6 +376,15 @@ class Bench {
   std::deque<Job> pending_;
   std::deque<Job> expected_;
   std::deque<long> accept_cycle_;
+  struct Late {
+    hx::QrRes res;
+    long earliest;
+  };
+  std::deque<Late> late_;  // results whose order has been offered
+  std::deque<long> late_accept_cycle_;
+  bool order_offering_ = false;
+  bool late_offering_ = false;
+  std::vector<std::pair<int, long>> late_latencies_;
   long cycle_ = 0;
   long idle_ = 0;
   long delivered_count_ = 0;
@@ -340,12 +414,21 @@ Job random_job(tb::Rng& rng) {
   return finish(make_job(rng, streams, antennas, shape, rng.chance(0.08)));
 }
 
-bool measure(Bench& bench, int streams, long* latency, long* interval) {
+// Latency from the order with the result right behind it, and from the result when it follows
+// its order by late_gap cycles.
+bool measure(Bench& bench, int streams, int late_gap, long* latency, long* late_latency, long* interval) {
   Options quiet;
+  quiet.late_gap = 1;
   bench.clear_measurements();
   bench.push(finish(make_job(bench.rng(), streams, 8, Shape::kRayleigh, false)));
   if (!bench.run(quiet)) return false;
   *latency = bench.latencies().back().second;
+  quiet.late_gap = late_gap;
+  bench.clear_measurements();
+  bench.push(finish(make_job(bench.rng(), streams, 8, Shape::kRayleigh, false)));
+  if (!bench.run(quiet)) return false;
+  *late_latency = bench.late_latencies().back().second;
+  quiet.late_gap = 1;
   bench.clear_measurements();
   for (int i = 0; i < 8; ++i) bench.push(finish(make_job(bench.rng(), streams, 8, Shape::kRayleigh, false)));
   if (!bench.run(quiet)) return false;
@@ -473,10 +556,13 @@ int main(int argc, char** argv) {
   }
 
   // latency and interval
-  for (int streams : {8, 4, 2}) {
-    long latency = 0, interval = 0;
-    bool result = measure(bench, streams, &latency, &interval);
-    std::printf("streams %d: latency %ld cycles, interval %ld cycles\n", streams, latency, interval);
+  // The gap is that of the QR unit's order and result at eight antennas.
+  for (auto [streams, gap] : {std::pair{8, 39}, std::pair{4, 27}, std::pair{2, 23}}) {
+    long latency = 0, late_latency = 0, interval = 0;
+    bool result = measure(bench, streams, gap, &latency, &late_latency, &interval);
+    std::printf("streams %d: latency %ld cycles from the order, %ld from a result %d cycles behind it, "
+                "interval %ld cycles\n",
+                streams, latency, late_latency, gap, interval);
     long budget = streams > 4 ? 160 : 80;
     check(result && interval <= budget, streams == 8 ? "interval at 8 streams" : "interval at 4 streams or fewer");
   }

@@ -55,7 +55,24 @@ struct Item {
   bool float_check = false;  // channel is in the accuracy set
   uint64_t accept_cycle = 0;
   bool seen_valid = false;
+  bool order_seen_valid = false;
 };
+
+// Layout of hx_qr_order_t: gram in the low bits, then perm, then job
+constexpr int kPermBits = hx::kMaxStreams * 3;
+constexpr int kOrderGramLsb = 0;
+constexpr int kOrderPermLsb = kOrderGramLsb + hx::kGramBits;
+constexpr int kOrderJobLsb = kOrderPermLsb + kPermBits;
+constexpr int kOrderBits = kOrderJobLsb + hx::kJobBits;
+
+hx::Words slice(const uint32_t* words, int lsb, int width) {
+  hx::Words out(hx::words_for(width));
+  for (int b = 0; b < width; b += 32) {
+    const int chunk = std::min(32, width - b);
+    hx::set_bits(out.data(), b, chunk, hx::get_bits(words, lsb + b, chunk));
+  }
+  return out;
+}
 
 // accuracy set limits, fixed before the first run
 constexpr double kMaxRError = 1.0 / 512;     // 4 LSB of Q6.11
@@ -239,11 +256,13 @@ class Bench {
     top_->rst_ni = 0;
     top_->chan_valid_i = 1;
     top_->res_ready_i = 0;
+    top_->order_ready_i = 0;
     for (int i = 0; i < cycles; ++i) {
       top_->clk = 0;
       top_->eval();
       if (top_->chan_ready_o) fail("chan_ready_o high during reset");
       if (top_->res_valid_o) fail("res_valid_o high during reset");
+      if (top_->order_valid_o) fail("order_valid_o high during reset");
       top_->clk = 1;
       top_->eval();
       ++cycle_;
@@ -254,6 +273,9 @@ class Bench {
     top_->eval();
     top_->chan_valid_i = 0;
     in_flight_.clear();
+    order_wait_.clear();
+    results_seen_ = 0;
+    orders_taken_ = 0;
     offering_ = false;
     progress_cycle_ = cycle_;
   }
@@ -267,8 +289,27 @@ class Bench {
     }
     top_->chan_valid_i = offering_;
     top_->res_ready_i = flow_rng_.chance(ready_chance);
+    top_->order_ready_i = flow_rng_.chance(ready_chance);
     top_->clk = 0;
     top_->eval();
+
+    // A channel's order must be offered in an earlier cycle than its result.
+    const uint64_t offered = orders_taken_ + (!order_wait_.empty() && order_wait_.front().order_seen_valid ? 1 : 0);
+    if (top_->res_valid_o && results_seen_ >= offered) fail("result offered before its order");
+    if (top_->order_valid_o && !order_wait_.empty() && !order_wait_.front().order_seen_valid) {
+      Item& head = order_wait_.front();
+      head.order_seen_valid = true;
+      order_latencies_.push_back(cycle_ - head.accept_cycle);
+    }
+    if (top_->order_valid_o && order_wait_.empty()) fail("order with no channel in flight");
+    const bool order_fire = top_->order_valid_o && top_->order_ready_i;
+    if (order_fire) {
+      std::vector<uint32_t> words(hx::words_for(kOrderBits));
+      for (size_t w = 0; w < words.size(); ++w) words[w] = top_->order_o[w];
+      check_order(order_wait_.front(), words.data());
+      order_wait_.pop_front();
+      ++orders_taken_;
+    }
 
     // sample
     if (top_->res_valid_o && !in_flight_.empty() && !in_flight_.front().seen_valid) {
@@ -279,6 +320,7 @@ class Bench {
     if (top_->res_valid_o && in_flight_.empty()) fail("result with no channel in flight");
     const bool res_fire = top_->res_valid_o && top_->res_ready_i;
     if (res_fire) {
+      ++results_seen_;
       std::vector<uint32_t> words(hx::words_for(hx::kQrResBits));
       for (size_t w = 0; w < words.size(); ++w) words[w] = top_->res_o[w];
       hx::QrRes got;
@@ -293,6 +335,7 @@ class Bench {
       if (last_accept_ != 0) intervals_.push_back(cycle_ - last_accept_);
       last_accept_ = cycle_;
       in_flight_.push_back(item);
+      order_wait_.push_back(item);
       offering_ = false;
     }
 
@@ -300,23 +343,30 @@ class Bench {
     top_->eval();
     ++cycle_;
     if (context_->gotError()) fail("assertion failed");
-    if (res_fire || in_flight_.empty()) progress_cycle_ = cycle_;
+    if (res_fire || order_fire || (in_flight_.empty() && order_wait_.empty())) progress_cycle_ = cycle_;
     if (cycle_ - progress_cycle_ > kTimeOut) fail("time-out waiting for a result");
   }
 
   void run(double valid_chance, double ready_chance) {
-    while (!to_send_.empty() || !in_flight_.empty() || offering_) step(valid_chance, ready_chance);
+    while (!to_send_.empty() || !in_flight_.empty() || !order_wait_.empty() || offering_) {
+      step(valid_chance, ready_chance);
+    }
   }
 
   // MEASUREMENT
   void start_measure() {
     latencies_.clear();
+    order_latencies_.clear();
     intervals_.clear();
     last_accept_ = 0;
   }
 
   uint64_t max_latency() const {
     return latencies_.empty() ? 0 : *std::max_element(latencies_.begin(), latencies_.end());
+  }
+
+  uint64_t max_order_latency() const {
+    return order_latencies_.empty() ? 0 : *std::max_element(order_latencies_.begin(), order_latencies_.end());
   }
 
   uint64_t max_interval() const {
@@ -351,6 +401,35 @@ class Bench {
     }
     if (item.float_check && !hx::rejected(item.channel.job.status)) check_float(item, got);
     ++kind_count_[static_cast<int>(item.kind)];
+  }
+
+  // The order port carries the job, perm and Gram fields of the model's result.
+  void check_order(const Item& item, const uint32_t* words) {
+    const hx::QrRes want = hx::qr(item.channel);
+    hx::Job job;
+    hx::Gram gram;
+    hx::Perm perm{};
+    const hx::Words job_words = slice(words, kOrderJobLsb, hx::kJobBits);
+    hx::unpack(job_words.data(), job);
+    const hx::Words gram_words = slice(words, kOrderGramLsb, hx::kGramBits);
+    hx::unpack(gram_words.data(), gram);
+    for (int k = 0; k < hx::kMaxStreams; ++k) perm[k] = static_cast<uint8_t>(hx::get_bits(words, kOrderPermLsb + 3 * k, 3));
+    ++orders_checked_;
+    if (job == want.job && perm == want.perm && gram == want.gram) return;
+    ++order_mismatches_;
+    if (order_mismatches_ > 5) return;
+    std::printf("ORDER PORT MISMATCH tag %u kind %s n %d m %d\n", item.channel.job.tag, kind_name(item.kind),
+                item.channel.job.cfg.streams, item.channel.job.cfg.antennas);
+    if (!(job == want.job)) std::printf("  job differs\n");
+    for (int k = 0; k < hx::kMaxStreams; ++k) {
+      if (perm[k] != want.perm[k]) std::printf("  perm[%d] got %u want %u\n", k, perm[k], want.perm[k]);
+      if (gram.diag[k] != want.gram.diag[k]) {
+        std::printf("  gram.diag[%d] got %d want %d\n", k, gram.diag[k], want.gram.diag[k]);
+      }
+    }
+    for (int x = 0; x < hx::kOffDiag; ++x) {
+      if (!(gram.off[x] == want.gram.off[x])) std::printf("  gram.off[%d] differs\n", x);
+    }
   }
 
   void report_diff(const Item& item, const hx::QrRes& got, const hx::QrRes& want) {
@@ -449,6 +528,8 @@ class Bench {
   bool summary() const {
     std::printf("qr: %llu results checked bit for bit against the model, %llu mismatches\n",
                 (unsigned long long)checked_, (unsigned long long)mismatches_);
+    std::printf("qr: %llu orders checked bit for bit against the model, %llu mismatches\n",
+                (unsigned long long)orders_checked_, (unsigned long long)order_mismatches_);
     std::printf("qr: the bench's own reference differs from the model on %llu channels\n",
                 (unsigned long long)own_mismatches_);
     for (int k = 0; k < kKinds; ++k) {
@@ -469,7 +550,8 @@ class Bench {
                 (unsigned long long)directed_.channels, directed_.r, directed_.q, directed_.rec);
     std::printf("qr: %llu directed channels over the accuracy-set limits (measured only)\n",
                 (unsigned long long)directed_over_);
-    bool ok = mismatches_ == 0 && own_mismatches_ == 0 && order_errors_ == 0 && accuracy_.channels > 0;
+    bool ok = mismatches_ == 0 && own_mismatches_ == 0 && order_errors_ == 0 && accuracy_.channels > 0 &&
+              order_mismatches_ == 0 && orders_checked_ >= checked_;
     ok = ok && accuracy_.r <= kMaxRError && accuracy_.q <= kMaxQError && accuracy_.rec <= kMaxRecError;
     return ok;
   }
@@ -519,6 +601,12 @@ class Bench {
   std::unique_ptr<Vhx_qr> top_;
   std::deque<Item> to_send_;
   std::deque<Item> in_flight_;
+  std::deque<Item> order_wait_;  // channels whose order has not been taken
+  uint64_t results_seen_ = 0;
+  uint64_t orders_taken_ = 0;
+  std::vector<uint64_t> order_latencies_;
+  uint64_t orders_checked_ = 0;
+  uint64_t order_mismatches_ = 0;
   bool offering_ = false;
   uint64_t cycle_ = 0;
   uint64_t progress_cycle_ = 0;
@@ -559,13 +647,15 @@ int main(int argc, char** argv) {
       for (int j = 0; j < 8; ++j) bench.queue(Kind::kRayleigh, n, m);
       bench.run(1.0, 1.0);
       const uint64_t latency = bench.max_latency();
+      const uint64_t order_latency = bench.max_order_latency();
       const uint64_t interval = bench.max_interval();
       const bool at_8x8 = n == 8;
       const bool small = n <= 4;
       const uint64_t limit = at_8x8 ? 160 : (small ? 80 : 160);
       const bool pass = interval <= limit && (!at_8x8 || latency <= 160);
-      std::printf("qr: %dx%d latency %llu cycles, interval %llu cycles (limit %llu%s) %s\n", n, m,
-                  (unsigned long long)latency, (unsigned long long)interval, (unsigned long long)limit,
+      std::printf("qr: %dx%d latency %llu cycles, order %llu cycles, interval %llu cycles (limit %llu%s) %s\n",
+                  n, m, (unsigned long long)latency, (unsigned long long)order_latency, (unsigned long long)interval,
+                  (unsigned long long)limit,
                   at_8x8 ? ", latency limit 160" : "", pass ? "ok" : "FAIL");
       ok = ok && pass;
     }
