@@ -420,12 +420,13 @@ bool measure(Bench& bench, int streams, int late_gap, long* latency, long* late_
   Options quiet;
   quiet.late_gap = 1;
   bench.clear_measurements();
-  bench.push(finish(make_job(bench.rng(), streams, 8, Shape::kRayleigh, false)));
+  const Job job = finish(make_job(bench.rng(), streams, 8, Shape::kRayleigh, false));
+  bench.push(job);
   if (!bench.run(quiet)) return false;
   *latency = bench.latencies().back().second;
   quiet.late_gap = late_gap;
   bench.clear_measurements();
-  bench.push(finish(make_job(bench.rng(), streams, 8, Shape::kRayleigh, false)));
+  bench.push(job);
   if (!bench.run(quiet)) return false;
   *late_latency = bench.late_latencies().back().second;
   quiet.late_gap = 1;
