@@ -19,20 +19,29 @@ complex Gram matrix, each taken twice, so nothing is lost.
 Ports
 -----
 
-===========  =====  ===============  ========================================
-port         dir    type             meaning
-===========  =====  ===============  ========================================
-clk          in     logic
-rst_ni       in     logic            asynchronous reset, active low
-res_valid_i  in     logic            QR result offered
-res_ready_o  out    logic            QR result taken when both are high
-res_i        in     hx_qr_res_t      QR result, one per job in order
-ctx_valid_o  out    logic            context offered
-ctx_ready_i  in     logic            context taken when both are high
-ctx_o        out    hx_ctx_t         context, one per job in order
-===========  =====  ===============  ========================================
+=============  =====  ===============  ======================================
+port           dir    type             meaning
+=============  =====  ===============  ======================================
+clk            in     logic
+rst_ni         in     logic            asynchronous reset, active low
+order_valid_i  in     logic            QR order offered
+order_ready_o  out    logic            QR order taken when both are high
+order_i        in     hx_qr_order_t    job, perm and gram, one per job in order
+res_valid_i    in     logic            QR result offered
+res_ready_o    out    logic            QR result taken when both are high
+res_i          in     hx_qr_res_t      QR result, one per job in order
+ctx_valid_o    out    logic            context offered
+ctx_ready_i    in     logic            context taken when both are high
+ctx_o          out    hx_ctx_t         context, one per job in order
+=============  =====  ===============  ======================================
 
-Jobs leave in the order they arrive.
+Every job arrives in two parts, its order and then its result. The order
+opens the estimate stage and the estimate starts from it at once. The
+result is taken only while the estimate stage holds that job's order, and
+it brings R, Q1^H and 1/σ². The job, perm and gram fields of res_i repeat
+those of the order and are not used. The next order is taken only after the
+current job has left the estimate stage, so it never overwrites a job whose
+result is still to come. Jobs leave in the order they arrive.
 
 Outputs
 -------
@@ -40,8 +49,8 @@ Outputs
 ===========  ===============================================================
 field        value
 ===========  ===============================================================
-job          res_i.job
-perm         res_i.perm
+job          order_i.job
+perm         order_i.perm
 qh           res_i.qh
 inv_sigma2   res_i.inv_sigma2
 r            res_i.r with every column scaled (see Column scaling)
@@ -211,10 +220,11 @@ The estimator holds two jobs, one in the estimate stage and one in the
 finishing stage, and each stage takes one job at a time. Every pipeline
 stage holds one multiplier of at most 18x19 bits, or two adds.
 
-- A job is taken when the estimate stage is empty. Two cycles find dmax
-  and gs, and a third writes A into the power unit and the Cholesky unit,
-  which start together. The column scaling runs beside them over the job's
-  R, one column a cycle, on 15 multipliers.
+- A job's order is taken when the estimate stage is empty. Two cycles find
+  dmax and gs, and a third writes A into the power unit and the Cholesky
+  unit, which start together. The job's result is taken in any later cycle,
+  and the column scaling then runs over its R, one column a cycle, on 15
+  multipliers, beside the two units or after them.
 - The power unit forms z one row a cycle for n > 4, and one pair of rows a
   cycle for n ≤ 4, on 32 multipliers. A row takes a multiply stage and two
   adder stages, the OR of the magnitudes is collected as rows are written,
@@ -227,29 +237,33 @@ stage holds one multiplier of at most 18x19 bits, or two adds.
   written before the next step reads them. The forward solve of step k
   runs in the same eight cycles on eight complex lanes. The backward solve
   then takes four cycles a row on the same lanes.
-- When both units have finished and the output register is free, the job
-  moves to the finishing pipeline (14 cycles), which forms the block sums,
-  the normalisations, the final reciprocal square root, kappa and chan_k.
-  ctx_o is driven from the output register until it is taken.
+- When the result has been taken, both units and the column scaling have
+  finished and the output register is free, the job moves to the finishing
+  pipeline (14 cycles), which forms the block sums, the normalisations, the
+  final reciprocal square root, kappa and chan_k. ctx_o is driven from the
+  output register until it is taken.
 
-A rejected job skips both units and the column scaling. res_ready_o is low
-while rst_ni is low and in the first cycle after it rises.
+A rejected job skips both units and the column scaling, and leaves once its
+result has been taken. order_ready_o and res_ready_o are low while rst_ni is
+low and in the first cycle after it rises.
 
 Verification
 ------------
 
-The testbench in ``dv/unit/cond`` drives res_i from C++ and compares every
-context with the model (``hx::cond``) bit for bit. It also carries its own
-reading of this document and fails when the two references disagree. The
-run covers:
+The testbench in ``dv/unit/cond`` drives order_i and res_i from C++ and
+compares every context with the model (``hx::cond``) bit for bit. It also
+carries its own reading of this document and fails when the two references
+disagree. The run covers:
 
 - every stream count with a zero column, with a square channel and as a
   rejected job;
 - kappa_th at, one below and one above the estimate;
 - results of the model's QR, correlated and with zero columns;
 - a random mix of Rayleigh, correlated, zero-column, twin-column, scaled
-  and arbitrary Gram matrices, with random gaps on res_valid_i and random
-  ctx_ready_i;
+  and arbitrary Gram matrices, with random gaps before each order and
+  random ctx_ready_i;
+- results offered 1 cycle, 1 to 40 cycles or 120 to 300 cycles after
+  their order was first offered, each part held until it is taken;
 - a reset with jobs inside, with traffic offered from the first cycle after
   it, and the handshakes checked low during reset;
 - latency and interval at 8, 4 and 2 streams, and the accuracy run against
@@ -261,18 +275,20 @@ Results
 -------
 
 Measured by the unit testbench (``make test-cond``) with no backpressure.
-Latency runs from the cycle res_i is taken to the cycle ctx_o is first
-offered, and the interval is the largest spacing of back-to-back jobs. Both
-budgets are 160 cycles at 8x8, and the interval budget is 80 cycles for
-four streams or fewer.
+Latency runs from the cycle order_i is taken to the cycle ctx_o is first
+offered, with the result offered in the next cycle, and the interval is the
+largest spacing of back-to-back jobs. Both budgets are 160 cycles at 8x8,
+and the interval budget is 80 cycles for four streams or fewer. The result
+latency runs from the cycle res_i is taken, with the result offered as many
+cycles after the order as hx_qr offers it at eight antennas.
 
-=======  ===============  ================
-streams  latency, cycles  interval, cycles
-=======  ===============  ================
-8        133              119
-4        73               59
-2        63               49
-=======  ===============  ================
+=======  ===============  ========================  ==============  ================
+streams  latency, cycles  order to result, cycles   result latency  interval, cycles
+=======  ===============  ========================  ==============  ================
+8        133              39                        94              119
+4        73               27                        46              59
+2        63               23                        40              49
+=======  ===============  ========================  ==============  ================
 
 Against the SVD of the quantised channel, the estimate was within a factor
 of two on 499 of 500 random 8x8 Rayleigh channels in the unit test

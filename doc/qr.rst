@@ -44,22 +44,40 @@ other columns follow it through the same pipeline, one per cycle.
 Ports
 -----
 
-============  ===  ===========  ===============================================
-port          dir  type         meaning
-============  ===  ===========  ===============================================
-clk           in   logic
-rst_ni        in   logic        asynchronous reset, active low
-chan_valid_i  in   logic        channel offered
-chan_ready_o  out  logic        channel accepted when both are high
-chan_i        in   hx_chan_t    job descriptor and H
-res_valid_o   out  logic        result offered
-res_ready_i   in   logic        result taken when both are high
-res_o         out  hx_qr_res_t  result
-============  ===  ===========  ===============================================
+=============  ===  =============  ============================================
+port           dir  type           meaning
+=============  ===  =============  ============================================
+clk            in   logic
+rst_ni         in   logic          asynchronous reset, active low
+chan_valid_i   in   logic          channel offered
+chan_ready_o   out  logic          channel accepted when both are high
+chan_i         in   hx_chan_t      job descriptor and H
+order_valid_o  out  logic          order offered
+order_ready_i  in   logic          order taken when both are high
+order_o        out  hx_qr_order_t  job, perm and gram of the result
+res_valid_o    out  logic          result offered
+res_ready_i    in   logic          result taken when both are high
+res_o          out  hx_qr_res_t    result
+=============  ===  =============  ============================================
 
-chan_ready_o is low during reset and in the first cycle after it. res_o is
-held stable while res_valid_o is high and res_ready_i is low. A reset drops
-every channel in flight and its result.
+Every channel leaves through both output ports, first as its order and then
+as its result. The order carries the job, perm and gram fields of the result
+bit for bit, and is offered as soon as the detection order is final, well
+before R and Q1^H are complete. The result still carries every field, so
+the order is a copy of part of it. A channel's result is offered only in a
+cycle after its order was first offered, and both ports deliver the
+channels in the order they arrived.
+
+The order waits in a register of its own, so a consumer that is slow to
+take it does not stop the factor stage. The order of the next channel is
+captured only when that register is free, and the factor stage releases a
+channel only after its order was captured. A consumer that takes every
+order before the matching result (as hx_cond does) never delays a result
+this way.
+
+chan_ready_o is low during reset and in the first cycle after it. order_o
+and res_o are held stable while their valid is high and their ready is low.
+A reset drops every channel in flight, its order and its result.
 
 The unit expects 1 ≤ n ≤ 8 and n ≤ m ≤ 8 on every job that is not rejected,
 as the front end guarantees, and an assertion checks it.
@@ -80,8 +98,9 @@ qh[i][a]     Q1^H, row i < n and antenna a < m, Q1.14, zero elsewhere
 inv_sigma2   1/σ², U14.10
 ===========  ====================================================================
 
-A rejected job (hx_rejected(job.status)) is passed through in order with
-every field other than job set to zero. Nothing is computed for it.
+A rejected job (hx_rejected(job.status)) is passed through both ports in
+order with every field other than job set to zero. Nothing is computed for
+it.
 
 Arithmetic
 ----------
@@ -356,34 +375,39 @@ late. The parameters of two steps are kept in two banks by step parity,
 because the last columns of a step are still in R1 to C1 when the
 parameters of the next step arrive.
 
-The result enters the output register in the cycle after the last
-write-back of the last step. The Gram stage takes the next channel once
+The order enters the order register in the cycle after the ordering engine
+chooses its last pivot, cycle 3 + 14(n − 1) after the factor stage takes
+the channel, and order_valid_o rises in the next cycle. A channel without
+pivot steps (rejected) enters the order register in the cycle the factor
+stage takes it. The result enters the output register in the cycle after
+the last write-back of the last step. The Gram stage takes the next channel once
 the last column of the last step is two stages into the pipeline, so that
 the next channel reaches the factor stage as it becomes free.
 
 We ran ``make test-qr QR_SEEDS="1 2 3 4 5 6 7 8 9 10"``. The largest latency
-(channel handshake to the first cycle of res_valid_o) and interval over the
-ten runs were:
+(channel handshake to the first cycle of res_valid_o), the largest order
+latency (channel handshake to the first cycle of order_valid_o) and the
+largest interval over the ten runs were:
 
-=====  ==============  ===============
-shape  latency/cycles  interval/cycles
-=====  ==============  ===============
-1x1    29              19
-1x8    36              26
-2x2    45              35
-2x8    51              41
-3x3    62              52
-3x8    67              57
-4x4    80              70
-4x8    84              74
-5x5    99              89
-5x8    102             92
-6x6    118             108
-6x8    119             109
-7x7    134             124
-7x8    135             125
-8x8    152             142
-=====  ==============  ===============
+=====  ==============  ============  ===============
+shape  latency/cycles  order/cycles  interval/cycles
+=====  ==============  ============  ===============
+1x1    29              14            19
+1x8    36              14            26
+2x2    45              28            35
+2x8    51              28            41
+3x3    62              42            52
+3x8    67              42            57
+4x4    80              56            70
+4x8    84              56            74
+5x5    99              70            89
+5x8    102             70            92
+6x6    118             84            108
+6x8    119             84            109
+7x7    134             98            124
+7x8    135             98            125
+8x8    152             112           142
+=====  ==============  ============  ===============
 
 Accuracy
 --------
@@ -458,7 +482,10 @@ Verification
 and compares every result field bit for bit with the reference model's QR in
 ``dv/model``. The testbench's own implementation of this chapter
 (``qr_ref.cpp``) is compared with the model on the same channels, and any
-difference fails the run. The channels are:
+difference fails the run. The testbench takes orders with the same random
+backpressure as results, compares the job, perm and gram of every order with
+the model's result bit for bit, and fails when a result is offered before
+its order. The channels are:
 
 * Rayleigh and correlated channels for every n from 1 to 8 and m from n to
   8, so the slots past m + n are empty whenever m + n < 16;
@@ -484,7 +511,9 @@ above 160 cycles, an interval above 160 cycles, or an interval above 80
 cycles for n ≤ 4. An assertion failure or a time-out also fails the run.
 
 With seeds 1 to 10, ``make test-qr`` passed every run. It compared 7,310
-results with the model and found no mismatch, and the testbench's own
-implementation agreed with the model on every one of them. The order matched
-floating point on all 3,104 channels checked. The latency and interval it
+results and 7,319 orders with the model and found no mismatch, and the
+testbench's own implementation agreed with the model on every result. The
+order matched floating point on all 3,103 channels checked. More orders than
+results are checked because the reset in mid-traffic drops results whose
+orders were already taken. The latency and interval it
 measured are given under Timing.

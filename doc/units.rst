@@ -33,7 +33,10 @@ vec         hx_front          hx_rot            hx_vec_t, one per accepted vecto
                                                 the last vector the job delivered
 eoj         hx_front          hx_out            hx_eoj_t, one per job in order, pushed when the job's
                                                 TLAST (or the drop) is seen
-qr_res      hx_qr             hx_cond           hx_qr_res_t, one per job in order
+qr_order    hx_qr             hx_cond           hx_qr_order_t (job, perm, gram), one per job in
+                                                order, offered once the order is final
+qr_res      hx_qr             hx_cond           hx_qr_res_t, one per job in order, offered after
+                                                the job's qr_order and taken after it
 ctx         hx_cond           hx_ctx            hx_ctx_t, one per job in order
 bcast       hx_ctx            rot, tree, llr    hx_bcast_t, one beat per cycle, no stall
 dispatch    hx_ctx            hx_rot            hx_dispatch_t, one per job that holds a context, in
@@ -45,10 +48,10 @@ llr         hx_llr            hx_out            hx_llr_vec_t, one per vector in 
 done        hx_out            cfg, ctx, regs    hx_done_t, one pulse per status beat accepted
 ==========  ================  ================  ==================================================
 
-Rejected jobs travel the chan, qr_res and ctx boundaries so that every job
-keeps its place. QR and the estimator pass them in order without computing,
-and the context store gives them a descriptor entry with no SRAM words and no
-detection slot. They have no vectors and no dispatch.
+Rejected jobs travel the chan, qr_order, qr_res and ctx boundaries so that
+every job keeps its place. QR and the estimator pass them in order without
+computing, and the context store gives them a descriptor entry with no SRAM
+words and no detection slot. They have no vectors and no dispatch.
 
 The context store frees its oldest descriptor entry, and that job's context
 and detection slot, on every done pulse. hx_cfg releases the job's reference
