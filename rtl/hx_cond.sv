@@ -36,7 +36,9 @@ module hx_cond
 
   // INPUT SLOT
   // The order of a channel opens the slot and starts the estimate. Its result is taken into the
-  // same slot afterwards, and the next order waits until the slot has been handed off.
+  // same slot in that cycle or later, and the next order waits until the slot has been handed off.
+  // A result offered while the slot is empty belongs to the order offered with it, because QR
+  // offers every result after its order and the previous job's result was taken.
   logic live_q;
   logic slot_full_q;
   logic slot_skip_q;
@@ -45,12 +47,14 @@ module hx_cond
   logic accept;
   logic late_accept;
   logic [3:0] streams;
+  logic skip;
 
   assign order_ready_o = live_q && !slot_full_q;
-  assign res_ready_o = live_q && slot_full_q && !slot_late_q;
+  assign res_ready_o = live_q && (slot_full_q ? !slot_late_q : order_valid_i);
   assign accept = order_valid_i && order_ready_o;
   assign late_accept = res_valid_i && res_ready_o;
   assign streams = slot_q.job.cfg.streams;
+  assign skip = accept ? hx_rejected(order_i.job.status) : slot_skip_q;
 
   // The order fields of the result repeat those of the order, which are kept instead.
   logic unused_res;
@@ -302,7 +306,7 @@ module hx_cond
       if (accept) begin
         slot_full_q <= 1'b1;
         slot_skip_q <= hx_rejected(order_i.job.status);
-        slot_late_q <= 1'b0;
+        slot_late_q <= late_accept;
         started_q   <= 1'b0;
       end else if (handoff) begin
         slot_full_q <= 1'b0;
@@ -314,7 +318,7 @@ module hx_cond
         started_q <= 1'b1;
       end
 
-      if (late_accept && !slot_skip_q) begin
+      if (late_accept && !skip) begin
         scale_active_q <= 1'b1;
         scale_col_q    <= '0;
       end else if (scale_active_q) begin
@@ -400,12 +404,12 @@ module hx_cond
   else $error("hx_cond: result withdrawn or changed while offered");
 
   a_late_after_order :
-  assert property (@(posedge clk) disable iff (!rst_ni) late_accept |-> slot_full_q && !accept)
+  assert property (@(posedge clk) disable iff (!rst_ni) late_accept |-> slot_full_q || accept)
   else $error("hx_cond: result taken without its order");
 
   a_late_tag :
   assert property (@(posedge clk) disable iff (!rst_ni)
-      late_accept |-> res_i.job.tag == slot_q.job.tag)
+      late_accept |-> res_i.job.tag == (accept ? order_i.job.tag : slot_q.job.tag))
   else $error("hx_cond: result of another channel than the order in the slot");
 
   a_order_after_late :

@@ -246,6 +246,7 @@ class Bench {
     bool accepted = top_.order_valid_i && top_.order_ready_o;
     bool late_accepted = top_.res_valid_i && top_.res_ready_o;
     bool delivered = top_.ctx_valid_o && top_.ctx_ready_i;
+    if (accepted && late_accepted) ++taken_together_;
     if (late_accepted) {
       late_.pop_front();
       late_offering_ = false;
@@ -343,6 +344,7 @@ class Bench {
   std::vector<std::pair<double, double>>& kappa_pairs() { return kappa_pairs_; }
   std::vector<std::pair<int, long>>& latencies() { return latencies_; }
   std::vector<std::pair<int, long>>& late_latencies() { return late_latencies_; }
+  long taken_together() const { return taken_together_; }
   std::vector<std::pair<int, long>>& intervals() { return intervals_; }
   void clear_measurements() {
     latencies_.clear();
@@ -385,6 +387,7 @@ class Bench {
   bool order_offering_ = false;
   bool late_offering_ = false;
   std::vector<std::pair<int, long>> late_latencies_;
+  long taken_together_ = 0;  // results taken in the cycle of their order
   long cycle_ = 0;
   long idle_ = 0;
   long delivered_count_ = 0;
@@ -541,6 +544,8 @@ int main(int argc, char** argv) {
     busy.ready_rate = 0.4;
     for (int i = 0; i < options.jobs; ++i) bench.push(random_job(bench.rng()));
     check(bench.run(busy), "random mix under backpressure");
+    std::printf("results taken in the cycle of their order: %ld\n", bench.taken_together());
+    check(options.jobs == 0 || bench.taken_together() > 0, "result taken with its order");
   }
 
   // reset with jobs inside, then traffic from the first cycle after it
