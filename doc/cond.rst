@@ -37,11 +37,16 @@ ctx_o          out    hx_ctx_t         context, one per job in order
 
 Every job arrives in two parts, its order and then its result. The order
 opens the estimate stage and the estimate starts from it at once. The
-result is taken only while the estimate stage holds that job's order, and
-it brings R, Q1^H and 1/σ². The job, perm and gram fields of res_i repeat
-those of the order and are not used. The next order is taken only after the
-current job has left the estimate stage, so it never overwrites a job whose
-result is still to come. Jobs leave in the order they arrive.
+result brings R, Q1^H and 1/σ², and is taken in the cycle its order is
+taken or later, while the estimate stage holds that job. The job, perm and
+gram fields of res_i repeat those of the order and are not used. The next
+order is taken only after the current job has left the estimate stage, so
+it never overwrites a job whose result is still to come. Jobs leave in the
+order they arrive.
+
+res_ready_o follows order_valid_i while the estimate stage is empty. A
+result offered then belongs to the order offered with it, because QR offers
+every result after its order and the previous job's result has been taken.
 
 Outputs
 -------
@@ -222,8 +227,8 @@ stage holds one multiplier of at most 18x19 bits, or two adds.
 
 - A job's order is taken when the estimate stage is empty. Two cycles find
   dmax and gs, and a third writes A into the power unit and the Cholesky
-  unit, which start together. The job's result is taken in any later cycle,
-  and the column scaling then runs over its R, one column a cycle, on 15
+  unit, which start together. The job's result is taken in the same cycle
+  or later, and the column scaling then runs over its R, one column a cycle, on 15
   multipliers, beside the two units or after them.
 - The power unit forms z one row a cycle for n > 4, and one pair of rows a
   cycle for n ≤ 4, on 32 multipliers. A row takes a multiply stage and two
@@ -263,7 +268,8 @@ disagree. The run covers:
   and arbitrary Gram matrices, with random gaps before each order and
   random ctx_ready_i;
 - results offered 1 cycle, 1 to 40 cycles or 120 to 300 cycles after
-  their order was first offered, each part held until it is taken;
+  their order was first offered, each part held until it is taken, and
+  results taken in the cycle of their order (the run fails if none is);
 - a reset with jobs inside, with traffic offered from the first cycle after
   it, and the handshakes checked low during reset;
 - latency and interval at 8, 4 and 2 streams, and the accuracy run against

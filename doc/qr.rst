@@ -72,8 +72,9 @@ The order waits in a register of its own, so a consumer that is slow to
 take it does not stop the factor stage. The order of the next channel is
 captured only when that register is free, and the factor stage releases a
 channel only after its order was captured. A consumer that takes every
-order before the matching result (as hx_cond does) never delays a result
-this way.
+order no later than the matching result (as hx_cond does) keeps this wait
+to one cycle at most, which happens only when it takes the previous
+channel's order and result in the same cycle.
 
 chan_ready_o is low during reset and in the first cycle after it. order_o
 and res_o are held stable while their valid is high and their ready is low.

@@ -36,7 +36,7 @@ eoj         hx_front          hx_out            hx_eoj_t, one per job in order, 
 qr_order    hx_qr             hx_cond           hx_qr_order_t (job, perm, gram), one per job in
                                                 order, offered once the order is final
 qr_res      hx_qr             hx_cond           hx_qr_res_t, one per job in order, offered after
-                                                the job's qr_order and taken after it
+                                                the job's qr_order and taken no earlier
 ctx         hx_cond           hx_ctx            hx_ctx_t, one per job in order
 bcast       hx_ctx            rot, tree, llr    hx_bcast_t, one beat per cycle, no stall
 dispatch    hx_ctx            hx_rot            hx_dispatch_t, one per job that holds a context, in
