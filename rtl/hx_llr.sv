@@ -189,6 +189,8 @@ module hx_llr
   logic [Members-1:0] present_d;
   logic [Members-1:0][ProductWidth-1:0] product_d;
   meta_t meta_d;
+  weight_t [Pairs-1:0] pair_term;
+  weight_t [Members-1:0][Pairs-1:0] member_term;
 
   always_comb begin
     logic [2:0] bits;
@@ -212,6 +214,8 @@ module hx_llr
     used_d = '0;
     member_plane_d = '0;
     weight_d = '0;
+    pair_term = '0;
+    member_term = '0;
 
     // Pairs of members past the bundle's count are left in, because those
     // members never have a candidate. This keeps the member count off the
@@ -238,11 +242,19 @@ module hx_llr
 
       term_i = TermTable[pair_mod[pair]][in_rec_q.path[2*pair+1]];
       term_q = TermTable[pair_mod[pair]][in_rec_q.path[2*pair]];
+      pair_term[pair] = weight_t'(term_i) + weight_t'(term_q);
       for (int unsigned member = 0; member < Members; member++) begin
-        if (pair_valid[pair] && (32'(pair_member[pair]) == member)) begin
-          weight_d[member] = weight_d[member] + weight_t'(term_i) + weight_t'(term_q);
-        end
+        member_term[member][pair] =
+            (pair_valid[pair] && (32'(pair_member[pair]) == member)) ? pair_term[pair] : '0;
       end
+    end
+
+    // balanced sum over the pairs, so the member select is followed by three adder levels
+    for (int unsigned member = 0; member < Members; member++) begin
+      weight_d[member] = ((member_term[member][0] + member_term[member][1])
+          + (member_term[member][2] + member_term[member][3]))
+          + ((member_term[member][4] + member_term[member][5])
+          + (member_term[member][6] + member_term[member][7]));
     end
 
     for (int unsigned member = 0; member < Members; member++) begin
