@@ -9,54 +9,76 @@ H^H H in detection order and 1/σ². Jobs leave in the order they arrive.
 Design
 ------
 
-The unit is two pipeline stages with a handshake between them, so two
-channels are in flight at once.
+The unit has a Gram stage, a factor stage and an output register with
+handshakes between them, so three channels can be in flight at once. The
+factor stage holds the ordering engine and the Givens array, which take a
+channel together and release it together when its result enters the output
+register.
 
 * The Gram stage (hx_qr_gram) accepts a channel, forms G = H^H H exactly,
-  one antenna per cycle, and in parallel computes 1/σ² with its own
+  one antenna per cycle, and in parallel computes 1/σ² and σ with its own
   reciprocal square root (hx_qr_rsqrt).
-* The factor stage (hx_qr_factor) runs a pivoted Cholesky on A = G + σ²I.
-  The pivot of step k is the remaining column with the smallest diagonal of
-  the Schur complement, which is the residual column norm of the sorted MMSE
-  QR, so the pivot order is the sorted MMSE order. Row k of R is the pivot
-  row of the Schur complement times 1/r_kk. Row k of Q1^H follows from the
-  substitution q_k = (h_pk − Σ_{l<k} q_l r_{l,pk}) / r_kk, which runs one
-  step behind the pivot chain on its own multipliers (hx_qr_qcol). hx_qr_out
-  puts the result in detection order and rounds it into the output register.
+* The ordering engine (hx_qr_factor) runs a pivoted Cholesky on
+  A = G + σ²I. The pivot of step k is the remaining column with the smallest
+  diagonal of the Schur complement. That diagonal is exactly the residual
+  column norm of the sorted MMSE QR, so the pivot order is the sorted MMSE
+  order. The engine hands each pivot to the Givens array as soon as it is
+  chosen and runs ahead of it. Its own factor is used only for the order.
+* The Givens array (hx_qr_givens) factors the augmented matrix [H; σI]
+  itself with complex Givens rotations in the order it is given. The same
+  rotations are applied to identity columns appended to the H rows, so row k
+  of Q1^H comes out with row k of R. The array rounds each row to its output
+  format as it is written, and hx_qr_out puts the result in detection order
+  into the output register.
 
-R of [H; σI]P and the Cholesky factor of P^T (H^H H + σ²I) P are the same
-matrix when the diagonal is positive, and the Givens sequence that zeroes
-pivot column k below the diagonal leaves exactly this row in row k. We do not
-apply the rotations explicitly. Counting one multiply or two adds per stage,
-a rotation step with parameters formed from the partial norms of the pivot
-column (squares, suffix sums, reciprocal roots, rotation of the next pivot
-column) needs about 18 cycles on the critical chain, about 144 cycles for 8x8
-before the Gram matrix and the output register, which leaves no margin
-against 160. The Cholesky step below takes 14 cycles.
-
-The precision cost is that the Schur update works on squared magnitudes, so
-at full-scale, nearly singular channels the error of late pivots can grow.
-The accuracy figures below do not cover such channels.
+Each step of the Givens array zeroes the pivot column below its first row
+with a tree of rotations over the sixteen rows (eight pairs, then four, two
+and one). Every rotation parameter of the step comes at once from the
+partial norms of the pivot column over the tree's nodes, with one reciprocal
+square root per node. The rotated outputs are formed from exact partial
+inner products of the pivot column with each column, so a column needs one
+rounding per tree level it crosses instead of four rotation rounds in
+series. Only the next pivot column's rotation is on the critical chain. The
+other columns follow it through the same pipeline, one per cycle.
 
 Ports
 -----
 
-============  ===  ===========  ===============================================
-port          dir  type         meaning
-============  ===  ===========  ===============================================
-clk           in   logic
-rst_ni        in   logic        asynchronous reset, active low
-chan_valid_i  in   logic        channel offered
-chan_ready_o  out  logic        channel accepted when both are high
-chan_i        in   hx_chan_t    job descriptor and H
-res_valid_o   out  logic        result offered
-res_ready_i   in   logic        result taken when both are high
-res_o         out  hx_qr_res_t  result
-============  ===  ===========  ===============================================
+=============  ===  =============  ============================================
+port           dir  type           meaning
+=============  ===  =============  ============================================
+clk            in   logic
+rst_ni         in   logic          asynchronous reset, active low
+chan_valid_i   in   logic          channel offered
+chan_ready_o   out  logic          channel accepted when both are high
+chan_i         in   hx_chan_t      job descriptor and H
+order_valid_o  out  logic          order offered
+order_ready_i  in   logic          order taken when both are high
+order_o        out  hx_qr_order_t  job, perm and gram of the result
+res_valid_o    out  logic          result offered
+res_ready_i    in   logic          result taken when both are high
+res_o          out  hx_qr_res_t    result
+=============  ===  =============  ============================================
 
-chan_ready_o is low during reset and in the first cycle after it. res_o is
-held stable while res_valid_o is high and res_ready_i is low. A reset drops
-every channel in flight and its result.
+Every channel leaves through both output ports, first as its order and then
+as its result. The order carries the job, perm and gram fields of the result
+bit for bit, and is offered as soon as the detection order is final, well
+before R and Q1^H are complete. The result still carries every field, so
+the order is a copy of part of it. A channel's result is offered only in a
+cycle after its order was first offered, and both ports deliver the
+channels in the order they arrived.
+
+The order waits in a register of its own, so a consumer that is slow to
+take it does not stop the factor stage. The order of the next channel is
+captured only when that register is free, and the factor stage releases a
+channel only after its order was captured. A consumer that takes every
+order no later than the matching result (as hx_cond does) keeps this wait
+to one cycle at most, which happens only when it takes the previous
+channel's order and result in the same cycle.
+
+chan_ready_o is low during reset and in the first cycle after it. order_o
+and res_o are held stable while their valid is high and their ready is low.
+A reset drops every channel in flight, its order and its result.
 
 The unit expects 1 ≤ n ≤ 8 and n ≤ m ≤ 8 on every job that is not rejected,
 as the front end guarantees, and an assertion checks it.
@@ -77,8 +99,9 @@ qh[i][a]     Q1^H, row i < n and antenna a < m, Q1.14, zero elsewhere
 inv_sigma2   1/σ², U14.10
 ===========  ====================================================================
 
-A rejected job (hx_rejected(job.status)) is passed through in order with
-every field other than job set to zero. Nothing is computed for it.
+A rejected job (hx_rejected(job.status)) is passed through both ports in
+order with every field other than job set to zero. Nothing is computed for
+it.
 
 Arithmetic
 ----------
@@ -109,14 +132,14 @@ Inputs
 Reciprocal square root
 ~~~~~~~~~~~~~~~~~~~~~~
 
-``rsqrt(d)`` takes an integer 1 ≤ d < 2^31 and returns a mantissa y (U1.20)
+``rsqrt(d)`` takes an integer 1 ≤ d < 2^62 and returns a mantissa y (U1.20)
 and an even shift e with 1/√d ≈ y · 2^−20 · 2^(−e/2).
 
 .. code-block:: text
 
-    b   = floor(log2(d))                      // 0 .. 30
+    b   = floor(log2(d))                      // 0 .. 61
     e   = b − (b mod 2)                       // even
-    mn  = (e <= 22) ? d << (22 − e) : d >> (e − 22)   // U2.22, 2^22 <= mn < 2^24
+    mn  = (e <= 22) ? d << (22 − e) : d >> (e − 22)   // U2.22, 2^22 <= mn < 2^24, truncated
     i   = (mn >> 14) − 256                    // 0 .. 767
     s   = SEED[i]                             // U1.16
     c   = CUBE[i]                             // U1.24
@@ -179,35 +202,123 @@ k = 0 .. n−1:
         rr[k][j] = sat(rnd(A[p][j] · y, sh), 24)        // complex, per part
     for i, j in rem with i <= j:
         A[i][j] = sat(A[i][j] − rnd(conj(rr[k][i]) · rr[k][j], 14), 32)
-    ys[k] = y ; es[k] = e                               // kept for Q
 
-``rr[k][j]`` is indexed by original column. ``A[p][j]`` for j < p is the
+Only perm leaves the engine. ``rr[k][j]`` is indexed by original column. ``A[p][j]`` for j < p is the
 conjugate of the stored ``A[j][p]``, as above. On the diagonal the update is
 ``sat(A[j][j].re − rnd(rr.re² + rr.im², 14), 32)`` and the imaginary part
 stays zero. The saturation keeps the result defined when rounding has made
 the Schur complement indefinite, which takes a full-scale, nearly singular
 channel.
 
-Q1^H
-~~~~
+Givens array
+~~~~~~~~~~~~
 
-Column k of Q1 (antennas a < 8) in 2^−16 units, for k = 0 .. n−1 in order:
+The array works on W[s][c], sixteen row slots s = 0 .. 15 by sixteen
+columns c, each entry complex in 2^−16 units. Columns 0 to 7 are the H
+columns by original stream index, and column 8 + a is the identity column of
+antenna a. With σ from the Gram stage (below), the array starts as:
 
 .. code-block:: text
 
-    acc[a] = h[perm[k]][a] · 2^21 − Σ_{l<k} q[l][a] · rr[l][perm[k]]   // exact, 2^−32
-    v[a]   = sat(rnd(acc[a], 16), 24)
-    q[k][a] = sat(rnd(v[a] · ys[k], 11 + es[k]/2), 18)
+    W[a][c]     = h[c][a] · 2^5        for a < m, c < n
+    W[m + c][c] = (sig, 0)             for c < n
+    W[a][8 + a] = (2^16, 0)            for a < m
+    every other entry zero
 
-The products q · rr are plain complex products (no conjugate).
+The tree over the slots has fifteen nodes. Leaf j (j = 0 .. 7) covers slots
+2j and 2j + 1, node j of level 2 covers 4j to 4j + 3, node j of level 3
+covers 8j to 8j + 7 and the root covers all sixteen. Every node v has a
+lower half L and an upper half R (for a leaf, the slots 2j and 2j + 1).
+first(v) is the lowest slot of v.
 
-1/σ²
-~~~~
+Step k (k = 0 .. n − 1) takes pivot column p = perm[k] and a[s] = W[s][p].
+For every node v:
+
+.. code-block:: text
+
+    N[v] = Σ_{s in v} (a[s].re² + a[s].im²)                 // exact, 2^−32
+    if N[v] > 0:
+        (y[v], e[v]) = rsqrt(N[v]) ; mn[v] = the mn of that rsqrt
+        pn[v] = sat(rnd(sat(rnd(N[v], e[v]/2), 26) · y[v], 20), 24)
+        pm[v] = rnd(mn[v] · y[v], 24)
+    else:
+        pn[v] = 0 ; pm[v] = 0
+
+pn[v] is the norm of the pivot column over v in 2^−16 units, and pm[v] is
+the same norm as a mantissa, √N[v] ≈ pm[v] · 2^(e[v]/2 − 18). For N[v] > 0,
+2^18 ≤ pm[v] ≤ 2^19, and pm[v] = 2^19 for 32 values of mn near 2^24.
+Only the root's pn is used, as the diagonal of R. For every node v above the
+leaves, with children L and R:
+
+.. code-block:: text
+
+    if N[v] > 0:
+        cs[v] = satu(rnd(pm[L] · y[v], 22 + (e[v] − e[L])/2), 17)   // U1.16
+        sn[v] = satu(rnd(pm[R] · y[v], 22 + (e[v] − e[R])/2), 17)
+    else:
+        cs[v] = 2^16 ; sn[v] = 0
+
+A child with N = 0 has pm = 0 and gives a zero coefficient. e[v] is never
+below the e of its children, so the shift is at least 22. The coefficients
+come from the mantissas, not from the rounded norms pn, because a node whose
+pivot entries have almost cancelled has a norm of a few units of 2^−16, and
+a coefficient formed from it would make the rotation far from unitary.
+
+Every column c that is not a pivot of steps 0 .. k (the H columns still to
+come and all eight identity columns) is rotated. With b[s] = W[s][c], each
+part of a complex value on its own:
+
+.. code-block:: text
+
+    P[v]   = Σ_{s in v} conj(a[s]) · b[s]                     // exact, 2^−32
+    acc[v] = (N[v] > 0) ? sat(rnd(sat(rnd(P[v], e[v]/2), 26) · y[v], 20), 24)
+                        : b[first(v)]
+
+    leaf v over slots 2j, 2j + 1:
+        X[v]  = a[2j] · b[2j + 1] − a[2j + 1] · b[2j]         // exact, 2^−32
+        z[v]  = (N[v] > 0) ? sat(rnd(sat(rnd(X[v], e[v]/2), 26) · y[v], 20), 24)
+                           : b[2j + 1]
+    node v above the leaves:
+        z[v]  = sat(rnd(cs[v] · acc[R] − sn[v] · acc[L], 16), 24)
+
+``rnd(x, 0)`` is x. The products with y[v] multiply each part of a complex
+value by y[v]. The outputs of the step are:
+
+.. code-block:: text
+
+    out[0]         = acc[root]
+    out[first(R)]  = z[v]        for every node v
+
+which gives each slot exactly one value (slot 2j + 1 from leaf j, slot 2,
+6, 10, 14 from level 2, slots 4 and 12 from level 3 and slot 8 from the
+root). Row k of the result is then:
+
+.. code-block:: text
+
+    rr[k][p]     = (pn[root], 0)
+    rr[k][c]     = out[0]        for every rotated H column c
+    qq[k][a]     = out[0]        of column 8 + a
+    W[s][c]      = out[s + 1]    for s = 0 .. 14, and W[15][c] = 0, for
+                                 every rotated column c
+
+The pivot column is not rotated. It is finished and never read again.
+
+These are the rotations G = (1/pn)[[conj α, conj β], [−β, α]] of each leaf
+(α and β the pivot entries of its two slots) and
+G = (1/pn[v])[[pn[L], pn[R]], [−pn[R], pn[L]]] of each node above, applied
+from the leaves to the root. The accumulated row of a node is its partial
+inner product divided by its partial norm, which is what the rotations below
+it leave in its first slot. A node whose pivot entries are all zero passes
+its rows through unchanged.
+
+1/σ² and σ
+~~~~~~~~~~
 
 .. code-block:: text
 
     (y, e)     = rsqrt(s2)
     inv_sigma2 = satu(rnd(y · y, 12 + e), 24)          // U14.10
+    sig        = sat(rnd(s2 · y, 13 + e/2), 24)        // σ, 2^−16
 
 Output fields
 ~~~~~~~~~~~~~
@@ -216,10 +327,9 @@ For k < n and k < l < n, with p = perm:
 
 .. code-block:: text
 
-    r.diag[k]              = satu(rnd(rr[k][p[k]], 5), 17)       // Q6.11
+    r.diag[k]              = satu(rnd(rr[k][p[k]].re, 5), 17)    // Q6.11
     r.off[off(k, l)]       = sat(rnd(rr[k][p[l]], 5), 18)        // per part
-    qh[k][a]               = (sat(rnd(q[k][a].re, 2), 16),
-                              sat(rnd(−q[k][a].im, 2), 16))       // conj, Q1.14
+    qh[k][a]               = sat(rnd(qq[k][a], 2), 16)           // per part, Q1.14
     gram.diag[k]           = sat(rnd(g[p[k]][p[k]].re, 6), 32)   // Q15.16
     gram.off[off(k, l)]    = sat(rnd(G(p[k], p[l]), 6), 32)      // per part
 
@@ -231,124 +341,183 @@ saturation is to the positive range of the 18-bit field.
 Timing
 ------
 
-The Gram stage takes one cycle per antenna for all eight antennas, whatever
-m is, and holds its result until the factor stage takes it. It accepts a
-channel only while the factor stage is idle, holds its output, or has reached
-cycle 7 of its last pivot step. A channel therefore never waits in the Gram
-stage for the factor stage, and the latency below holds under back-to-back
-traffic.
+For 8x8 the result must be complete within 160 cycles of the channel
+handshake and a new channel must be accepted every 160 cycles. For four
+streams or fewer a new channel must be accepted every 80 cycles. The unit
+testbench measures both with no backpressure.
 
-The factor stage runs one pivot step every 14 cycles. Every product wider
-than 16x16 is split into four partial products of at most 17x17 bits in one
-stage and summed in the next (hx_qr_mul).
+The Gram stage takes a channel in cycle 0 and offers it to the factor stage
+from cycle 10. The ordering engine chooses pivot k in cycle 2 + 14k after
+the factor stage takes the channel, and the Givens array reads the first
+pivot column in that cycle and hands it to the parameter unit in the next.
 
-========  ==================================================================
-cycle     work
-========  ==================================================================
-0         pairwise and quad minima of the remaining diagonals
-1         final minimum, pivot p, d and the pivot row A[p][·] selected
-2–6       reciprocal square root of d (normalise, seed table, two stages
-          of the mn · CUBE product, Newton subtraction)
-7–8       A[p][j] · y products
-9         rounding shift and saturation, row k of R written
-10        outer products of the diagonal and of off-diagonal entries
-          0 to 13 (hx_off_index order) start
-11        outer products of off-diagonal entries 14 to 27 start on the same
-          multipliers
-12        Schur differences of the diagonal and the first pass, each formed
-          in one sum as (A · 2^14 − t + 2^13 − 1) >> 14, which equals
-          A − rnd(t, 14)
-13        saturation and write of the first pass, differences of the second
-          pass
-0         saturation and write of the second pass (cycle 0 of the next step,
-          which reads only the diagonal)
-========  ==================================================================
+A step of the Givens array counts its cycles t from the cycle the parameter
+unit takes the pivot column a_k. Column j of the step (j = 0, 1, ...) moves
+through the rotation pipeline (hx_qr_grot) as follows:
 
-Column k of Q1 starts on cycle 2 of step k. It forms one term q[l] ·
-rr[l][p] per cycle for seven cycles (terms with l ≥ k are skipped), combines
-its real and imaginary products a cycle later and accumulates it the cycle
-after, then rounds, scales by y and rounds again, and is written on cycle 2
-of the next step, in time for its own term there. The accumulator is held as
-a sum word and a carry word, so each term costs one full-adder level, and
-the two are added once, in front of the rounding. The result is registered
-in the cycle after the last column is written, when the output register is
-empty or being read, and the factor stage takes its next channel from the
-cycle after that.
+=========  ======  ==========================================================
+t          stage   work
+=========  ======  ==========================================================
+3 + j              selected and read from W
+4 + j      M1      partial products of conj(a)·b and of the leaf cross products
+5 + j      M2      exact products
+6 + j              leaf sums P and X
+7 + j              level-2 and level-3 sums
+8 + j              root sum
+9 + j      R1      shift by e[v]/2, with e from the parameter unit at t = 9
+10 + j     R2      rounding and saturation to 26 bits
+11 + j     Y1      partial products with y[v]
+12 + j     Y2      acc and leaf z, rounded and saturated to 24 bits
+13 + j     C1      partial products with cs and sn, which arrive at t = 13
+14 + j     C2      z of the upper nodes, written back to W with out[0] as
+                   the row of R or Q1^H
+=========  ======  ==========================================================
 
-With no backpressure the unit testbench measures, from the cycle of the
-chan_valid_i and chan_ready_o handshake to the first cycle of res_valid_o:
+The next step starts in the cycle after its pivot column is written back,
+straight from the pipeline output, so a step takes 15 cycles when the next
+pivot is column 0. The next pivot goes first whenever the ordering engine
+has chosen it. Otherwise the remaining H columns go first in index order,
+then the identity columns of antennas a < m, and the next pivot is moved
+forward as soon as it is chosen. The ordering engine is only one step ahead
+at the start, so the first two or three steps often take up to six cycles
+more. A column is selected only after its previous write-back, and a step
+with fifteen columns whose first column was the next pivot opens one cycle
+late. The parameters of two steps are kept in two banks by step parity,
+because the last columns of a step are still in R1 to C1 when the
+parameters of the next step arrive.
 
-=======  ==========  ==============  ========================
-streams  latency     interval        requirement
-=======  ==========  ==============  ========================
-1        30          19              interval 80
-2        44          33              interval 80
-3        58          47              interval 80
-4        72          61              interval 80
-5        86          75              interval 160
-6        100         89              interval 160
-7        114         103             interval 160
-8        128         117             latency and interval 160
-=======  ==========  ==============  ========================
+The order enters the order register in the cycle after the ordering engine
+chooses its last pivot, cycle 3 + 14(n − 1) after the factor stage takes
+the channel, and order_valid_o rises in the next cycle. A channel without
+pivot steps (rejected) enters the order register in the cycle the factor
+stage takes it. The result enters the output register in the cycle after
+the last write-back of the last step. The Gram stage takes the next channel once
+the last column of the last step is two stages into the pipeline, so that
+the next channel reaches the factor stage as it becomes free.
 
-That is 16 + 14n cycles of latency and 5 + 14n cycles between channels, for
-every antenna count.
+We ran ``make test-qr QR_SEEDS="1 2 3 4 5 6 7 8 9 10"``. The largest latency
+(channel handshake to the first cycle of res_valid_o), the largest order
+latency (channel handshake to the first cycle of order_valid_o) and the
+largest interval over the ten runs were:
+
+=====  ==============  ============  ===============
+shape  latency/cycles  order/cycles  interval/cycles
+=====  ==============  ============  ===============
+1x1    29              14            19
+1x8    36              14            26
+2x2    45              28            35
+2x8    51              28            41
+3x3    62              42            52
+3x8    67              42            57
+4x4    80              56            70
+4x8    84              56            74
+5x5    99              70            89
+5x8    102             70            92
+6x6    118             84            108
+6x8    119             84            109
+7x7    134             98            124
+7x8    135             98            125
+8x8    152             112           142
+=====  ==============  ============  ===============
 
 Accuracy
 --------
 
 The testbench compares R and Q1^H with a double-precision sorted MMSE QR
 (modified Gram-Schmidt with least-norm pivoting) of the same quantised
-inputs. Two sets of channels are measured, both with n from 1 to 8 and m
-from n to 8 and unit average entry power:
+inputs. Three sets of channels are measured, all with n from 1 to 8 and m
+from n to 8:
 
-* the accuracy set, Rayleigh channels and Kronecker channels with
-  exponential correlation ρ from 0.3 to 0.9 at both ends, with σ²
-  log-uniform in [2^−8, 1], held to the limits below;
+* the accuracy set, Rayleigh channels of unit average entry power and
+  Kronecker channels with exponential correlation ρ from 0.3 to 0.9 at both
+  ends, with σ² log-uniform in [2^−8, 1], held to the limits below;
 * the low-noise set, Rayleigh channels with σ² log-uniform in
-  [2^−14, 2^−8], measured only.
+  [2^−14, 2^−8], measured only;
+* the directed set, the zero-column, minimum-σ², block-zero and
+  dependent-column channels of the testbench (see Verification) whose
+  fixed-point order equals the floating-point order, measured only.
 
-We ran the testbench with seeds 1 to 10 (3,390 channels in the accuracy set
-and 720 in the low-noise set). The largest errors over all ten runs were:
+We ran ``make test-qr QR_SEEDS="1 2 3 4 5 6 7 8 9 10"``, which measured
+3,383 channels in the accuracy set, 720 in the low-noise set and 2,158 in
+the directed set. The largest errors over all ten runs were:
 
-==========================  ============  ============  =====================
-quantity                    accuracy set  low-noise     limit (accuracy set)
-==========================  ============  ============  =====================
-max abs error of R          0.000655      0.000436      2^−9 (4 LSB)
-max abs error of Q1^H       0.000594      0.000674      2^−10 (16 LSB)
-max abs entry of HP − Q1 R  0.000535      0.000558      2^−8
-==========================  ============  ============  =====================
+==========================  ============  ==========  ========  =====================
+quantity                    accuracy set  low-noise   directed  limit (accuracy set)
+==========================  ============  ==========  ========  =====================
+max abs error of R          0.000404      0.000369    0.000752  2^−9 (4 LSB)
+max abs error of Q1^H       0.000208      0.000253    0.000341  2^−10 (16 LSB)
+max abs entry of HP − Q1 R  0.000600      0.000605    0.000566  2^−8
+==========================  ============  ==========  ========  =====================
 
 Output rounding alone gives up to 0.000345 on a complex R entry (half an
 LSB of Q6.11 on each part).
 
-Full-scale, rank-one, zero-column and minimum-σ² channels are checked bit for
-bit only. Their floating-point error was not measured.
+No channel of any of the three sets went over the limits of the accuracy
+set in these runs. This includes the dependent-column channels, in which a
+later pivot column cancels to a residue of a few LSB over some tree nodes.
+
+Full-scale and rank-one channels are checked bit for bit only. Their
+floating-point error was not measured.
 
 Limitations
 -----------
 
 * Synthesis of hx_qr alone at the slow corner (ASAP7 RVT, 2500 ps, the
-  block's port constraints) estimates the clock met with 7 ps of slack, on
-  the Q1 accumulation. It gives 434,799 cells, 51,055 of them registers,
-  and an area of 54,324 µm². The structural check of synthesis (latches,
-  combinational loops, undriven and multiply driven nets) passes. Place and
-  route has not been run.
-* The unit holds 140 two-stage multipliers (72 in the Schur outer products
-  of hx_qr_schur, 17 on the pivot row, 48 in the Q1 columns and three in the
-  reciprocal square roots) and 144 16x16 products in the Gram array.
+  port constraints of the detector) estimates the clock met with 54 ps of
+  slack, on the accumulation of the Gram array. It gives 872,280 cells,
+  105,449 of them registers, and an area of 110,560 µm². The
+  structural check of synthesis (latches, combinational loops, undriven and
+  multiply driven nets) passes on the whole detector. Place and route has
+  not been run.
+* The rotation pipeline holds 202 two-stage multipliers: 128 of 24x24 bits
+  for the exact products, 46 for the products with y and 28 for the
+  products with cs and sn. The parameter unit holds 76 (32 squares, 15
+  reciprocal square roots, 15 norm products and 14 coefficient products).
+  The ordering engine holds 89 (72 in the Schur outer products, 16 on the
+  pivot row and one reciprocal square root), the Gram stage three, and the
+  Gram array 144 16x16 products.
+* W, the parameter banks and the rows of the result are flops, 12,288 bits
+  for W alone.
 
 Verification
 ------------
 
 ``make test-qr`` builds the unit testbench in ``dv/unit/qr`` with Verilator
 and compares every result field bit for bit with the reference model's QR in
-``dv/model``. The testbench's own implementation of this chapter is compared
-with the model on the same channels. The channels are random Rayleigh and
-correlated channels for every n from 1 to 8 and m from n to 8, a zero
-column, σ² at the minimum code and at zero, full-scale and rank-one inputs,
-and rejected jobs in between, with random backpressure on both sides. The
-testbench also checks the ordering against a floating-point sorted
-MMSE QR on channels whose two least residual norms differ by more than 5% at
-every step, measures latency and interval, and resets the unit with channels
-in flight before offering a channel in the first cycle after the reset.
+``dv/model``. The testbench's own implementation of this chapter
+(``qr_ref.cpp``) is compared with the model on the same channels, and any
+difference fails the run. The testbench takes orders with the same random
+backpressure as results, compares the job, perm and gram of every order with
+the model's result bit for bit, and fails when a result is offered before
+its order. The channels are:
+
+* Rayleigh and correlated channels for every n from 1 to 8 and m from n to
+  8, so the slots past m + n are empty whenever m + n < 16;
+* a zero column, σ² at the minimum code and at zero, full-scale and
+  rank-one inputs;
+* block-zero channels, in which every column has an aligned run of 1, 2, 4
+  or 8 antennas zeroed or kept alone, with σ² at the minimum code on half of
+  them, so that a pivot column is zero over whole leaves, level-2 nodes or
+  halves of the tree;
+* dependent-column channels, in which one column is another times 1, j, −1
+  or −j, or a random multiple of it plus noise of 10^−4 to 10^−2 on each
+  part, so that a later pivot column cancels to a few LSB;
+* rejected jobs in between, with random backpressure on both sides.
+
+The testbench also checks the ordering against the floating-point sorted
+MMSE QR on accuracy-set and low-noise channels whose two least residual
+norms differ by more than 5% at every step, holds the accuracy set to the
+limits above, and resets the unit with channels in flight before offering a
+channel in the first cycle after the reset. It measures latency (channel
+handshake to the first cycle of res_valid_o) and interval with no
+backpressure on eight channels of each shape, and fails on an 8x8 latency
+above 160 cycles, an interval above 160 cycles, or an interval above 80
+cycles for n ≤ 4. An assertion failure or a time-out also fails the run.
+
+With seeds 1 to 10, ``make test-qr`` passed every run. It compared 7,310
+results and 7,319 orders with the model and found no mismatch, and the
+testbench's own implementation agreed with the model on every result. The
+order matched floating point on all 3,103 channels checked. More orders than
+results are checked because the reset in mid-traffic drops results whose
+orders were already taken. The latency and interval it
+measured are given under Timing.

@@ -1,5 +1,6 @@
 #include <algorithm>
 #include <cmath>
+#include <complex>
 #include <cstdint>
 #include <cstdio>
 #include <cstdlib>
@@ -26,9 +27,11 @@ enum class Kind {
   kFullScale,
   kRankOne,
   kRejected,
-  kLowNoise
+  kLowNoise,
+  kBlockZero,
+  kDependent
 };
-constexpr int kKinds = 8;
+constexpr int kKinds = 10;
 
 const char* kind_name(Kind kind) {
   switch (kind) {
@@ -40,6 +43,8 @@ const char* kind_name(Kind kind) {
     case Kind::kRankOne: return "rank-one";
     case Kind::kRejected: return "rejected";
     case Kind::kLowNoise: return "low-noise";
+    case Kind::kBlockZero: return "block-zero";
+    case Kind::kDependent: return "dependent";
   }
   return "?";
 }
@@ -50,7 +55,24 @@ struct Item {
   bool float_check = false;  // channel is in the accuracy set
   uint64_t accept_cycle = 0;
   bool seen_valid = false;
+  bool order_seen_valid = false;
 };
+
+// Layout of hx_qr_order_t: gram in the low bits, then perm, then job
+constexpr int kPermBits = hx::kMaxStreams * 3;
+constexpr int kOrderGramLsb = 0;
+constexpr int kOrderPermLsb = kOrderGramLsb + hx::kGramBits;
+constexpr int kOrderJobLsb = kOrderPermLsb + kPermBits;
+constexpr int kOrderBits = kOrderJobLsb + hx::kJobBits;
+
+hx::Words slice(const uint32_t* words, int lsb, int width) {
+  hx::Words out(hx::words_for(width));
+  for (int b = 0; b < width; b += 32) {
+    const int chunk = std::min(32, width - b);
+    hx::set_bits(out.data(), b, chunk, hx::get_bits(words, lsb + b, chunk));
+  }
+  return out;
+}
 
 // accuracy set limits, fixed before the first run
 constexpr double kMaxRError = 1.0 / 512;     // 4 LSB of Q6.11
@@ -170,6 +192,48 @@ class Bench {
         ch.job.sigma2 = static_cast<uint32_t>(std::nearbyint(low * (1 << 18)));
         break;
       }
+      case Kind::kBlockZero:
+        // Aligned runs of antennas are zeroed or kept alone, so that a pivot column is zero over
+        // whole leaves, quads or halves of the Givens tree.
+        rayleigh(1.0);
+        for (int c = 0; c < n; ++c) {
+          const int width = 1 << rng_.range(0, 3);
+          const int start = width * rng_.range(0, hx::kMaxAntennas / width - 1);
+          const bool keep = rng_.chance(0.5);
+          for (int a = 0; a < m; ++a) {
+            const bool inside = a >= start && a < start + width;
+            if (inside != keep) ch.h[c][a] = {};
+          }
+        }
+        if (rng_.chance(0.5)) ch.job.sigma2 = hx::kSigma2Min;
+        break;
+      case Kind::kDependent:
+        // One column is another times 1, j, -1 or -j, or close to a random multiple of it. The H
+        // rows of the later pivot column then cancel to a residue of a few LSB.
+        rayleigh(1.0);
+        if (n >= 2) {
+          const int from = rng_.range(0, n - 1);
+          int to = rng_.range(0, n - 2);
+          if (to >= from) ++to;
+          if (rng_.chance(0.5)) {
+            const int turn = rng_.range(0, 3);
+            for (int a = 0; a < m; ++a) {
+              hx::Cplx value = ch.h[from][a];
+              for (int t = 0; t < turn; ++t) value = {-value.q, value.i};
+              ch.h[to][a] = value;
+            }
+          } else {
+            const std::complex<double> factor = std::polar(0.5 + rng_.uniform(), 6.283185307179586 * rng_.uniform());
+            const double spread = std::pow(10.0, -4.0 + 2.0 * rng_.uniform());
+            for (int a = 0; a < m; ++a) {
+              const std::complex<double> base(ch.h[from][a].i / 2048.0, ch.h[from][a].q / 2048.0);
+              const std::complex<double> value =
+                  factor * base + spread * std::sqrt(0.5) * std::complex<double>(rng_.normal(), rng_.normal());
+              ch.h[to][a] = {to_code(value.real()), to_code(value.imag())};
+            }
+          }
+        }
+        break;
       case Kind::kRejected:
         ch.job.status = static_cast<uint8_t>(rng_.range(hx::kStDisabled, hx::kStShort));
         ch.job.holds_ref = false;
@@ -182,7 +246,8 @@ class Bench {
     Item item;
     item.channel = make_channel(kind, n, m);
     item.kind = kind;
-    item.float_check = kind == Kind::kRayleigh || kind == Kind::kCorrelated || kind == Kind::kLowNoise;
+    item.float_check = kind == Kind::kRayleigh || kind == Kind::kCorrelated || kind == Kind::kLowNoise ||
+                       measured_only(kind);
     to_send_.push_back(item);
   }
 
@@ -191,11 +256,13 @@ class Bench {
     top_->rst_ni = 0;
     top_->chan_valid_i = 1;
     top_->res_ready_i = 0;
+    top_->order_ready_i = 0;
     for (int i = 0; i < cycles; ++i) {
       top_->clk = 0;
       top_->eval();
       if (top_->chan_ready_o) fail("chan_ready_o high during reset");
       if (top_->res_valid_o) fail("res_valid_o high during reset");
+      if (top_->order_valid_o) fail("order_valid_o high during reset");
       top_->clk = 1;
       top_->eval();
       ++cycle_;
@@ -206,6 +273,9 @@ class Bench {
     top_->eval();
     top_->chan_valid_i = 0;
     in_flight_.clear();
+    order_wait_.clear();
+    results_seen_ = 0;
+    orders_taken_ = 0;
     offering_ = false;
     progress_cycle_ = cycle_;
   }
@@ -219,8 +289,27 @@ class Bench {
     }
     top_->chan_valid_i = offering_;
     top_->res_ready_i = flow_rng_.chance(ready_chance);
+    top_->order_ready_i = flow_rng_.chance(ready_chance);
     top_->clk = 0;
     top_->eval();
+
+    // A channel's order must be offered in an earlier cycle than its result.
+    const uint64_t offered = orders_taken_ + (!order_wait_.empty() && order_wait_.front().order_seen_valid ? 1 : 0);
+    if (top_->res_valid_o && results_seen_ >= offered) fail("result offered before its order");
+    if (top_->order_valid_o && !order_wait_.empty() && !order_wait_.front().order_seen_valid) {
+      Item& head = order_wait_.front();
+      head.order_seen_valid = true;
+      order_latencies_.push_back(cycle_ - head.accept_cycle);
+    }
+    if (top_->order_valid_o && order_wait_.empty()) fail("order with no channel in flight");
+    const bool order_fire = top_->order_valid_o && top_->order_ready_i;
+    if (order_fire) {
+      std::vector<uint32_t> words(hx::words_for(kOrderBits));
+      for (size_t w = 0; w < words.size(); ++w) words[w] = top_->order_o[w];
+      check_order(order_wait_.front(), words.data());
+      order_wait_.pop_front();
+      ++orders_taken_;
+    }
 
     // sample
     if (top_->res_valid_o && !in_flight_.empty() && !in_flight_.front().seen_valid) {
@@ -231,6 +320,7 @@ class Bench {
     if (top_->res_valid_o && in_flight_.empty()) fail("result with no channel in flight");
     const bool res_fire = top_->res_valid_o && top_->res_ready_i;
     if (res_fire) {
+      ++results_seen_;
       std::vector<uint32_t> words(hx::words_for(hx::kQrResBits));
       for (size_t w = 0; w < words.size(); ++w) words[w] = top_->res_o[w];
       hx::QrRes got;
@@ -245,6 +335,7 @@ class Bench {
       if (last_accept_ != 0) intervals_.push_back(cycle_ - last_accept_);
       last_accept_ = cycle_;
       in_flight_.push_back(item);
+      order_wait_.push_back(item);
       offering_ = false;
     }
 
@@ -252,23 +343,30 @@ class Bench {
     top_->eval();
     ++cycle_;
     if (context_->gotError()) fail("assertion failed");
-    if (res_fire || in_flight_.empty()) progress_cycle_ = cycle_;
+    if (res_fire || order_fire || (in_flight_.empty() && order_wait_.empty())) progress_cycle_ = cycle_;
     if (cycle_ - progress_cycle_ > kTimeOut) fail("time-out waiting for a result");
   }
 
   void run(double valid_chance, double ready_chance) {
-    while (!to_send_.empty() || !in_flight_.empty() || offering_) step(valid_chance, ready_chance);
+    while (!to_send_.empty() || !in_flight_.empty() || !order_wait_.empty() || offering_) {
+      step(valid_chance, ready_chance);
+    }
   }
 
   // MEASUREMENT
   void start_measure() {
     latencies_.clear();
+    order_latencies_.clear();
     intervals_.clear();
     last_accept_ = 0;
   }
 
   uint64_t max_latency() const {
     return latencies_.empty() ? 0 : *std::max_element(latencies_.begin(), latencies_.end());
+  }
+
+  uint64_t max_order_latency() const {
+    return order_latencies_.empty() ? 0 : *std::max_element(order_latencies_.begin(), order_latencies_.end());
   }
 
   uint64_t max_interval() const {
@@ -278,6 +376,12 @@ class Bench {
   void record_latency(const Item& item) { latencies_.push_back(cycle_ - item.accept_cycle); }
 
   // CHECKS
+  // Directed channels whose floating-point error is reported but held to no limit
+  static bool measured_only(Kind kind) {
+    return kind == Kind::kZeroColumn || kind == Kind::kMinSigma || kind == Kind::kBlockZero ||
+           kind == Kind::kDependent;
+  }
+
   // The reference model's QR is the expected value. The bench's own implementation of the
   // same chapter is checked beside it, so that a disagreement between the two is seen.
   void check(const Item& item, const hx::QrRes& got) {
@@ -297,6 +401,35 @@ class Bench {
     }
     if (item.float_check && !hx::rejected(item.channel.job.status)) check_float(item, got);
     ++kind_count_[static_cast<int>(item.kind)];
+  }
+
+  // The order port carries the job, perm and Gram fields of the model's result.
+  void check_order(const Item& item, const uint32_t* words) {
+    const hx::QrRes want = hx::qr(item.channel);
+    hx::Job job;
+    hx::Gram gram;
+    hx::Perm perm{};
+    const hx::Words job_words = slice(words, kOrderJobLsb, hx::kJobBits);
+    hx::unpack(job_words.data(), job);
+    const hx::Words gram_words = slice(words, kOrderGramLsb, hx::kGramBits);
+    hx::unpack(gram_words.data(), gram);
+    for (int k = 0; k < hx::kMaxStreams; ++k) perm[k] = static_cast<uint8_t>(hx::get_bits(words, kOrderPermLsb + 3 * k, 3));
+    ++orders_checked_;
+    if (job == want.job && perm == want.perm && gram == want.gram) return;
+    ++order_mismatches_;
+    if (order_mismatches_ > 5) return;
+    std::printf("ORDER PORT MISMATCH tag %u kind %s n %d m %d\n", item.channel.job.tag, kind_name(item.kind),
+                item.channel.job.cfg.streams, item.channel.job.cfg.antennas);
+    if (!(job == want.job)) std::printf("  job differs\n");
+    for (int k = 0; k < hx::kMaxStreams; ++k) {
+      if (perm[k] != want.perm[k]) std::printf("  perm[%d] got %u want %u\n", k, perm[k], want.perm[k]);
+      if (gram.diag[k] != want.gram.diag[k]) {
+        std::printf("  gram.diag[%d] got %d want %d\n", k, gram.diag[k], want.gram.diag[k]);
+      }
+    }
+    for (int x = 0; x < hx::kOffDiag; ++x) {
+      if (!(gram.off[x] == want.gram.off[x])) std::printf("  gram.off[%d] differs\n", x);
+    }
   }
 
   void report_diff(const Item& item, const hx::QrRes& got, const hx::QrRes& want) {
@@ -330,7 +463,8 @@ class Bench {
     const qr_ref::FloatQr ref = qr_ref::reference(item.channel);
     const int n = ref.n;
     const int m = ref.m;
-    if (ref.min_gap > kNearTie) {
+    const bool directed = measured_only(item.kind);
+    if (!directed && ref.min_gap > kNearTie) {
       ++order_checked_;
       for (int k = 0; k < n; ++k) {
         if (got.perm[k] != ref.perm[k]) {
@@ -341,27 +475,27 @@ class Bench {
         }
       }
     } else {
-      ++near_ties_;
+      if (!directed) ++near_ties_;
       for (int k = 0; k < n; ++k) {
         if (got.perm[k] != ref.perm[k]) return;
       }
     }
 
-    // R and Q1^H against floating point; low-noise channels are measured but not held to a limit
-    Errors& errors = item.kind == Kind::kLowNoise ? low_noise_ : accuracy_;
+    // R and Q1^H against floating point; low-noise and directed channels are measured but not held
+    // to a limit
+    Errors channel;
     std::complex<double> r[hx::kMaxStreams][hx::kMaxStreams] = {};
     for (int k = 0; k < n; ++k) {
       r[k][k] = got.r.diag[k] / 2048.0;
-      const double err = std::abs(r[k][k] - ref.r[k][ref.perm[k]]);
-      errors.r = std::max(errors.r, err);
+      channel.r = std::max(channel.r, std::abs(r[k][k] - ref.r[k][ref.perm[k]]));
       for (int l = k + 1; l < n; ++l) {
         const hx::Cplx v = got.r.off[hx::off_index(k, l)];
         r[k][l] = std::complex<double>(v.i, v.q) / 2048.0;
-        errors.r = std::max(errors.r, std::abs(r[k][l] - ref.r[k][ref.perm[l]]));
+        channel.r = std::max(channel.r, std::abs(r[k][l] - ref.r[k][ref.perm[l]]));
       }
       for (int a = 0; a < m; ++a) {
         const std::complex<double> q(got.qh[k][a].i / 16384.0, got.qh[k][a].q / 16384.0);
-        errors.q = std::max(errors.q, std::abs(q - ref.qh[k][a]));
+        channel.q = std::max(channel.q, std::abs(q - ref.qh[k][a]));
       }
     }
     // H P - Q1 R
@@ -373,15 +507,29 @@ class Bench {
           sum += q1 * r[k][l];
         }
         const hx::Cplx h = item.channel.h[got.perm[l]][a];
-        errors.rec = std::max(errors.rec, std::abs(sum - std::complex<double>(h.i, h.q) / 2048.0));
+        channel.rec = std::max(channel.rec, std::abs(sum - std::complex<double>(h.i, h.q) / 2048.0));
       }
     }
+
+    Errors& errors = directed ? directed_ : (item.kind == Kind::kLowNoise ? low_noise_ : accuracy_);
+    errors.r = std::max(errors.r, channel.r);
+    errors.q = std::max(errors.q, channel.q);
+    errors.rec = std::max(errors.rec, channel.rec);
     ++errors.channels;
+    const bool over = channel.r > kMaxRError || channel.q > kMaxQError || channel.rec > kMaxRecError;
+    if (directed && over && directed_over_++ < 5) {
+      std::printf("qr: tag %u kind %s n %d m %d sigma2 %u over the accuracy-set limits (measured only): "
+                  "|R error| %.3g, |Q1^H error| %.3g, |HP - Q1 R| %.3g\n",
+                  item.channel.job.tag, kind_name(item.kind), n, m, item.channel.job.sigma2, channel.r, channel.q,
+                  channel.rec);
+    }
   }
 
   bool summary() const {
     std::printf("qr: %llu results checked bit for bit against the model, %llu mismatches\n",
                 (unsigned long long)checked_, (unsigned long long)mismatches_);
+    std::printf("qr: %llu orders checked bit for bit against the model, %llu mismatches\n",
+                (unsigned long long)orders_checked_, (unsigned long long)order_mismatches_);
     std::printf("qr: the bench's own reference differs from the model on %llu channels\n",
                 (unsigned long long)own_mismatches_);
     for (int k = 0; k < kKinds; ++k) {
@@ -397,7 +545,13 @@ class Bench {
     std::printf("qr: low-noise set of %llu channels (measured only): max |R error| %.3g, max |Q1^H error| %.3g, "
                 "max |HP - Q1 R| %.3g\n",
                 (unsigned long long)low_noise_.channels, low_noise_.r, low_noise_.q, low_noise_.rec);
-    bool ok = mismatches_ == 0 && own_mismatches_ == 0 && order_errors_ == 0 && accuracy_.channels > 0;
+    std::printf("qr: directed set of %llu channels in floating-point order (measured only): max |R error| %.3g, "
+                "max |Q1^H error| %.3g, max |HP - Q1 R| %.3g\n",
+                (unsigned long long)directed_.channels, directed_.r, directed_.q, directed_.rec);
+    std::printf("qr: %llu directed channels over the accuracy-set limits (measured only)\n",
+                (unsigned long long)directed_over_);
+    bool ok = mismatches_ == 0 && own_mismatches_ == 0 && order_errors_ == 0 && accuracy_.channels > 0 &&
+              order_mismatches_ == 0 && orders_checked_ >= checked_;
     ok = ok && accuracy_.r <= kMaxRError && accuracy_.q <= kMaxQError && accuracy_.rec <= kMaxRecError;
     return ok;
   }
@@ -447,6 +601,12 @@ class Bench {
   std::unique_ptr<Vhx_qr> top_;
   std::deque<Item> to_send_;
   std::deque<Item> in_flight_;
+  std::deque<Item> order_wait_;  // channels whose order has not been taken
+  uint64_t results_seen_ = 0;
+  uint64_t orders_taken_ = 0;
+  std::vector<uint64_t> order_latencies_;
+  uint64_t orders_checked_ = 0;
+  uint64_t order_mismatches_ = 0;
   bool offering_ = false;
   uint64_t cycle_ = 0;
   uint64_t progress_cycle_ = 0;
@@ -463,6 +623,8 @@ class Bench {
   uint64_t kind_count_[kKinds] = {};
   Errors accuracy_;
   Errors low_noise_;
+  Errors directed_;
+  uint64_t directed_over_ = 0;
 };
 
 }  // namespace
@@ -485,20 +647,23 @@ int main(int argc, char** argv) {
       for (int j = 0; j < 8; ++j) bench.queue(Kind::kRayleigh, n, m);
       bench.run(1.0, 1.0);
       const uint64_t latency = bench.max_latency();
+      const uint64_t order_latency = bench.max_order_latency();
       const uint64_t interval = bench.max_interval();
       const bool at_8x8 = n == 8;
       const bool small = n <= 4;
       const uint64_t limit = at_8x8 ? 160 : (small ? 80 : 160);
       const bool pass = interval <= limit && (!at_8x8 || latency <= 160);
-      std::printf("qr: %dx%d latency %llu cycles, interval %llu cycles (limit %llu%s) %s\n", n, m,
-                  (unsigned long long)latency, (unsigned long long)interval, (unsigned long long)limit,
+      std::printf("qr: %dx%d latency %llu cycles, order %llu cycles, interval %llu cycles (limit %llu%s) %s\n",
+                  n, m, (unsigned long long)latency, (unsigned long long)order_latency, (unsigned long long)interval,
+                  (unsigned long long)limit,
                   at_8x8 ? ", latency limit 160" : "", pass ? "ok" : "FAIL");
       ok = ok && pass;
     }
   }
 
   // RANDOM TRAFFIC WITH BACKPRESSURE
-  const Kind stress[] = {Kind::kZeroColumn, Kind::kMinSigma, Kind::kFullScale, Kind::kRankOne};
+  const Kind stress[] = {Kind::kZeroColumn, Kind::kMinSigma,  Kind::kFullScale, Kind::kRankOne,
+                         Kind::kBlockZero,  Kind::kBlockZero, Kind::kDependent, Kind::kDependent};
   for (int n = 1; n <= hx::kMaxStreams; ++n) {
     for (int m = n; m <= hx::kMaxAntennas; ++m) {
       for (int j = 0; j < 6; ++j) {
