@@ -37,17 +37,26 @@ main() {
   done
 
   rm -rf "$out"
-  mkdir -p "$out/synth" "$out/eq/in"
-  echo "pnr: $unit synthesis"
+  mkdir -p "$out/synth" "$out/eq/in" "$out/src"
+
+  # SOURCES
+  # Synthesis and the equivalence reference read one copy of rtl/, taken here, so that
+  # both see the same sources while the working tree moves on.
+  cp -r rtl "$out/src/rtl"
+  source_state=$(git rev-parse --short HEAD)
+  if [[ -n $(git status --porcelain -- rtl) ]]; then
+    source_state+="+changes"
+  fi
+  echo "pnr: $unit synthesis of rtl/ at $source_state"
 
   # SYNTHESIS
   status=0
-  "$gatesyn" --run-record "$out/synth/$unit.run.json" --top "$unit" "${lib_flags[@]}" \
-    --sdc pnr/hx_unit.sdc --same-polarity --threads "$cores" \
+  (cd "$out/src" && "$gatesyn" --run-record "$out/synth/$unit.run.json" --top "$unit" "${lib_flags[@]}" \
+    --sdc "$repo/pnr/hx_unit.sdc" --same-polarity --threads "$cores" \
     --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' --dont-use 'SDF*' ${PNR_SYNTH_FLAGS:-} \
     --stages "$out/eq/in/stages" --stat "$out/synth/$unit.stat.txt" -o "$out/synth/$unit.v" \
     -D HX_ASAP7_MACROS -D HX_ASAP7_CELLS -f rtl/hx_detector.f \
-    > "$out/synth/$unit.log" 2>&1 || status=$?
+    > "$out/synth/$unit.log" 2>&1) || status=$?
   "$python" tools/check_record.py "$out/synth/$unit.run.json" "$status"
   if grep -q "SDC-002" "$out/synth/$unit.log"; then
     grep "SDC-002" "$out/synth/$unit.log"
@@ -56,7 +65,7 @@ main() {
   fi
   cells=$(awk '/ cells$/ {print $1; exit}' "$out/synth/$unit.stat.txt")
   if [[ $stop == synth ]]; then
-    echo "$unit cells=$cells synthesis_only" | tee "$out/summary.txt"
+    echo "$unit rtl=$source_state cells=$cells synthesis_only" | tee "$out/summary.txt"
     exit 0
   fi
 
@@ -90,9 +99,9 @@ main() {
   ref_flags=()
   for file in "${lib_flags[@]}"; do ref_flags+=("$file"); done
   for macro in $macros; do ref_flags+=(--blackbox "$macro"); done
-  "$gatesyn" ref --top "$unit" "${ref_flags[@]}" -o "$out/eq/in/ref.v" \
+  (cd "$out/src" && "$gatesyn" ref --top "$unit" "${ref_flags[@]}" -o "$out/eq/in/ref.v" \
     --findings "$out/eq/in/ref.findings" \
-    -D HX_ASAP7_MACROS -D HX_ASAP7_CELLS -f rtl/hx_detector.f > "$out/eq/ref.log" 2>&1
+    -D HX_ASAP7_MACROS -D HX_ASAP7_CELLS -f rtl/hx_detector.f > "$out/eq/ref.log" 2>&1)
   cp "$results/6_final.v" "$out/eq/in/routed.v"
   {
     echo "input_paths:"
@@ -129,7 +138,7 @@ main() {
   tail -n 5 "$out/eq/run.log"
 
   # SUMMARY
-  line="$unit cells=$cells routed_insts=${figure[instances]} unrouted=${figure[unrouted_nets]} drc=$drc"
+  line="$unit rtl=$source_state cells=$cells routed_insts=${figure[instances]} unrouted=${figure[unrouted_nets]} drc=$drc"
   line+=" setup_WC=${figure[setup_slack_WC]} hold_WC=${figure[hold_slack_WC]}"
   line+=" setup_BC=${figure[setup_slack_BC]} hold_BC=${figure[hold_slack_BC]} equivalence=$equal"
   echo "$line" | tee "$out/summary.txt"
