@@ -395,7 +395,7 @@ id    file                    fault                                 outcome
 23    hx_qr_factor.sv         reset value of cycle_q to ones        proved on ``hx_qr_factor``
 24    hx_qr_factor.sv         reset value of diff_im_q to ones      open
 27    hx_ctx.sv               reset value of read_macro_q           waived
-30    hx_qr_factor.sv         cleared row of rr_im_q to ones        open
+30    hx_qr_factor.sv         cleared row of rr_im_q to ones        line gone after the Givens merge
 34    hx_llr.sv               reset value of has1_q to ones         proved on ``hx_llr``
 ====  ======================  ====================================  ==================================================
 
@@ -407,6 +407,13 @@ sources to the end of SymbiYosys, was 9 s for mutant 6, 48 s for mutant 34,
 for mutants 1 and 16 on ``hx_qr``. Every proof uses an induction depth of one.
 Most of the time on the QR unit goes to the Yosys front end and the merge of
 the two copies.
+
+After the Givens array was merged into the QR unit, the six proofs were run
+again on the new sources, all at once, and all passed. ``hx_qr`` now holds
+about 118,000 register bits, and mutants 1 and 16 took 4.1 and 7.2 minutes of
+wall time, mutants 4 and 23 took 1.8 and 2.4 minutes, mutant 34 took 2.0
+minutes and mutant 6 took 29 s. The merge removed the line of row 30 from
+``hx_qr_factor.sv``.
 
 The new ``test-cond`` case "words in unused lanes" fills the Gram entries of
 the lanes past the stream count with large positive words, which the
@@ -456,20 +463,21 @@ survivor. The open rows:
   last used ``ey_o`` is not negative as long as the seed table keeps every
   pivot's reciprocal root above 2^10 (in U1.17). Proving the second bound
   needs the table and the whole solve in the invariant, and was not done.
-- Mutant 24. The diagonal imaginary entries of A differ, so the pivot's lane
-  of the imaginary row multiplier differs, and that lane is never rounded
-  into R because the pivot's column takes zero. ``dv/mutants/equiv/row24.sv``
-  tracks the lane with ghost registers. Its ``step`` passes, but plain
-  induction of the lane assertions compares the two copies' multipliers on
-  equal operands and did not finish within seven minutes. Split by the pivot
-  in the first cycle (``// induction-case:``), so that the equal lanes are
-  fixed, the induction passed for pivots 1 to 7 in about a minute each, and
-  pivot 0 did not finish within nine minutes.
-- Mutant 30. The entry of each R row at its own pivot column differs, and
-  neither the Q columns nor the result read it, because the pivots of a job
-  are distinct. The proof needs the distinct pivots as an invariant of the
-  pivot search, and the Q-column multipliers would be compared on equal
-  operands as in row 24. It was not done.
+- Mutant 24. Before the Givens merge, the diagonal imaginary entries of A
+  differed, so the pivot's lane of the imaginary row multiplier differed, and
+  that lane was never rounded into R because the pivot's column takes zero.
+  ``dv/mutants/equiv/row24.sv`` tracks the lane with ghost registers. Its
+  ``step`` passed, but plain induction of the lane assertions compared the
+  two copies' multipliers on equal operands and did not finish within seven
+  minutes. Split by the pivot in the first cycle (``// induction-case:``), so
+  that the equal lanes are fixed, the induction passed for pivots 1 to 7 in
+  about a minute each, and pivot 0 did not finish within nine minutes. The
+  row's file was not rerun on the new sources.
+- Mutant 30. Before the Givens merge, the entry of each R row at its own
+  pivot column differed, and neither the Q columns nor the result read it,
+  because the pivots of a job are distinct. The proof needed the distinct
+  pivots as an invariant of the pivot search, and was not done. The merge
+  removed the line.
 
 Earlier attempts ran a plain miter of each whole unit (bounded smtbmc to depth
 9 on ``hx_cond_power``, and ``abc pdr``) and eqy on ``hx_qr_factor`` and

@@ -123,7 +123,7 @@ fi
   printf '\n[files]\n'
   for part in "${parts[@]}"; do printf '%s\n' "${work}/${part}.il"; done
 } >"${work}/equiv.sby"
-(cd "${work}" && timeout "${EQUIV_TIMEOUT:-300}" sby -f equiv.sby >sby.log 2>&1) || true
+(cd "${work}" && timeout "${EQUIV_TIMEOUT:-900}" sby -f equiv.sby >sby.log 2>&1) || true
 passed=1
 tasks=(inv cover "${checks[@]}")
 for ((value = 0; value < cases; value++)); do tasks+=("ind${value}"); done
