@@ -5,10 +5,10 @@ The detector synthesizes to about 2.57 million cells (``make synth``), far
 past the 40,000 cells that the layout flow takes whole, so we take it through
 layout unit by unit. Every unit is synthesized alone and placed and routed on
 ASAP7 under the stock OpenROAD-flow-scripts from one config
-(``pnr/config.mk``) and one SDC (``pnr/hx_unit.sdc``). The small units are laid
-out whole. The large units have no parameter that shrinks them, so they are
-synthesized for their cell counts and not laid out. Which tool runs each step
-is in ``tools/README.rst``.
+(``pnr/config.mk``) and one SDC (``pnr/hx_unit.sdc``). Every unit is laid out
+whole at its full size, because none has a parameter that shrinks it. The
+level engine (``hx_lvl``) is laid out once, and ``hx_tree`` holds sixteen of
+them. Which tool runs each step is in ``tools/README.rst``.
 
 Place and route
 ---------------
@@ -24,8 +24,8 @@ passes. ``make pnr-UNIT`` runs one unit.
 Constraints
 ~~~~~~~~~~~
 
-Every unit gets the same constraints as the top level (``syn/hx_detector.sdc``),
-applied at its own ports. Time is in ps.
+Every unit gets the constraints of the top level (``syn/hx_detector.sdc``) at
+its own ports. Time is in ps.
 
 =====================  =========  ==================================================
 constraint             value      applies to
@@ -60,105 +60,145 @@ Flow settings
   clock tree, so nearly every input path needs hold buffers, and the flow's
   own pass stops at its buffer limit on the units with many inputs.
 - ``hx_kctl`` is synthesized for speed (``--goal speed --effort 3``).
+- ``hx_qr`` is placed at 30% core utilization and a placement density of
+  0.50.
 
 Results
 ~~~~~~~
 
-Measured by ``make pnr`` (the row's unit by ``make pnr-UNIT``). Cells are
-after synthesis, instances after layout (buffers, clock tree, tap and fill
-cells included). Slack is the worst over all path groups, asynchronous
-recovery and removal included.
+Each row was measured by ``make pnr-UNIT`` for its unit, and ``make pnr`` runs
+them all. Cells are after synthesis, instances after layout (buffers, clock
+tree, tap and fill cells included). Slack is in ps, the worst over all path
+groups, asynchronous recovery and removal included.
 
-========  ======  =========  =======  =====  ========  =======  ========  =======  ===========
-unit      cells   instances  routed   DRC    setup WC  hold WC  setup BC  hold BC  equivalence
-========  ======  =========  =======  =====  ========  =======  ========  =======  ===========
-hx_kctl   776     4,884      all      0      -62.6     52.7     141.5     7.0      pass
-hx_regs   2,937   9,654      all      0      78.1      71.3     272.9     19.6     pass
-hx_cfg    5,018   18,942     all      0      49.4      82.6     247.8     15.8     pass
-hx_out    10,385  34,341     all      0      53.0      82.6     261.4     19.2     pass
-hx_ctx    5,672   74,565     all      0      187.2     36.7     321.1     17.0     pass
-hx_front  45,430  169,577    all      0      47.6      56.1     252.2     17.3     pass
-========  ======  =========  =======  =====  ========  =======  ========  =======  ===========
+========  =======  =========  ======  ===  ========  =======  ========  =======  ===========
+unit      cells    instances  routed  DRC  setup WC  hold WC  setup BC  hold BC  equivalence
+========  =======  =========  ======  ===  ========  =======  ========  =======  ===========
+hx_kctl   776      4,884      all     0    -62.6     52.7     141.5     7.0      pass
+hx_regs   2,937    9,654      all     0    78.1      71.3     272.9     19.6     pass
+hx_cfg    5,018    18,942     all     0    49.4      82.6     247.8     15.8     pass
+hx_out    10,385   34,341     all     0    53.0      82.6     261.4     19.2     pass
+hx_ctx    5,672    74,565     all     0    187.2     36.7     321.1     17.0     pass
+hx_front  45,430   169,577    all     0    47.6      56.1     252.2     17.3     pass
+hx_rot    82,663   258,722    all     0    8.8       84.4     256.4     18.0     pass
+hx_llr    82,432   219,712    all     0    113.4     90.1     290.9     14.8     pass
+hx_lvl    172,185  532,942    all     0    6.3       74.3     265.0     15.6     pass
+hx_cond   216,031  584,170    all     0    81.9      79.1     854.8     14.2     no answer
+hx_qr     435,005  1,431,270  all     0    -5.8      72.9     824.0     11.8     refused
+========  =======  =========  ======  ===  ========  =======  ========  =======  ===========
 
 ``hx_ctx`` holds four fakeram7_256x256 macros and ``hx_front`` two. The
 equivalence check compares them at their pins.
 
-Five of the six units pass. ``hx_kctl`` misses setup at the slow corner by
-62.6 ps on its paths from ``win_ped_i`` to ``kout_o`` and ``decision_k_o``.
-The path compares the PED with the two registered γ bounds, picks K and
-drives it out without a register, and at the unit's ports it gets the 450 ps
-of a path from input to output. In the detector the same path runs from
-registers of ``hx_lvl`` through ``hx_kctl`` back into ``hx_lvl``, which this
-layout does not model.
+The RTL changed while these runs were made. The rows of ``hx_kctl`` and
+``hx_llr`` were measured on commit 1cd3617. The rows of ``hx_regs``,
+``hx_cfg``, ``hx_out``, ``hx_ctx``, ``hx_front``, ``hx_rot`` and ``hx_lvl``
+were measured on earlier commits, and the files these units are built from
+are the same at 1cd3617 but for a type added to ``hx_pkg`` that they do not
+use. The rows of ``hx_cond`` and ``hx_qr`` were measured on sources that
+have changed since (commit 8dd58f3 and later rework ``hx_cond`` and the QR
+unit), so they describe an earlier design and must be run again. The
+equivalence check of ``hx_qr`` was refused (exit 3) because the sources
+changed between its synthesis and its reference, which then had a port
+(``order_valid_o``) that the netlist lacked. ``pnr_unit.sh`` now copies the
+sources once at the start of a unit and writes their commit into the
+unit's summary.
+
+Eight of the eleven units pass. The three that miss are listed below with
+their best figures.
+
+- ``hx_kctl`` misses setup at the slow corner by 62.6 ps on its paths from
+  ``win_ped_i`` to ``kout_o`` and ``decision_k_o``. The path compares the PED
+  with the two registered γ bounds, picks K and drives it out without a
+  register, and at the unit's ports it gets the 450 ps of a path from input
+  to output. In the detector the path runs from registers of ``hx_lvl``
+  through ``hx_kctl`` back into ``hx_lvl``, and the ``hx_lvl`` layout, which
+  holds it, meets setup with 6.3 ps to spare.
+- ``hx_qr`` misses setup at the slow corner by 5.8 ps, from ``chan_valid_i``
+  to the enables of the channel register ``u_gram.h_q``, which loads all of
+  H at once. The input arrives at 1,000 ps and fans out to every bit of the
+  register. ``chan_i`` to the same register misses by 2.4 ps.
+- ``hx_cond`` meets every timing and layout check, but its equivalence check
+  ended without an answer within its 1,800 s budget (exit 2).
+  A second check of the same files, with the reset named (``rst_ni`` low
+  for two cycles) and a budget of 1,500 s, was run by hand and also ended
+  without an answer.
 
 First attempt
 ~~~~~~~~~~~~~
 
-The first run used the same constraints with the flow's own hold repair
-alone, no hold margin and the default synthesis of ``hx_kctl``. The units
-below missed and were run once more with the settings above, which change no
-RTL and no constraint. The others passed in both runs.
+The first run of the first six units used the same constraints with the
+flow's own hold repair alone, no hold margin and the default synthesis of
+``hx_kctl``, and the first run of ``hx_qr`` used the default core size. The
+units below missed and were run once more with the settings above, which
+change no RTL and no constraint. ``hx_cfg`` and ``hx_ctx`` passed in both
+runs, and ``hx_rot``, ``hx_llr``, ``hx_lvl`` and ``hx_cond`` were run once,
+with the settings above.
 
 ========  ========  =======  ========  =======  ===========================================
-unit      setup WC  hold WC  setup BC  hold BC  cause
+unit      setup WC  hold WC  setup BC  hold BC  worst path
 ========  ========  =======  ========  =======  ===========================================
-hx_kctl   -151.2    24.8     134.1     8.1      path from ``kin_i`` to ``kout_o``
-hx_regs   111.0     46.9     291.1     -0.4     removal check from ``rst_ni``
-hx_out    244.7     -97.9    350.8     -60.9    hold repair stopped at its buffer limit
-hx_front  11.8      -49.5    244.9     -55.8    hold repair stopped at its buffer limit
+hx_kctl   -151.2    24.8     134.1     8.1      ``kin_i`` to ``kout_o``
+hx_regs   111.0     46.9     291.1     -0.4     ``nodes_q`` to ``nodes_hi_q`` (hold)
+hx_out    244.7     -97.9    350.8     -60.9    ``llr_i`` to the vector FIFO (hold), with
+                                                the flow's hold repair stopped at its
+                                                buffer limit
+hx_front  11.8      -49.5    244.9     -55.8    ``s_axis_tdata`` to ``bank_h_q`` (hold)
 ========  ========  =======  ========  =======  ===========================================
 
-Units not laid out
-~~~~~~~~~~~~~~~~~~
+The first run of ``hx_qr`` stopped in global routing, congested with a total
+overflow of 69,730 tracks. After its clock tree the worst setup slack was 7.0 ps
+and the worst hold slack 2.0 ps.
 
-These units have no parameter that reduces their size, so ``make pnr-cells``
-synthesizes each one alone for its cell count and nothing more. The level
-engine count is that of one engine; ``hx_tree`` holds sixteen.
+Not laid out
+~~~~~~~~~~~~
 
-========  ========
-unit      cells
-========  ========
-hx_lvl    172,185
-hx_llr    86,101
-hx_rot    82,663
-hx_cond   216,031
-hx_qr     435,005
-========  ========
+``hx_tree`` (sixteen ``hx_lvl`` engines) and ``hx_detector`` (2,569,793 cells
+by ``make synth``) are not laid out. Their timing is the synthesis estimate
+of ``make synth``.
 
 Gate-level simulation
 ---------------------
 
-``make pnr-gls`` synthesizes ``hx_regs`` as ``make pnr`` does and runs the
-netlist in the simulator with the kit's RVT cell models
+Both runs use the simulator in four-state mode with the kit's RVT cell models
 (``$FLOW_HOME/platforms/asap7/verilog/stdcell``, ``empty.v`` for the physical
-cells) and ``-nospecify``, four-state, seed 1. The testbench
-``pnr/gls/tb_regs_gate.sv``:
+cells) and ``-nospecify``, seed 1. Each testbench clocks the netlist for two
+cycles before reset and checks that its control outputs are still unknown, so
+the run really starts from X. It then asserts ``rst_ni`` for four cycles,
+releases it and checks the control outputs in reset and in every cycle after
+it, and ends with register accesses whose expected values come from
+``doc/interface.rst``.
 
-- clocks the netlist for two cycles with ``rst_ni`` high and checks that the
-  control outputs are still unknown, so the run really starts from X;
-- asserts ``rst_ni`` for four cycles and checks that ``pready``, ``pslverr``,
-  ``irq_o``, ``in_en_o`` and the request strobes ``stg_write``, ``commit``
-  and ``rd_set`` are known, with ``pready`` and ``irq_o`` low;
-- releases reset and checks those outputs are known in each of the next eight
-  cycles, with ``pready`` high and ``in_en_o`` high;
-- reads the reset values of ID, CTRL, STATUS, IRQ_STATUS, IRQ_ENABLE and
-  CNT_JOBS, checks the slave errors of an unmapped read, a write to ID and a
-  partial-strobe write, writes IRQ_ENABLE and CTRL, and sends one good and
-  one failed job through ``hdr_evt_i`` and ``done_i``, checking IRQ_STATUS,
-  ``irq_o``, CNT_JOBS, CNT_ERRORS and the error log against
-  ``doc/interface.rst``.
+===========  ===============  ===============================================  ======
+target       netlist          checks                                           result
+===========  ===============  ===============================================  ======
+pnr-gls      ``hx_regs`` as   ``pready``, ``pslverr``, ``irq_o``, ``in_en_o``  pass
+             ``make pnr``     and the strobes ``stg_write``, ``commit`` and
+             synthesizes it   ``rd_set`` known, reset values, slave errors,
+                              writes, one good and one failed job through the
+                              counters, interrupt and error log
+pnr-gls-top  ``hx_detector``  ``s_axis_tready``, ``m_axis_tvalid``,            fail
+             of ``make        ``m_axis_tlast``, ``pready``, ``pslverr`` and
+             synth``          ``irq`` known, reset values of ID, CTRL,
+                              STATUS, STG_SHAPE, STG_K, STG_LLR, SET0_SHAPE
+                              and SET7_LLR
+===========  ===============  ===============================================  ======
 
-It passes.
+``pnr-gls-top`` fails because ``m_axis_tlast`` stays unknown in reset and
+after it, until the first beat is sent. ``hx_out`` loads ``m_axis_tlast``,
+``m_axis_tkeep`` and ``m_axis_tuser`` in a register without a reset, beside
+the data. ``m_axis_tvalid`` is low throughout, so an AXI4-Stream receiver
+ignores the value, but the output is a control output that leaves reset
+unknown. The same testbench on the RTL in four-state simulation shows the
+same unknown. Every other check of the run passes, the register reads
+included. The run took the netlist that ``make synth`` wrote from the
+current RTL.
 
 Not run
 -------
 
-- Layout of ``hx_lvl``, ``hx_llr``, ``hx_rot``, ``hx_cond``, ``hx_qr``,
-  ``hx_tree`` and ``hx_detector``, for the reason above. Their timing is the
-  synthesis estimate of ``make synth`` only.
-- The top-level test on the synthesized netlist of ``hx_detector``. The
-  netlist is 2.57 million cells, and a gate-level run of the top-level
-  testbench was not attempted. The gate-level run above covers ``hx_regs``
-  alone.
+- Layout of ``hx_tree`` and ``hx_detector`` whole.
+- A test of the top-level suite (``dv/tb``) on the synthesized netlist. The
+  gate-level runs above are the testbenches of ``pnr/gls/``.
 - A DRC deck beyond the router's own checks. The platform has none for
   ASAP7.
