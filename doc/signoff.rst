@@ -153,8 +153,8 @@ and the worst hold slack 2.0 ps.
 Not laid out
 ~~~~~~~~~~~~
 
-``hx_tree`` (sixteen ``hx_lvl`` engines) and ``hx_detector`` (2,569,793 cells
-by ``make synth``) are not laid out. Their timing is the synthesis estimate
+``hx_tree`` (sixteen ``hx_lvl`` engines) and ``hx_detector`` (about 2.6
+million cells by ``make synth``) are not laid out. Their timing is the synthesis estimate
 of ``make synth``.
 
 Gate-level simulation
@@ -191,8 +191,9 @@ the data. ``m_axis_tvalid`` is low throughout, so an AXI4-Stream receiver
 ignores the value, but the output is a control output that leaves reset
 unknown. The same testbench on the RTL in four-state simulation shows the
 same unknown. Every other check of the run passes, the register reads
-included. The run took the netlist that ``make synth`` wrote from the
-current RTL.
+included. The run took the netlist that ``make synth`` wrote before the QR
+rework of commit 8dd58f3, passed as ``GLS_TOP_NETLIST``. ``hx_out`` has not
+changed since.
 
 Not run
 -------
