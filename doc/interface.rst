@@ -46,7 +46,9 @@ Reset
 rst_ni is asserted asynchronously and released through a two-flop
 synchronizer, so the internal reset ends on the second rising edge of clk
 after rst_ni rises. While rst_ni is low and until the internal reset ends,
-s_axis_tready, m_axis_tvalid and pready are low and irq is low. Every job in
+s_axis_tready, m_axis_tvalid and pready are low, irq is low and
+m_axis_tlast, m_axis_tkeep and m_axis_tuser are zero (m_axis_tdata is
+undefined until the first beat). Every job in
 flight, every counter, the error log, the configuration sets and the staging
 registers return to their reset values. An APB access that starts in the
 first cycle after rst_ni rises is held with pready low until the internal

@@ -190,18 +190,29 @@ module hx_out
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (send_status) begin
-      m_axis_tdata <= status_word;
+  // side-band signals are reset, so every control output is known out of reset
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      m_axis_tlast <= 1'b0;
+      m_axis_tkeep <= '0;
+      m_axis_tuser <= '0;
+    end else if (send_status) begin
       m_axis_tlast <= 1'b1;
       m_axis_tkeep <= '1;
       m_axis_tuser <= user;
-      status_eoj_q <= eoj_i;
     end else if (send_vector) begin
-      m_axis_tdata <= vector_data;
       m_axis_tlast <= pop;
       m_axis_tkeep <= keep;
       m_axis_tuser <= user;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (send_status) begin
+      m_axis_tdata <= status_word;
+      status_eoj_q <= eoj_i;
+    end else if (send_vector) begin
+      m_axis_tdata <= vector_data;
     end
   end
 
