@@ -397,6 +397,7 @@ id    file                    fault                                 outcome
 27    hx_ctx.sv               reset value of read_macro_q           waived
 30    hx_qr_factor.sv         cleared row of rr_im_q to ones        line gone after the Givens merge
 34    hx_llr.sv               reset value of has1_q to ones         proved on ``hx_llr``
+35    hx_cond.sv              sign bit of a grid scale factor       killed by ``test-cond``
 ====  ======================  ====================================  ==================================================
 
 ``run.sh 1 4 5 6 16 23 24 30 34`` ran the tests and then the six proofs, all
@@ -413,7 +414,10 @@ again on the new sources, all at once, and all passed. ``hx_qr`` now holds
 about 118,000 register bits, and mutants 1 and 16 took 4.1 and 7.2 minutes of
 wall time, mutants 4 and 23 took 1.8 and 2.4 minutes, mutant 34 took 2.0
 minutes and mutant 6 took 29 s. The merge removed the line of row 30 from
-``hx_qr_factor.sv``.
+``hx_qr_factor.sv``, so that row left the table, and ``draw.sh --add 1`` drew
+row 35 (``hx_cond.sv``, the sign bit of a grid scale factor), which
+``test-cond`` kills. The rows whose lines only moved keep their fault at the
+new line number.
 
 The new ``test-cond`` case "words in unused lanes" fills the Gram entries of
 the lanes past the stream count with large positive words, which the
