@@ -463,16 +463,21 @@ Limitations
 -----------
 
 * Synthesis of hx_qr alone at the slow corner (ASAP7 RVT, 2500 ps, the
-  port constraints of the detector) estimates the clock met with 54 ps of
-  slack, on the accumulation of the Gram array. It gives 872,280 cells,
-  105,449 of them registers, and an area of 110,560 µm². The
+  port constraints of the detector) estimated the clock met with 54 ps of
+  slack, on the accumulation of the Gram array, with 872,280 cells,
+  105,449 of them registers, and an area of 110,560 µm². That run came
+  before the coefficients were taken from the norm mantissas and before the
+  order port was added, and was not repeated for the unit alone. The
+  synthesis of the whole detector (``make synth``) includes both changes and
+  is reported in the README. The
   structural check of synthesis (latches, combinational loops, undriven and
   multiply driven nets) passes on the whole detector. Place and route has
   not been run.
 * The rotation pipeline holds 202 two-stage multipliers: 128 of 24x24 bits
   for the exact products, 46 for the products with y and 28 for the
   products with cs and sn. The parameter unit holds 76 (32 squares, 15
-  reciprocal square roots, 15 norm products and 14 coefficient products).
+  reciprocal square roots, 14 mantissa products, one norm product
+  and 14 coefficient products).
   The ordering engine holds 89 (72 in the Schur outer products, 16 on the
   pivot row and one reciprocal square root), the Gram stage three, and the
   Gram array 144 16x16 products.

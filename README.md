@@ -17,7 +17,9 @@ and one level interrupt. It targets about 400 MHz on ASAP7.
 ## Features
 
 - QPSK to 1024-QAM, chosen per stream, 1 to 8 streams on up to 8 antennas
-- sorted MMSE QR with column ordering, and a QR-based condition-number estimate
+- sorted MMSE QR by complex Givens rotations on the noise-augmented channel,
+  with the column order from a pivoted Cholesky running ahead, and a
+  QR-based condition-number estimate
 - distributed K-best level engines with K up to 16, chosen from κ, the PED gap
   γ and an optional SIC shortcut
 - max-log LLRs with MMSE bias correction, counter-hypothesis clipping and
@@ -39,6 +41,7 @@ make perf               # full-length target measurements
 make test-poppy         # the top-level testbench under the simulator
 make synth              # full-size synthesis at the slow corner
 make mutants            # deliberate RTL faults against their tests
+make pnr                 # layout of each unit, outside CI, see doc/signoff.rst
 ```
 
 CI runs `.ci/run`, which checks the packages and tools it needs and then runs
@@ -60,21 +63,22 @@ committed with this table. Coverage and proof results are in
 | 8x8 rate, fixed K = 10, new channel every 16 vectors, 10,000 vectors | ≥ 0.95 of one vector per 10 cycles | 1.000 | `make perf` (perf_t1_8x8) |
 | 4x4 rate, same conditions | ≥ 0.95 of one vector per 5 cycles | 1.000 | `make perf` (perf_t1_4x4) |
 | 8x8 first LLR after the vector's last input beat, context resident | ≤ 240 cycles | 222 cycles | `make perf` (perf_t2_latency) |
-| first vector of a job after an idle period | reported | 515 cycles | `make perf` (perf_t2_latency) |
-| bubble cycles per switch between two sets (8x8, 4x4, 2x2, 1x2) | ≤ 16 | 2.0 at most | `make perf` (perf_t4_switch) |
-| QR latency from the channel handshake / channel interval, 8x8 | ≤ 160 / ≤ 160 cycles | 128 / 117 cycles | `make test-qr` |
-| QR channel interval, 4 streams | ≤ 80 cycles | 61 cycles | `make test-qr` |
+| first vector of a job after an idle period | reported | 500 cycles | `make perf` (perf_t2_latency) |
+| bubble cycles per switch between two sets (8x8, 4x4, 2x2, 1x2) | ≤ 16 | 2.04 at most | `make perf` (perf_t4_switch) |
+| QR latency from the channel handshake / channel interval, 8x8 | ≤ 160 / ≤ 160 cycles | 152 / 142 cycles | `make test-qr` |
+| QR channel interval, 4 streams | ≤ 80 cycles | 74 cycles | `make test-qr` |
 | κ estimator latency / interval, 8x8 | ≤ 160 / ≤ 160 cycles | 133 / 119 cycles | `make test-cond` |
 | κ estimator interval, 4 streams | ≤ 80 cycles | 59 cycles | `make test-cond` |
-| tree idle bound after a 1x2 1024-QAM backlog, before an 8x8 job | ≤ 16 cycles | 20 cycles | `make test` (case_backlog) |
+| output bubbles after a short 1x2 1024-QAM backlog (164 vectors waiting), before an 8x8 job | ≤ 16 cycles | 8 cycles | `make test` (case_backlog) |
+| output bubbles after a 1x2 1024-QAM backlog that fills the raw vector buffer, before an 8x8 job | ≤ 16 cycles | 0 cycles | `make test` (case_backlog_full) |
 | whole CI run from a fresh clone, 8 cores | well within 120 min | 20 min 56 s | `.ci/run` |
 | model BER gap to double-precision K-best, 8x8 16-QAM, K = 10 | ≤ 0.5 dB at 10^-2 | 0.00 dB | `make ber` |
 | model BER gap to double-precision K-best, 4x4 256-QAM, K = 10 | ≤ 0.5 dB at 10^-2 | 0.03 dB | `make ber` |
 | κ within a factor of two of the SVD value, model | 95% of 10,000 8x8 channels | 99.76% | `make kappa` |
-| κ within a factor of two of the SVD value, RTL | 95% of 10,000 8x8 channels | 99.75% | `make kappa-rtl` |
-| cells after synthesis, ASAP7 RVT slow corner | | 2,569,793 (603,696 registers) | `make synth` |
-| cell area after synthesis | | 376,166 µm² | `make synth` |
-| worst setup slack at 2.5 ns, synthesis estimate of the layout | ≥ 0 | +66 ps | `make synth` |
+| κ within a factor of two of the SVD value, RTL | 95% of 10,000 8x8 channels | 99.79% | `make kappa-rtl` |
+| cells after synthesis, ASAP7 RVT slow corner | | 2,940,323 (655,774 registers) | `make synth` |
+| cell area after synthesis | | 426,200 µm² | `make synth` |
+| worst setup slack at 2.5 ns, synthesis estimate of the layout | ≥ 0 | +78 ps | `make synth` |
 
 The switch figure is the extra time of a run alternating between two sets
 against the mean of runs that stay on each set, per switch. For 8x8 1024-QAM
@@ -85,25 +89,29 @@ than that mean, because the two shapes overlap, so that pair bounds nothing.
 
 Each failing test is listed with its reason in `dv/tests/known_issues.txt`.
 
-- The port-level tree idle bound after the 1x2 1024-QAM backlog of
-  `backlog_1x2_then_8x8` is 20 cycles against 16 (test case_backlog). The
-  measure is defined in `doc/verification.rst`.
 - At fixed K = 16 one 2x2 16-QAM decision of the model at 14 dB differs from
-  exhaustive ML by more than 0.25 σ² (make model-check-k16).
-- Nine mutants survive their tests and are neither proved equivalent nor
-  waived (rows 1, 4, 5, 6, 16, 23, 24, 30 and 34). Each is listed in
-  `dv/tests/known_issues.txt` with the reason we believe it is equivalent; the
-  proofs tried did not finish. Two more are waived and the rest are killed,
-  as `doc/verification.rst` records.
-- The sorted MMSE QR computes R by a pivoted Cholesky of the regularised Gram
-  matrix and Q1^H by substitution, not by a Givens or CORDIC array on the
-  augmented channel as the requirements name (`doc/qr.rst` gives the reason).
-- Place and route, the equivalence check of a routed netlist and the
-  gate-level test of the synthesized netlist have not been run. The slack
-  above is the synthesis estimate only, with margins of 30 to 70 ps on
-  several paths.
+  exhaustive ML by more than 0.25 σ² (make model-check-k16). The
+  double-precision K-best makes the same decision.
+- Two mutants survive their tests and are neither proved equivalent nor
+  waived (rows 5 and 24). Each is listed in `dv/tests/known_issues.txt` with
+  the reason we believe it is equivalent; the proofs tried did not finish.
+  Two more are waived, six are proved equivalent and the rest are killed, as
+  `doc/verification.rst` records.
+- Place and route (`make pnr`, outside CI) was run unit by unit, as
+  `doc/signoff.rst` records. `hx_kctl` misses setup at its own ports by
+  62.6 ps on a path that in the detector runs between registers of `hx_lvl`.
+  The layouts of `hx_qr` and `hx_cond` were made before their latest changes
+  and must be run again, and their equivalence checks gave no answer or were
+  refused. `hx_tree` and the whole detector are not laid out, so their slack
+  is the synthesis estimate only.
+- The gate-level run of the whole detector's netlist from X found
+  `m_axis_tlast` unknown out of reset. The output register now has a reset
+  value, but the netlist run has not been repeated since.
 - A third of the gates are the level engines' parent banks, kept in flops
   because the PDK has no two-port macro.
-- The elaboration check warns (SV-258) that registers of the level engines and
-  the LLR generator clock blocks that read same-edge registers; this was not
-  investigated further. The elaboration check itself passes.
+- The elaboration check warns (SV-258) that registers of the rotation unit,
+  the level engines, the K controllers and the LLR generator clock blocks
+  that read registers of the same edge. These registers drive the enables of
+  the engines' clock gates, which the check reads as black boxes, so it does
+  not see the gates' latches. A two-flop case behind the gate model samples
+  the value from before the edge in Verilator and in the simulator.
