@@ -53,7 +53,7 @@ exclusions of the next section applied. Cover points: 51 of 51 hit.
 file                      lines           branches
 ========================  ==============  =============
 hx_cfg.sv                 76/76           8/8
-hx_cond.sv                115/120         44/44
+hx_cond.sv                127/132         48/48
 hx_cond_chol.sv           207/207         76/76
 hx_cond_kappa.sv          125/125         44/44
 hx_cond_power.sv          144/144         42/42
@@ -68,7 +68,7 @@ hx_lib/hx_fifo.sv         16/16           10/10
 hx_lib/hx_rf_1r1w.sv      6/6             4/4
 hx_lib/hx_rst_sync.sv     5/5             2/2
 hx_lib/hx_sram_sp.sv      6/6             4/4
-hx_llr.sv                 246/246         56/56
+hx_llr.sv                 254/254         56/56
 hx_llr_slot.sv            52/52           14/14
 hx_lvl.sv                 159/159         68/68
 hx_lvl_bank.sv            65/65           31/31
@@ -76,31 +76,37 @@ hx_lvl_fc.sv              100/100         20/20
 hx_lvl_out.sv             45/45           24/24
 hx_lvl_param.sv           74/74           20/20
 hx_out.sv                 71/71           20/20
-hx_qr.sv                  11/11           6/6
-hx_qr_factor.sv           179/182         57/59
-hx_qr_gram.sv             61/61           25/25
+hx_qr.sv                  63/63           28/28
+hx_qr_factor.sv           156/159         54/56
+hx_qr_givens.sv           187/195         69/72
+hx_qr_gparam.sv           19/19           6/6
+hx_qr_gparam_coef.sv      11/11           6/6
+hx_qr_gparam_mul.sv       9/9             0/0
+hx_qr_gparam_node.sv      29/29           8/8
+hx_qr_gparam_norm.sv      29/29           0/0
+hx_qr_gram.sv             70/70           29/29
+hx_qr_grot.sv             77/88           11/14
+hx_qr_grot_scale.sv       27/27           8/8
 hx_qr_mul.sv              16/16           6/6
-hx_qr_out.sv              63/69           10/12
-hx_qr_qcol.sv             62/68           18/20
+hx_qr_out.sv              52/52           10/10
 hx_qr_rsqrt.sv            26/26           4/4
 hx_qr_schur.sv            15/15           10/10
 hx_qr_tables.sv           2309/2309       0/0
-hx_regs.sv                145/145         38/38
+hx_regs.sv                147/147         38/38
 hx_rot.sv                 115/115         52/52
 hx_rot_row.sv             40/40           8/8
 hx_tree.sv                33/33           12/12
-**total**                 5183/5203       857/863
-                          (99.6%)         (99.3%)
+**total**                 5558/5585       974/982
+                          (99.5%)         (99.2%)
 ========================  ==============  =============
 
 The generated QR table and the κ seed table are 2,458 of the counted lines.
-Without them the line figure is 2,725 of 2,745 (99.3%).
+Without them the line figure is 3,100 of 3,127 (99.1%).
 
-The unit benches add coverage of ``hx_ctx.sv`` and ``hx_rot*.sv`` (the
-context bench reaches the saturation arms of the rotation rounding and a
-branch of the R word lookup) and one branch of ``hx_qr_factor.sv`` (a pivot
-below σ², from the QR bench). The top-level suite alone reaches 5,171 lines
-and 854 branches.
+Most of what is left uncovered in the QR unit is the saturation of the
+Givens array's rotated rows and rounded sums (``hx_qr_grot.sv``), which no
+channel of the tests reaches, and the default arms of its state machines.
+The points are listed in ``build/coverage/report.txt``.
 
 Exclusions
 ----------
@@ -121,10 +127,6 @@ point                                   reason
 ``hx_qr_gram`` state default            four enum values fill the 2-bit state
 ``hx_lvl_bank`` idle arm                the bank clock is gated by load or win, so
                                         the flops never clock with both low
-``hx_qr_factor`` step counter wrap      the last Q column starts at cycle 2 of the
-after the last step                     last step and takes a fixed 14 cycles, so
-                                        the state leaves FcRun 11 cycles before
-                                        the counter could wrap again
 ``hx_llr`` ``term_entry``,              evaluated only at elaboration for the
 ``term_table``                          localparam TermTable
 ``hx_qr_schur`` ``entry_row``,          evaluated only at elaboration for generate
@@ -137,7 +139,7 @@ after the last step                     last step and takes a fixed 14 cycles, s
 Points left uncovered
 ---------------------
 
-Sixteen points (20 lines and 6 branches) stay in the figures as uncovered:
+Twenty-one points stay in the figures as uncovered:
 
 - ``hx_cond.sv`` ``grid_scale``, every arm. The function runs for every
   scaled column, but each arm ends in ``return``. On a small probe module,
@@ -145,11 +147,16 @@ Sixteen points (20 lines and 6 branches) stay in the figures as uncovered:
   ends in ``return`` inside a function, although the arms ran. It did count
   such arms in ``hx_rot_row`` under the context bench, so we do not exclude
   these points as a tool limit.
-- The saturation arms of the rounding functions in ``hx_qr_out.sv``
-  (``round_r``, ``round_q``), ``hx_qr_qcol.sv`` (``round_residual``,
-  ``round_column``) and ``hx_qr_factor.sv`` (``round_row``, ``saturate_a``).
-  They end in ``return`` as well. We have not shown whether the QR value
-  ranges can reach them, so they are neither excluded nor claimed as reached.
+- The saturation arms of the rounding functions in ``hx_qr_givens.sv``
+  (``round_r``, ``round_q``, ``round_diag``), ``hx_qr_grot.sv``
+  (``rotate``) and ``hx_qr_factor.sv`` (``round_row``, ``saturate_a``), and
+  the generate-time function ``first_slot`` of ``hx_qr_grot.sv``. They end
+  in ``return`` as well. We have not shown whether the QR value ranges can
+  reach the saturation arms, so they are neither excluded nor claimed as
+  reached.
+- The default arm of the Givens array's state machine (``hx_qr_givens.sv``),
+  which is reset to its idle state and only assigned its three enum values.
+  It is not excluded.
 
 Added test
 ----------
