@@ -155,13 +155,11 @@ def zero_column_case():
     return case
 
 
-def backlog_case():
-    jobs = 8
-    case = Case("backlog_1x2_then_8x8", f"{jobs} jobs of 64 1x2 1024-QAM vectors, then an 8x8 16-QAM job "
-                "of 16 vectors, fixed K = 10")
-    case.comment("beats are meant to be driven back to back, so that the 8x8 preprocessing runs behind "
-                 "the 1x2 backlog")
-    rng = np.random.default_rng(103)
+def one_by_two_backlog(name, jobs, seed, note):
+    case = Case(name, f"{jobs} jobs of 64 1x2 1024-QAM vectors, then an 8x8 16-QAM job of 16 vectors, "
+                "fixed K = 10")
+    case.comment(note)
+    rng = np.random.default_rng(seed)
     case.configure(0, 1, 2, [QAM1024])
     case.configure(1, 8, 8, [QAM16] * 8)
     for job in range(jobs):
@@ -170,23 +168,18 @@ def backlog_case():
     h = rayleigh(rng, 8, 8)
     case.job(1, h, noisy(rng, h, random_symbols(rng, [QAM16] * 8, 16), 0.05), 0.05, group=jobs)
     return case
+
+
+def backlog_case():
+    return one_by_two_backlog("backlog_1x2_then_8x8", 8, 103,
+                              "beats are meant to be driven back to back, so that the 8x8 preprocessing "
+                              "runs behind the 1x2 backlog")
 
 
 def full_backlog_case():
-    jobs = 48
-    case = Case("backlog_full_1x2_then_8x8", f"{jobs} jobs of 64 1x2 1024-QAM vectors, then an 8x8 16-QAM "
-                "job of 16 vectors, fixed K = 10")
-    case.comment("beats are meant to be driven back to back, and the input outruns the tree, so the raw "
-                 "vector buffer is full before the 8x8 header")
-    rng = np.random.default_rng(104)
-    case.configure(0, 1, 2, [QAM1024])
-    case.configure(1, 8, 8, [QAM16] * 8)
-    for job in range(jobs):
-        h = rayleigh(rng, 2, 1)
-        case.job(0, h, noisy(rng, h, random_symbols(rng, [QAM1024], 64), 0.001), 0.001, group=job)
-    h = rayleigh(rng, 8, 8)
-    case.job(1, h, noisy(rng, h, random_symbols(rng, [QAM16] * 8, 16), 0.05), 0.05, group=jobs)
-    return case
+    return one_by_two_backlog("backlog_full_1x2_then_8x8", 48, 104,
+                              "beats are meant to be driven back to back, and the input outruns the tree, "
+                              "so the raw vector buffer is full before the 8x8 header")
 
 
 CASES = [bias_case, pass_through_case, zero_column_case, backlog_case, full_backlog_case]
