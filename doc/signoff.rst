@@ -83,7 +83,7 @@ hx_front  45,430   169,577    all     0    47.6      56.1     252.2     17.3    
 hx_rot    82,663   258,722    all     0    8.8       84.4     256.4     18.0     pass
 hx_llr    82,432   219,712    all     0    113.4     90.1     290.9     14.8     pass
 hx_lvl    172,185  532,942    all     0    6.3       74.3     265.0     15.6     pass
-hx_cond   216,031  584,170    all     0    81.9      79.1     854.8     14.2     no answer
+hx_cond   217,181  593,155    all     0    32.9      81.3     337.3     14.4     not run
 hx_qr     435,005  1,431,270  all     0    -5.8      72.9     824.0     11.8     refused
 ========  =======  =========  ======  ===  ========  =======  ========  =======  ===========
 
@@ -91,21 +91,22 @@ hx_qr     435,005  1,431,270  all     0    -5.8      72.9     824.0     11.8    
 equivalence check compares them at their pins.
 
 The RTL changed while these runs were made. The rows of ``hx_kctl`` and
-``hx_llr`` were measured on commit 1cd3617. The rows of ``hx_regs``,
+``hx_llr`` were measured on commit 1cd3617 and the row of ``hx_cond`` on
+a3e9f50. The rows of ``hx_regs``,
 ``hx_cfg``, ``hx_out``, ``hx_ctx``, ``hx_front``, ``hx_rot`` and ``hx_lvl``
 were measured on earlier commits, and the files these units are built from
 are the same at 1cd3617 but for a type added to ``hx_pkg`` that they do not
-use. The rows of ``hx_cond`` and ``hx_qr`` were measured on sources that
-have changed since (commit 8dd58f3 and later rework ``hx_cond`` and the QR
-unit), so they describe an earlier design and must be run again. The
+use. The row of ``hx_qr`` was measured on sources that have changed since
+(commit 8dd58f3 and later rework the QR unit), so it describes an earlier
+design and must be run again. The
 equivalence check of ``hx_qr`` was refused (exit 3) because the sources
 changed between its synthesis and its reference, which then had a port
 (``order_valid_o``) that the netlist lacked. ``pnr_unit.sh`` now copies the
 sources once at the start of a unit and writes their commit into the
 unit's summary.
 
-Eight of the eleven units pass. The three that miss are listed below with
-their best figures.
+Eight of the eleven units pass. The three that miss or are incomplete are
+listed below with their best figures.
 
 - ``hx_kctl`` misses setup at the slow corner by 62.6 ps on its paths from
   ``win_ped_i`` to ``kout_o`` and ``decision_k_o``. The path compares the PED
@@ -118,11 +119,14 @@ their best figures.
   to the enables of the channel register ``u_gram.h_q``, which loads all of
   H at once. The input arrives at 1,000 ps and fans out to every bit of the
   register. ``chan_i`` to the same register misses by 2.4 ps.
-- ``hx_cond`` meets every timing and layout check, but its equivalence check
-  ended without an answer within its 1,800 s budget (exit 2).
-  A second check of the same files, with the reset named (``rst_ni`` low
-  for two cycles) and a budget of 1,500 s, was run by hand and also ended
-  without an answer.
+- ``hx_cond`` meets every timing and layout check, but its routed netlist
+  is not proved equal to the RTL. The equivalence check of the row above was
+  stopped before its budget ran out. On the sources before commit 8dd58f3 the
+  check ended without an answer within its 1,800 s budget (exit 2), and a
+  second check of the same files, run by hand with the reset named
+  (``rst_ni`` low for two cycles) and a budget of 1,500 s, also ended
+  without an answer. That earlier layout met timing with 81.9 ps of setup
+  slack at the slow corner.
 
 First attempt
 ~~~~~~~~~~~~~
@@ -132,8 +136,8 @@ flow's own hold repair alone, no hold margin and the default synthesis of
 ``hx_kctl``, and the first run of ``hx_qr`` used the default core size. The
 units below missed and were run once more with the settings above, which
 change no RTL and no constraint. ``hx_cfg`` and ``hx_ctx`` passed in both
-runs, and ``hx_rot``, ``hx_llr``, ``hx_lvl`` and ``hx_cond`` were run once,
-with the settings above.
+runs, and ``hx_rot``, ``hx_llr``, ``hx_lvl`` and ``hx_cond`` were laid out
+with the settings above only.
 
 ========  ========  =======  ========  =======  ===========================================
 unit      setup WC  hold WC  setup BC  hold BC  worst path
