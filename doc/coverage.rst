@@ -75,7 +75,7 @@ hx_lvl_bank.sv            65/65           31/31
 hx_lvl_fc.sv              100/100         20/20
 hx_lvl_out.sv             45/45           24/24
 hx_lvl_param.sv           74/74           20/20
-hx_out.sv                 71/71           20/20
+hx_out.sv                 78/78           22/22
 hx_qr.sv                  63/63           28/28
 hx_qr_factor.sv           156/159         54/56
 hx_qr_givens.sv           187/195         69/72
@@ -96,12 +96,12 @@ hx_regs.sv                147/147         38/38
 hx_rot.sv                 115/115         52/52
 hx_rot_row.sv             40/40           8/8
 hx_tree.sv                33/33           12/12
-**total**                 5558/5585       974/982
+**total**                 5565/5592       976/984
                           (99.5%)         (99.2%)
 ========================  ==============  =============
 
 The generated QR table and the κ seed table are 2,458 of the counted lines.
-Without them the line figure is 3,100 of 3,127 (99.1%).
+Without them the line figure is 3,107 of 3,134 (99.1%).
 
 Most of what is left uncovered in the QR unit is the saturation of the
 Givens array's rotated rows and rounded sums (``hx_qr_grot.sv``), which no
