@@ -345,7 +345,8 @@ A proof shows that a mutant leaves every output of the enclosing module
 unchanged from reset, for any input sequence and with reset free to assert
 again at any cycle. ``dv/mutants/equiv/prove.sh ID TOP DEPTH FILE...`` runs
 it, and the ``proof`` column of ``outcomes.csv`` holds these arguments, so
-``make mutants`` reruns the proof of every proved row.
+``make mutants`` reruns the proof of every proved row, all side by side
+once the tests of the table have run.
 
 - Yosys flattens the original and the mutated copy of ``TOP`` on their own,
   and ``evert.py`` cuts every register out of each, leaving an input that

@@ -85,6 +85,7 @@ outcomes=dv/mutants/outcomes.csv
 waivers=$(grep -c '^[0-9]*,waived,' "${outcomes}" || true)
 [[ ${waivers} -le 2 ]] || { echo "mutants: ${waivers} waivers, at most 2 are allowed"; exit 1; }
 failed=0
+proofs=()
 while read -r id test state; do
   [[ "${state}" == killed ]] && continue
   row=$(grep "^${id}," "${outcomes}" || true)
@@ -92,12 +93,16 @@ while read -r id test state; do
   proof=$(echo "${row}" | cut -d, -f3)
   case "${outcome}" in
     proved)
-      if MUTANT_WORK="${work#"${root}"/}" bash dv/mutants/equiv/prove.sh ${proof}; then
-        echo "  ${id} proved equivalent"
-      else
-        echo "  ${id} proof failed"
-        failed=1
-      fi
+      # the proofs run side by side and are reported once all have ended
+      (
+        if MUTANT_WORK="${work#"${root}"/}" bash dv/mutants/equiv/prove.sh ${proof} \
+          >"${work}/proof.${id}.log" 2>&1 </dev/null; then
+          echo pass
+        else
+          echo fail
+        fi
+      ) >"${work}/proof.${id}.status" &
+      proofs+=("${id}")
       ;;
     waived) echo "  ${id} waived: $(echo "${row}" | cut -d, -f4-)" ;;
     *)
@@ -111,4 +116,14 @@ while read -r id test state; do
       ;;
   esac
 done <"${results}"
+wait
+for id in "${proofs[@]}"; do
+  if [[ "$(cat "${work}/proof.${id}.status" 2>/dev/null)" == pass ]]; then
+    echo "  ${id} proved equivalent"
+  else
+    echo "  ${id} proof failed, log ${work}/proof.${id}.log"
+    tail -n 20 "${work}/proof.${id}.log" || true
+    failed=1
+  fi
+done
 [[ ${failed} -eq 0 ]]
