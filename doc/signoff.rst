@@ -1,7 +1,7 @@
 Sign-off
 ========
 
-The detector synthesizes to about 2.57 million cells (``make synth``), far
+The detector synthesizes to about 3.0 million cells (``make synth``), far
 past the 40,000 cells that the layout flow takes whole, so we take it through
 layout unit by unit. Every unit is synthesized alone and placed and routed on
 ASAP7 under the stock OpenROAD-flow-scripts from one config
@@ -157,7 +157,7 @@ and the worst hold slack 2.0 ps.
 Not laid out
 ~~~~~~~~~~~~
 
-``hx_tree`` (sixteen ``hx_lvl`` engines) and ``hx_detector`` (about 2.6
+``hx_tree`` (sixteen ``hx_lvl`` engines) and ``hx_detector`` (about 3.0
 million cells by ``make synth``) are not laid out. Their timing is the synthesis estimate
 of ``make synth``.
 
@@ -181,23 +181,21 @@ pnr-gls      ``hx_regs`` as   ``pready``, ``pslverr``, ``irq_o``, ``in_en_o``  p
              synthesizes it   ``rd_set`` known, reset values, slave errors,
                               writes, one good and one failed job through the
                               counters, interrupt and error log
-pnr-gls-top  ``hx_detector``  ``s_axis_tready``, ``m_axis_tvalid``,            fail
+pnr-gls-top  ``hx_detector``  ``s_axis_tready``, ``m_axis_tvalid``,            pass
              of ``make        ``m_axis_tlast``, ``pready``, ``pslverr`` and
              synth``          ``irq`` known, reset values of ID, CTRL,
                               STATUS, STG_SHAPE, STG_K, STG_LLR, SET0_SHAPE
                               and SET7_LLR
 ===========  ===============  ===============================================  ======
 
-``pnr-gls-top`` fails because ``m_axis_tlast`` stays unknown in reset and
-after it, until the first beat is sent. ``hx_out`` loads ``m_axis_tlast``,
-``m_axis_tkeep`` and ``m_axis_tuser`` in a register without a reset, beside
-the data. ``m_axis_tvalid`` is low throughout, so an AXI4-Stream receiver
-ignores the value, but the output is a control output that leaves reset
-unknown. The same testbench on the RTL in four-state simulation shows the
-same unknown. Every other check of the run passes, the register reads
-included. The run took the netlist that ``make synth`` wrote before the QR
-rework of commit 8dd58f3, passed as ``GLS_TOP_NETLIST``. ``hx_out`` has not
-changed since.
+The first run of ``pnr-gls-top`` failed because ``m_axis_tlast`` stayed
+unknown in reset and after it, until the first beat was sent. ``hx_out``
+loaded ``m_axis_tlast``, ``m_axis_tkeep`` and ``m_axis_tuser`` in a register
+without a reset, beside the data. ``m_axis_tvalid`` was low throughout, so an
+AXI4-Stream receiver ignores the value, but the output is a control output
+that left reset unknown. These three now have a reset value. ``make synth``
+and ``make pnr-gls-top`` were then run again on commit f86eac8, which holds
+the Givens QR and the early order port, and every check passed.
 
 Not run
 -------

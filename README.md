@@ -76,9 +76,9 @@ committed with this table. Coverage and proof results are in
 | model BER gap to double-precision K-best, 4x4 256-QAM, K = 10 | ≤ 0.5 dB at 10^-2 | 0.03 dB | `make ber` |
 | κ within a factor of two of the SVD value, model | 95% of 10,000 8x8 channels | 99.76% | `make kappa` |
 | κ within a factor of two of the SVD value, RTL | 95% of 10,000 8x8 channels | 99.79% | `make kappa-rtl` |
-| cells after synthesis, ASAP7 RVT slow corner | | 2,940,323 (655,774 registers) | `make synth` |
-| cell area after synthesis | | 426,200 µm² | `make synth` |
-| worst setup slack at 2.5 ns, synthesis estimate of the layout | ≥ 0 | +78 ps | `make synth` |
+| cells after synthesis, ASAP7 RVT slow corner | | 2,996,088 (655,774 registers) | `make synth` |
+| cell area after synthesis | | 430,034 µm² | `make synth` |
+| worst setup slack at 2.5 ns, synthesis estimate of the layout | ≥ 0 | +38 ps | `make synth` |
 
 The switch figure is the extra time of a run alternating between two sets
 against the mean of runs that stay on each set, per switch. For 8x8 1024-QAM
@@ -97,16 +97,18 @@ Each failing test is listed with its reason in `dv/tests/known_issues.txt`.
   the reason we believe it is equivalent; the proofs tried did not finish.
   Two more are waived, six are proved equivalent and the rest are killed, as
   `doc/verification.rst` records.
-- Place and route (`make pnr`, outside CI) was run unit by unit, as
-  `doc/signoff.rst` records. `hx_kctl` misses setup at its own ports by
-  62.6 ps on a path that in the detector runs between registers of `hx_lvl`.
-  The layouts of `hx_qr` and `hx_cond` were made before their latest changes
-  and must be run again, and their equivalence checks gave no answer or were
-  refused. `hx_tree` and the whole detector are not laid out, so their slack
-  is the synthesis estimate only.
-- The gate-level run of the whole detector's netlist from X found
-  `m_axis_tlast` unknown out of reset. The output register now has a reset
-  value, but the netlist run has not been repeated since.
+- Place and route (`make pnr`, outside CI) was run unit by unit, each unit
+  whole, as `doc/signoff.rst` records. Eight of eleven units route with no
+  DRC, no negative slack at either corner and a proved equivalence.
+  `hx_kctl` misses setup at its own ports by 62.6 ps on a path that in the
+  detector runs between registers of `hx_lvl`. The `hx_qr` layout was made
+  before the Givens array and must be run again (it missed by 5.8 ps at its
+  ports). The equivalence check of `hx_cond` gave no answer. `hx_tree` and
+  the whole detector are not laid out, so their slack is the synthesis
+  estimate only.
+- The gate-level runs (`make pnr-gls`, `make pnr-gls-top`) cover reset from
+  X and register accesses only. No test of the top-level suite has been run
+  on a netlist.
 - A third of the gates are the level engines' parent banks, kept in flops
   because the PDK has no two-port macro.
 - The elaboration check warns (SV-258) that registers of the rotation unit,
