@@ -71,7 +71,7 @@ committed with this table. Coverage and proof results are in
 | κ estimator interval, 4 streams | ≤ 80 cycles | 59 cycles | `make test-cond` |
 | output bubbles after a short 1x2 1024-QAM backlog (164 vectors waiting), before an 8x8 job | ≤ 16 cycles | 8 cycles | `make test` (case_backlog) |
 | output bubbles after a 1x2 1024-QAM backlog that fills the raw vector buffer, before an 8x8 job | ≤ 16 cycles | 0 cycles | `make test` (case_backlog_full) |
-| whole CI run from a fresh clone, 8 cores | well within 120 min | 20 min 56 s | `.ci/run` |
+| whole CI run from a fresh clone, 8 cores | well within 120 min | not measured on this commit (lint to formal took 17 min in a run shared with other jobs) | `.ci/run` |
 | model BER gap to double-precision K-best, 8x8 16-QAM, K = 10 | ≤ 0.5 dB at 10^-2 | 0.00 dB | `make ber` |
 | model BER gap to double-precision K-best, 4x4 256-QAM, K = 10 | ≤ 0.5 dB at 10^-2 | 0.03 dB | `make ber` |
 | κ within a factor of two of the SVD value, model | 95% of 10,000 8x8 channels | 99.76% | `make kappa` |
