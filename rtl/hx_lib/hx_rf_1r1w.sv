@@ -1,4 +1,4 @@
-// Register file with one write and one registered read port.
+// Register file with one write and one registered read port, mapped to the PDK's 1R1W macros in synthesis.
 module hx_rf_1r1w #(
     parameter int unsigned Words = 16,
     parameter int unsigned Width = 64,
@@ -13,42 +13,117 @@ module hx_rf_1r1w #(
     output logic [    Width-1:0] rdata
 );
 
-  // TILING
-  // The PDK has no two-port macro, so the array is kept in flops. It is cut
-  // by width into tiles of at most 4,096 bits, the largest array synthesis
-  // accepts as one memory.
-  localparam int unsigned MaxTileBits = 4096;
-  localparam int unsigned TileWidthMax = (MaxTileBits / Words > 0) ? MaxTileBits / Words : 1;
-  localparam int unsigned TileWidth = (Width < TileWidthMax) ? Width : TileWidthMax;
-  localparam int unsigned Tiles = (Width + TileWidth - 1) / TileWidth;
-  localparam int unsigned PaddedWidth = Tiles * TileWidth;
+  // Arrays above this size go to macros under the macro guard. The same limit splits the
+  // flop build into tiles, because synthesis takes no larger array as one memory.
+  localparam int unsigned MaxFlopBits = 4096;
+  localparam bit MacroMapped = (Words * Width > MaxFlopBits);
 
-  logic [PaddedWidth-1:0] wdata_padded;
-  // the pad bits of the last tile are stored but never read out
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [PaddedWidth-1:0] rdata_padded;
-  /* verilator lint_on UNUSEDSIGNAL */
+`ifdef HX_ASAP7_MACROS
+  localparam bit UseMacro = MacroMapped;
+`else
+  localparam bit UseMacro = 1'b0;
+`endif
 
-  assign wdata_padded = PaddedWidth'(wdata);
+  if (UseMacro) begin : g_macro
+    // MACRO TILES
+    // The smallest macro whose depth holds the array, tiled across the width. The write
+    // mask is tied to all ones and both clock pins are on clk.
+    localparam int unsigned MacroWords = (Words <= 32) ? 32 : (Words <= 64) ? 64 : 128;
+    localparam int unsigned MacroWidth = (MacroWords == 32) ? 46 : 64;
+    localparam int unsigned MacroAddrWidth = $clog2(MacroWords);
+    localparam int unsigned Tiles = (Width + MacroWidth - 1) / MacroWidth;
+    localparam int unsigned PaddedWidth = Tiles * MacroWidth;
 
-  for (genvar t = 0; t < Tiles; t++) begin : g_tile
-    logic [TileWidth-1:0] mem[Words];
+    logic [PaddedWidth-1:0] wdata_padded;
+    // the pad bits of the last tile are written as zeros and never read out
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [PaddedWidth-1:0] rdata_padded;
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic [MacroAddrWidth-1:0] macro_waddr;
+    logic [MacroAddrWidth-1:0] macro_raddr;
 
-    always_ff @(posedge clk) begin
-      if (we) begin
-        mem[waddr] <= wdata_padded[t*TileWidth+:TileWidth];
+    assign wdata_padded = PaddedWidth'(wdata);
+    assign macro_waddr  = MacroAddrWidth'(waddr);
+    assign macro_raddr  = MacroAddrWidth'(raddr);
+
+    for (genvar t = 0; t < Tiles; t++) begin : g_tile
+      if (MacroWords == 32) begin : g_32x46
+        fakeregfile_32x46 u_macro (
+            .rdata_out(rdata_padded[t*MacroWidth+:MacroWidth]),
+            .raddr_in (macro_raddr),
+            .ren_in   (re),
+            .wdata_in (wdata_padded[t*MacroWidth+:MacroWidth]),
+            .waddr_in (macro_waddr),
+            .wen_in   (we),
+            .wmask_in ({MacroWidth{1'b1}}),
+            .rclk     (clk),
+            .wclk     (clk)
+        );
+      end else if (MacroWords == 64) begin : g_64x64
+        fakeregfile_64x64 u_macro (
+            .rdata_out(rdata_padded[t*MacroWidth+:MacroWidth]),
+            .raddr_in (macro_raddr),
+            .ren_in   (re),
+            .wdata_in (wdata_padded[t*MacroWidth+:MacroWidth]),
+            .waddr_in (macro_waddr),
+            .wen_in   (we),
+            .wmask_in ({MacroWidth{1'b1}}),
+            .rclk     (clk),
+            .wclk     (clk)
+        );
+      end else begin : g_128x64
+        fakeregfile_128x64 u_macro (
+            .rdata_out(rdata_padded[t*MacroWidth+:MacroWidth]),
+            .raddr_in (macro_raddr),
+            .ren_in   (re),
+            .wdata_in (wdata_padded[t*MacroWidth+:MacroWidth]),
+            .waddr_in (macro_waddr),
+            .wen_in   (we),
+            .wmask_in ({MacroWidth{1'b1}}),
+            .rclk     (clk),
+            .wclk     (clk)
+        );
       end
     end
 
-    // read returns the old word when both ports meet on one address
-    always_ff @(posedge clk) begin
-      if (re) begin
-        rdata_padded[t*TileWidth+:TileWidth] <= mem[raddr];
+    assign rdata = rdata_padded[Width-1:0];
+
+    if (Words > 128) begin : g_unmapped
+      $error("hx_rf_1r1w: no register-file macro holds %0d words", Words);
+    end
+  end else begin : g_flops
+    // FLOP TILES
+    localparam int unsigned TileWidthMax = (MaxFlopBits / Words > 0) ? MaxFlopBits / Words : 1;
+    localparam int unsigned TileWidth = (Width < TileWidthMax) ? Width : TileWidthMax;
+    localparam int unsigned Tiles = (Width + TileWidth - 1) / TileWidth;
+    localparam int unsigned PaddedWidth = Tiles * TileWidth;
+
+    logic [PaddedWidth-1:0] wdata_padded;
+    // the pad bits of the last tile are stored but never read out
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [PaddedWidth-1:0] rdata_padded;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    assign wdata_padded = PaddedWidth'(wdata);
+
+    for (genvar t = 0; t < Tiles; t++) begin : g_tile
+      logic [TileWidth-1:0] mem[Words];
+
+      always_ff @(posedge clk) begin
+        if (we) begin
+          mem[waddr] <= wdata_padded[t*TileWidth+:TileWidth];
+        end
+      end
+
+      always_ff @(posedge clk) begin
+        if (re) begin
+          rdata_padded[t*TileWidth+:TileWidth] <= mem[raddr];
+        end
       end
     end
+
+    assign rdata = rdata_padded[Width-1:0];
   end
-
-  assign rdata = rdata_padded[Width-1:0];
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -59,6 +134,14 @@ module hx_rf_1r1w #(
   a_raddr_range :
   assert property (@(posedge clk) !re || 32'(raddr) < Words)
   else $error("hx_rf_1r1w: read address out of range");
+
+  // The macros leave a read of the word being written undefined, so an array that maps to
+  // them never sees both in one cycle, in either build.
+  if (MacroMapped) begin : g_collision_check
+    a_no_read_write_collision :
+    assert property (@(posedge clk) !(we && re && waddr == raddr))
+    else $error("hx_rf_1r1w: read and write of one address in one cycle");
+  end
 `endif
 
 endmodule
