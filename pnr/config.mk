@@ -15,13 +15,15 @@ export CORNER = WC
 export CORNERS = WC BC
 
 # MACROS
-# The context store and the raw vector buffer hold fakeram macros.
-RAM_MACROS = fakeram7_256x256 fakeram7_64x256
+# The context store and the raw vector buffer hold one-port macros, and the rotation unit
+# and the level engines 1R1W register files.
+RAM_MACROS = fakeram7_256x256 fakeram7_64x256 fakeregfile_32x46 fakeregfile_64x64 \
+  fakeregfile_128x64
 export ADDITIONAL_LEFS = $(foreach macro,$(RAM_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(RAM_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
-export GDS_ALLOW_EMPTY = fakeram.*
+export GDS_ALLOW_EMPTY = fake.*
 export MACRO_PLACE_HALO = 2 2
 
 # FLOORPLAN AND PLACEMENT
