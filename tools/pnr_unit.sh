@@ -23,7 +23,7 @@ main() {
   python=${PYTHON:-python3}
 
   # same cells and macros as the flow: the platform's don't-use list is kept in synthesis
-  macros="fakeram7_256x256 fakeram7_64x256"
+  macros="fakeram7_256x256 fakeram7_64x256 fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64"
   slow_libs="$platform/lib/NLDM/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz
     $platform/lib/NLDM/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz
     $platform/lib/NLDM/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz
