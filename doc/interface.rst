@@ -17,6 +17,7 @@ port               dir    width   meaning
 =================  =====  ======  ==================================================
 clk                in     1       clock, about 400 MHz
 rst_ni             in     1       asynchronous reset, active low
+test_en            in     1       test mode, held low in functional operation
 s_axis_tdata       in     256     input beat
 s_axis_tvalid      in     1
 s_axis_tready      out    1
@@ -54,6 +55,17 @@ registers return to their reset values. An APB access that starts in the
 first cycle after rst_ni rises is held with pready low until the internal
 reset has ended and then completes normally. The block has one clock domain,
 so there is no partial reset.
+
+Test mode
+---------
+
+test_en drives the test enable of every clock gate in the block. While it is
+high every gated clock runs, so that scan reaches the flops behind the gates.
+It must be held low in functional operation and changed only while the block
+is idle or in reset. The gates only stop clocks of logic whose state is not
+used while they are stopped, so traffic run with test_en held high gives the
+same output as with it low. We check this at the top level, but it is not
+part of the functional contract.
 
 Numbers
 -------

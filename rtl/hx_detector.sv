@@ -4,6 +4,7 @@ module hx_detector
 (
     input  logic                     clk,
     input  logic                     rst_ni,
+    input  logic                     test_en,
     // input stream
     input  logic [     InWidth-1:0] s_axis_tdata,
     input  logic                     s_axis_tvalid,
@@ -210,7 +211,7 @@ module hx_detector
   hx_tree u_tree (
       .clk         (clk),
       .rst_ni      (rst_n),
-      .test_en_i   (1'b0),
+      .test_en_i   (test_en),
       .bcast_i     (bcast),
       .root_valid_i(root_valid),
       .root_ready_o(root_ready),

@@ -66,6 +66,7 @@ Bench::Bench(uint64_t seed, int argc, char** argv)
   // reset-output check begin after that edge.
   context_->assertOn(false);
   dut_->clk = 0;
+  dut_->test_en = 0;
   dut_->rst_ni = 1;
   dut_->eval();
   dut_->rst_ni = 0;

@@ -50,6 +50,7 @@ module tb_top_gate;
   hx_detector u_dut (
       .clk          (clk),
       .rst_ni       (rst_ni),
+      .test_en      (1'b0),
       .s_axis_tdata (s_axis_tdata),
       .s_axis_tvalid(s_axis_tvalid),
       .s_axis_tready(s_axis_tready),
