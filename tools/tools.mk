@@ -16,7 +16,7 @@ ASAP7_SLOW_LIBS := $(addprefix $(ASAP7)/lib/NLDM/, \
   asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
   asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz)
 
-.PHONY: elab synth test-poppy
+.PHONY: elab synth test-sim
 
 # ELABORATION CHECK
 # gatesyn lint with the chip rules refuses latches, combinational loops and undriven or
@@ -56,12 +56,12 @@ synth:
 	tail -n 40 $(SYNTH_DIR)/$(TOP).log; \
 	$(PYTHON) tools/check_record.py $(SYNTH_DIR)/$(TOP).run.json $$status
 
-# TOP-LEVEL TESTBENCH IN POPPY
+# TOP-LEVEL TESTBENCH IN THE SIMULATOR
 # poppy verilate takes the Verilator options and the same C++ harness.
 POPPY_DIR := $(BUILD)/tb/poppy
 POPPY_BIN := $(POPPY_DIR)/V$(TOP)
 
-test-poppy:
+test-sim:
 	@mkdir -p $(POPPY_DIR)
 	$(POPPY) verilate $(TB_VFLAGS) --Mdir $(POPPY_DIR) -j $(JOBS) \
 	  $(addprefix $(CURDIR)/,$(TB_SRCS) $(MODEL_SRCS)) > $(POPPY_DIR)/build.log 2>&1 \
@@ -72,8 +72,10 @@ test-poppy:
 # PLACE AND ROUTE OF EACH UNIT (outside CI)
 # pnr_unit.sh synthesizes one unit, lays it out with the flow under pnr/config.mk, reads
 # its sign-off figures and proves the routed netlist equal to the RTL. The design is far
-# past the size the flow takes whole, so the units named here are taken one by one.
-PNR_UNITS ?= hx_kctl hx_regs hx_cfg hx_out hx_ctx hx_front hx_rot hx_llr hx_lvl hx_cond hx_qr
+# past the size the flow takes whole, so the units named here are taken one by one. The
+# K controller is signed off inside the level engine's layout, which holds it, because its
+# paths run between registers of the engine (doc/signoff.rst).
+PNR_UNITS ?= hx_regs hx_cfg hx_out hx_ctx hx_front hx_rot hx_llr hx_lvl hx_cond hx_qr
 PNR_CORES ?= 4
 LAYPNR ?= laypnr
 EQCHECK ?= eqcheck
@@ -81,8 +83,8 @@ PNR_SYNTH_FLAGS :=
 PNR_ENV = PNR_CORES=$(PNR_CORES) FLOW_HOME=$(FLOW_HOME) GATESYN=$(GATESYN) \
   LAYPNR=$(LAYPNR) EQCHECK=$(EQCHECK) PYTHON=$(PYTHON) PNR_SYNTH_FLAGS="$(PNR_SYNTH_FLAGS)"
 
-# The control unit's paths from its inputs to its outputs missed setup with the
-# default build, so it is built for speed.
+# The K controller laid out alone missed setup from its inputs to its outputs with the
+# default build, so it is built for speed when it is run on its own.
 pnr-hx_kctl: PNR_SYNTH_FLAGS := --goal speed --effort 3
 
 .PHONY: pnr pnr-gls
