@@ -37,7 +37,7 @@ help:
 	@echo "make test         unit tests and top-level tests, with short target measurements"
 	@echo "make elab         synthesis reads the whole design and checks its structure"
 	@echo "make perf         full-length measurements of the throughput, latency and switch targets"
-	@echo "make test-poppy   the top-level testbench built with the simulator"
+	@echo "make test-sim     the top-level testbench built with the simulator"
 	@echo "make synth        full-size synthesis and timing at the slow corner"
 	@echo "make coverage     line and branch coverage of the top-level and unit benches"
 	@echo "make formal       every proof (make -j2 formal runs two at a time)"

@@ -15,7 +15,7 @@ The testbench is built once with Verilator (``--assert``, ``-Wall``,
 ``--x-initial unique``) and runs each test on fixed seeds, started with
 ``+verilator+rand+reset+2`` so that every flop without a reset begins at a
 random value. The same sources build under the simulator's Verilator-compatible
-mode (``make test-poppy``).
+mode (``make test-sim``).
 
 Every cycle the testbench:
 

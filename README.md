@@ -38,7 +38,7 @@ make lint test elab     # the quick checks
 make coverage           # line and branch coverage, see doc/coverage.rst
 make -j2 formal         # the proofs, see doc/formal.rst
 make perf               # full-length target measurements
-make test-poppy         # the top-level testbench under the simulator
+make test-sim           # the top-level testbench under the simulator
 make synth              # full-size synthesis at the slow corner
 make mutants            # deliberate RTL faults against their tests
 make pnr                 # layout of each unit, outside CI, see doc/signoff.rst
