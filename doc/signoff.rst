@@ -105,16 +105,22 @@ changed between its synthesis and its reference, which then had a port
 sources once at the start of a unit and writes their commit into the
 unit's summary.
 
+K controller
+~~~~~~~~~~~~
+
+``hx_kctl`` is signed off through the ``hx_lvl`` layout and is not in
+``PNR_UNITS``. Every engine holds one, and its paths run from registers of
+``hx_lvl`` through ``hx_kctl`` back into ``hx_lvl``, so the engine's layout
+times them register to register. Laid out alone (``make pnr-hx_kctl``), it
+misses setup at the slow corner by 62.6 ps on its paths from ``win_ped_i`` to
+``kout_o`` and ``decision_k_o``. Such a path compares the PED with the two
+registered γ bounds, picks K and drives it out without a register, and at the
+unit's own ports it gets only the 450 ps of a path from input to output. That
+row is kept in the table above for reference.
+
 Eight of the eleven units pass. The three that miss or are incomplete are
 listed below with their best figures.
 
-- ``hx_kctl`` misses setup at the slow corner by 62.6 ps on its paths from
-  ``win_ped_i`` to ``kout_o`` and ``decision_k_o``. The path compares the PED
-  with the two registered γ bounds, picks K and drives it out without a
-  register, and at the unit's ports it gets the 450 ps of a path from input
-  to output. In the detector the path runs from registers of ``hx_lvl``
-  through ``hx_kctl`` back into ``hx_lvl``, and the ``hx_lvl`` layout, which
-  holds it, meets setup with 6.3 ps to spare.
 - ``hx_qr`` misses setup at the slow corner by 5.8 ps, from ``chan_valid_i``
   to the enables of the channel register ``u_gram.h_q``, which loads all of
   H at once. The input arrives at 1,000 ps and fans out to every bit of the
