@@ -1,0 +1,82 @@
+// Testbench of the register-file wrapper at every shape the detector instantiates.
+module tb_rf;
+  import hx_pkg::*;
+  import hx_lvl_pkg::*;
+
+  localparam int unsigned Cycles = 20000;
+  localparam int unsigned TimeoutCycles = 2 * Cycles;
+  localparam int unsigned Shapes = 4;
+
+  // SHAPES
+  // level engine parent and passenger arrays, rotation's Q1^H table, and the raw vector
+  // buffer's tag file, which stays in flops in both builds
+  localparam int unsigned ParentWords = 2 * MaxK;
+  localparam int unsigned ParentWidth = $bits(hx_parent_t);
+  localparam int unsigned PassWords = 2 * MaxK;
+  localparam int unsigned PassWidth = $bits(hx_pass_t);
+  localparam int unsigned QhWords = NumSlots * MaxStreams;
+  localparam int unsigned QhWidth = MaxAntennas * $bits(hx_cplx16_t);
+  localparam int unsigned SideWords = RawDepth / 2;
+  localparam int unsigned SideWidth = $bits(hx_tag_t) + 1;
+
+  // CLOCK
+  logic clk = 1'b0;
+  int unsigned cycle = 0;
+  logic [Shapes-1:0] finished;
+
+  always #5 clk = !clk;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > TimeoutCycles) begin
+      $fatal(1, "tb_rf: time-out after %0d cycles", cycle);
+    end
+    if (&finished) begin
+      $display("PASS tb_rf");
+      $finish;
+    end
+  end
+
+  // PORTS
+  tb_rf_port #(
+      .Name       ("parent"),
+      .Words      (ParentWords),
+      .Width      (ParentWidth),
+      .Cycles     (Cycles),
+      .CollidePort(1'b1)
+  ) u_parent (
+      .clk       (clk),
+      .finished_o(finished[0])
+  );
+
+  tb_rf_port #(
+      .Name  ("pass"),
+      .Words (PassWords),
+      .Width (PassWidth),
+      .Cycles(Cycles)
+  ) u_pass (
+      .clk       (clk),
+      .finished_o(finished[1])
+  );
+
+  tb_rf_port #(
+      .Name  ("qh"),
+      .Words (QhWords),
+      .Width (QhWidth),
+      .Cycles(Cycles)
+  ) u_qh (
+      .clk       (clk),
+      .finished_o(finished[2])
+  );
+
+  tb_rf_port #(
+      .Name  ("side"),
+      .Words (SideWords),
+      .Width (SideWidth),
+      .Cycles(Cycles)
+  ) u_side (
+      .clk       (clk),
+      .finished_o(finished[3])
+  );
+
+endmodule
