@@ -34,9 +34,23 @@ The first row of a vector is multiplied in the cycle the vector is popped,
 straight from ``vec_i``, and the vector is kept in a register for its other
 rows. ``vec_i`` must therefore come from a register in the raw vector buffer
 (the buffer's output FIFO is in flops).
-The register file is read one cycle ahead of each issue. While no row is in
-progress it keeps reading the top row of the head job's slot, so a vector
-that arrives can start at once.
+
+The register file is read one cycle ahead of each issue, and the issue
+multiplies the read data straight from the register file's output. That data
+is defined only in the cycle after a read (see the RAM wrappers in
+``doc/units.rst``), so the read enable is high in exactly these cycles:
+
+* A row of the current vector is still to be issued in the next cycle. That
+  row of the vector's slot is read.
+* No row is pending and a job is held in the next cycle (one is held now and
+  its last vector is not popped, or one is taken). The top row of that job's
+  slot is read, so a vector that arrives can start at once.
+
+Every issue therefore uses the word read in the cycle before (an
+assertion), and with no job held and no row pending the table is not read.
+Both kinds of read address the slot of a dispatched job whose done pulse has
+not come. The broadcast never rewrites such a slot, so a read never meets a
+write of the same word.
 
 Ports
 -----
@@ -76,7 +90,8 @@ of the load. A BcQh beat with index i writes row i into word 8·slot + i.
 Antennas at and above the load's antenna count are written as zero, so the
 samples that the raw vector buffer carries for unused antennas never reach
 ŷ. BcRcol beats are ignored. A slot is rewritten only while no dispatched
-job holds it, so no read ever meets a write of the same slot.
+job holds it, and only held slots are read, so no read meets a write of the
+same word. Other slots are written freely while the table is read.
 
 Jobs and vectors
 ----------------
@@ -192,6 +207,8 @@ Assertions
   root_ready_i is low.
 * A bundle never has more than B members, and members·L never exceeds 16.
 * The inputs obey the same stability rule (checked on dispatch_i and vec_i).
+* Every issued row was read from the table in the cycle before.
+* The register file asserts that no read meets a write of the same word.
 
 Verification
 ------------
@@ -199,4 +216,7 @@ Verification
 Rotation is tested together with the context store by the unit testbench in
 ``dv/unit/ctx`` (``make test-ctx``), which compares every root record and
 sideband with the model's ``rotate`` function and checks the bundle rules
-and timing above. Its tests are listed in ``doc/context.rst``.
+and timing above. Its tests are listed in ``doc/context.rst``. That
+testbench uses the flop build of the Q1^H table. The macro build, whose
+model returns random bits wherever the read data is undefined, is run at the
+top level by ``make test-macro``.

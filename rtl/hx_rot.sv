@@ -104,19 +104,6 @@ module hx_rot
   logic [QhAddrWidth-1:0] qh_raddr;
   logic [RowWidth-1:0] qh_rdata;
 
-  hx_rf_1r1w #(
-      .Words(QhWords),
-      .Width(RowWidth)
-  ) u_qh (
-      .clk  (clk),
-      .we   (qh_beat),
-      .waddr({bcast_i.slot, bcast_i.index}),
-      .wdata(qh_wdata),
-      .re   (1'b1),
-      .raddr(qh_raddr),
-      .rdata(qh_rdata)
-  );
-
   // JOB REGISTER
   logic job_valid_q;
   hx_slot_t job_slot_q;
@@ -217,7 +204,7 @@ module hx_rot
     end
   end
 
-  // The top row of the head job is read whenever no row is pending, so a pop can use it at once.
+  // Only held slots are read. With no row pending the held job's top row is read for a pop.
   always_comb begin
     if (rows_left_d != '0) begin
       qh_raddr = {issue_slot_d, RowIndexWidth'(rows_left_d - 1'b1)};
@@ -225,6 +212,19 @@ module hx_rot
       qh_raddr = {job_slot_d, RowIndexWidth'(job_streams_d - 1'b1)};
     end
   end
+
+  hx_rf_1r1w #(
+      .Words(QhWords),
+      .Width(RowWidth)
+  ) u_qh (
+      .clk  (clk),
+      .we   (qh_beat),
+      .waddr({bcast_i.slot, bcast_i.index}),
+      .wdata(qh_wdata),
+      .re   (rows_left_d != '0 || take || (job_valid_q && !pop_end)),  // held slots only
+      .raddr(qh_raddr),
+      .rdata(qh_rdata)
+  );
 
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -349,6 +349,13 @@ module hx_rot
   assert property (@(posedge clk) disable iff (!rst_ni)
       take |-> slot_tag_q[dispatch_i.slot] == dispatch_i.tag)
   else $error("hx_rot: job dispatched to a slot loaded for another tag");
+
+  // the issue stage multiplies the word read in the cycle before, so that read must have been made
+  a_issue_read :
+  assert property (@(posedge clk) disable iff (!rst_ni) issue_valid |-> $past(
+      rows_left_d != '0 || take || (job_valid_q && !pop_end)
+  ))
+  else $error("hx_rot: row issued with no Q1^H read in the cycle before");
 
   a_root_stable :
   assert property (@(posedge clk) disable iff (!rst_ni)
