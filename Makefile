@@ -30,12 +30,14 @@ UNIT_TESTS :=
 # TOOL-SPECIFIC TARGETS
 include tools/tools.mk
 
-.PHONY: help all flist lint lint-flist test tb-build perf mutants mutants-draw clean
+.PHONY: help all flist lint lint-flist test tb-build tb-macro-build test-macro perf mutants \
+  mutants-draw clean
 
 help:
 	@echo "make lint         Verilator and slang on every shipped file list"
 	@echo "make test         unit tests and top-level tests, with short target measurements"
 	@echo "make elab         synthesis reads the whole design and checks its structure"
+	@echo "make test-macro   the top-level testbench on the PDK macro models (part of make test)"
 	@echo "make perf         full-length measurements of the throughput, latency and switch targets"
 	@echo "make test-poppy   the top-level testbench built with the simulator"
 	@echo "make synth        full-size synthesis and timing at the slow corner"
@@ -119,6 +121,28 @@ perf:
 	$(RUNNER) --out $(TB_DIR)/perf \
 	  --build "$(MAKE) tb-build" --bin $(TB_BIN) --suite dv/tb/perf.txt
 
+# TOP-LEVEL TESTBENCH ON THE MACRO MODELS
+# The same harness built with the macro guard, so the RAM wrappers instantiate our models of
+# the PDK macros, which return random bits wherever a macro leaves its read data undefined.
+# make test runs it as one of its unit targets, on a selection of the suite.
+TB_MACRO_DIR := $(BUILD)/tb-macro
+TB_MACRO_OBJ := $(TB_MACRO_DIR)/obj
+TB_MACRO_BIN := $(TB_MACRO_OBJ)/V$(TOP)
+MACRO_FLIST := dv/macros/macros.f
+MACRO_SUITE := dv/tb/suite_macro.txt
+
+UNIT_TESTS += test-macro
+
+tb-macro-build:
+	@mkdir -p $(TB_MACRO_DIR)
+	$(VERILATOR) $(TB_VFLAGS) -DHX_ASAP7_MACROS -f $(MACRO_FLIST) --Mdir $(TB_MACRO_OBJ) -j $(JOBS) \
+	  $(addprefix $(CURDIR)/,$(TB_SRCS) $(MODEL_SRCS)) > $(TB_MACRO_DIR)/build.log 2>&1 \
+	  || { tail -n 60 $(TB_MACRO_DIR)/build.log; exit 1; }
+
+test-macro:
+	$(RUNNER) --out $(TB_MACRO_DIR)/test \
+	  --build "$(MAKE) tb-macro-build" --bin $(TB_MACRO_BIN) --suite $(MACRO_SUITE)
+
 # COVERAGE AND PROOFS
 # both fragments read the testbench settings above
 -include dv/coverage/coverage.mk
@@ -133,4 +157,4 @@ mutants-draw:
 
 # HOUSEKEEPING
 clean:
-	rm -rf $(LINT_DIR) $(TB_DIR) $(BUILD)/elab $(BUILD)/mutants
+	rm -rf $(LINT_DIR) $(TB_DIR) $(TB_MACRO_DIR) $(BUILD)/elab $(BUILD)/mutants
