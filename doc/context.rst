@@ -111,6 +111,10 @@ the done pulse of the job that held it.
 
 The load runs in steps 0 to 19. The macro read in step s returns its word in
 step s + 1, and the word enters a two-word window at the end of that step.
+The window loads only in a cycle after a read, the only cycles in which the
+macro defines its read data, and holds its two words through the steps
+without a read. A write in the cycle after a read, to any macro, does not
+disturb the word being taken.
 Beat k is formed from the window in step k + 2 and is on bcast_o in step
 k + 3.
 

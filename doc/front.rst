@@ -83,6 +83,11 @@ in the same cycle. The output FIFO keeps ``vec_valid_o`` and ``vec_o`` on
 flops (a 4:1 select), and with a consumer that takes every cycle the buffer
 delivers one vector a cycle.
 
+A read's word is pushed into the output FIFO in the cycle after the read,
+the only cycle in which the macro defines it, and the FIFO holds it from
+then on. Nothing is taken from a bank in a cycle after a write or an idle
+cycle. The tag file (2,304 bits a bank) stays in flops in both builds.
+
 A vector carries job_end when it is the last one the job delivers: the
 declared last vector, or the vector that carries an early TLAST.
 
@@ -94,15 +99,15 @@ The record is pushed in the cycle after the packet's last beat. The queue is
 counting the packets that are still open, so the push never finds the queue
 full.
 
-==================================  ========  =========  =========  =========
-case                                status    delivered  holds_ref  clamped
-==================================  ========  =========  =========  =========
-declared count delivered            OK        declared   1          as set
-TLAST before the declared count     TRUNCATED received   1          as set
-beats after the declared count      OVERLONG  declared   1          as set
-header rejected (codes 3 to 7)      code      0          0          0
-TLAST on a channel or noise beat    SHORT     0          1          0
-==================================  ========  =========  =========  =========
+==================================  =========  =========  =========  =========
+case                                status     delivered  holds_ref  clamped
+==================================  =========  =========  =========  =========
+declared count delivered            OK         declared   1          as set
+TLAST before the declared count     TRUNCATED  received   1          as set
+beats after the declared count      OVERLONG   declared   1          as set
+header rejected (codes 3 to 7)      code       0          0          0
+TLAST on a channel or noise beat    SHORT      0          1          0
+==================================  =========  =========  =========  =========
 
 Tag, set, group and declared count are always the header's.
 

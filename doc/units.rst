@@ -119,3 +119,59 @@ rotation                    one vector or bundle in at most 8 cycles
 level engine                one survivor a cycle, a new bundle every K cycles
 LLR generator and output    one bundle every K cycles
 ==========================  ===========================================================
+
+RAM wrappers
+------------
+
+Every RAM of the design sits behind one of two wrappers in ``rtl/hx_lib``.
+With the macro guard ``HX_ASAP7_MACROS`` defined (the elaboration check,
+synthesis, layout and the macro build of the testbench) they instantiate the
+PDK's macros, and without it they are arrays of flops. The PDK has both
+one-port RAMs (fakeram7) and register files with one write and one read port
+(fakeregfile), so a RAM that is read while it is written needs no second
+copy.
+
+==========  ====================================  ==========================================
+wrapper     ports                                 macro build
+==========  ====================================  ==========================================
+hx_sram_sp  one port (en, we, addr), registered   fakeram7_256x256 or fakeram7_64x256, by
+            read data                             shape; any other shape fails elaboration
+hx_rf_1r1w  one write port and one read port      above 4,096 bits, tiles of the
+            (re, raddr), registered read data     fakeregfile of the smallest depth that
+                                                  holds the array (32x46, 64x64 or 128x64),
+                                                  side by side across the width; smaller
+                                                  arrays stay in flops
+==========  ====================================  ==========================================
+
+The read data of both wrappers is defined only in the cycle after a read:
+
+* hx_sram_sp, after a cycle with en high and we low;
+* hx_rf_1r1w, after a cycle with re high and no write to the address read.
+
+In every other cycle it is undefined, and the macro models in ``dv/macros``
+drive random bits there (X in a four-state simulator). The flop build keeps
+the last word, but no caller may rely on that. The caller gives those cycles
+a defined value: it uses rdata only in the cycle after its read, and where it
+needs the word for longer it registers it. A caller never reads and writes
+one address of a macro-mapped hx_rf_1r1w in the same cycle, and the wrapper
+asserts this in both builds (``a_no_read_write_collision``).
+
+=====================  ========================  ===========  ===================================
+unit                   array                     shape        macro build
+=====================  ========================  ===========  ===================================
+hx_ctx                 context ring, 4 banks     256 x 256    fakeram7_256x256 each
+hx_front (raw buffer)  vector samples, 2 banks   256 x 256    fakeram7_256x256 each
+hx_front (raw buffer)  tag and job end, 2 banks  256 x 9      flops
+hx_rot                 Q1^H table                64 x 256     4 fakeregfile_64x64
+hx_lvl                 parent array              32 x 425     10 fakeregfile_32x46
+hx_lvl                 passenger array           32 x 280     7 fakeregfile_32x46
+=====================  ========================  ===========  ===================================
+
+How each unit keeps to the contract is in its own document. ``make test-rf``
+runs the wrapper against a plain array at the four hx_rf_1r1w shapes above,
+in both builds, with random traffic that mixes idle cycles, back-to-back
+reads and reads of the word written one cycle before. It checks rdata only in
+the cycles where the contract defines it, and checks that a planted
+collision stops the run with the wrapper's assertion. ``make test-macro``
+builds the top-level testbench with the macro guard and the models of
+``dv/macros`` and runs the tests of ``dv/tb/suite_macro.txt`` on it.

@@ -10,7 +10,7 @@ module hx_rf_1r1w #(
     input  logic [    Width-1:0] wdata,
     input  logic                 re,
     input  logic [AddrWidth-1:0] raddr,
-    output logic [    Width-1:0] rdata
+    output logic [    Width-1:0] rdata   // defined only in the cycle after a read
 );
 
   // Arrays above this size go to macros under the macro guard. The same limit splits the

@@ -9,28 +9,28 @@ module hx_sram_sp #(
     input  logic                 we,
     input  logic [AddrWidth-1:0] addr,
     input  logic [    Width-1:0] wdata,
-    output logic [    Width-1:0] rdata
+    output logic [    Width-1:0] rdata   // defined only in the cycle after a read
 );
 
 `ifdef HX_ASAP7_MACROS
   // MACRO
   if (Words == 256 && Width == 256) begin : g_256x256
     fakeram7_256x256 u_macro (
-        .clk     (clk),
-        .ce_in   (en),
-        .we_in   (we),
-        .addr_in (addr),
-        .wd_in   (wdata),
-        .rd_out  (rdata)
+        .clk    (clk),
+        .ce_in  (en),
+        .we_in  (we),
+        .addr_in(addr),
+        .wd_in  (wdata),
+        .rd_out (rdata)
     );
   end else if (Words == 64 && Width == 256) begin : g_64x256
     fakeram7_64x256 u_macro (
-        .clk     (clk),
-        .ce_in   (en),
-        .we_in   (we),
-        .addr_in (addr),
-        .wd_in   (wdata),
-        .rd_out  (rdata)
+        .clk    (clk),
+        .ce_in  (en),
+        .we_in  (we),
+        .addr_in(addr),
+        .wd_in  (wdata),
+        .rd_out (rdata)
     );
   end else begin : g_unmapped
     $error("hx_sram_sp: no macro for %0d x %0d", Words, Width);
