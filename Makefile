@@ -131,7 +131,8 @@ TB_MACRO_BIN := $(TB_MACRO_OBJ)/V$(TOP)
 MACRO_FLIST := dv/macros/macros.f
 MACRO_SUITE := dv/tb/suite_macro.txt
 
-UNIT_TESTS += test-macro
+# first in the list, so that its build runs beside the normal one
+UNIT_TESTS := test-macro $(UNIT_TESTS)
 
 tb-macro-build:
 	@mkdir -p $(TB_MACRO_DIR)
