@@ -38,7 +38,10 @@ Every cycle the testbench:
   one case the interface leaves in free order. Every other read must match
   the model exactly;
 - checks that s_axis_tready, m_axis_tvalid, pready and irq are low while
-  rst_ni is low and until the second rising edge after it rises.
+  rst_ni is low and until the second rising edge after it rises;
+- drives test_en low from power-on, except in the test-mode tests, which
+  change it only while rst_ni is low or while no packet is in flight and no
+  APB access is open.
 
 CNT_NODES, CNT_KSUM and CNT_KDEC count as the level engines decide, while
 the model counts a job's nodes and K decisions when it detects the job. After
@@ -112,6 +115,16 @@ zero_column          channels with a zero column, with the channel-K policy
 reset_mid            reset at a random point of traffic, an APB read in the first
                      cycle after reset, then new traffic
 random               eight random sets, random faults, gaps and backpressure
+test_mode            test_en high from before a reset to the end, with 96 jobs on
+                     eight sets (8x8 under fixed and γ K, 4x4, 2x2 and 1x2
+                     bundles, and 3x3 and 5x5), every K policy, SIC on some,
+                     zero columns, truncated and overlong jobs and bursts of
+                     output backpressure, all checked against the model as
+                     with test_en low
+test_mode_toggle     the same sets in twelve bursts, with test_en changed between
+                     bursts once every job has drained and STATUS.BUSY reads
+                     0, then a reset in mid-traffic that changes test_en while
+                     rst_ni is low
 case_bias            ``bias_1x1_16qam``: the LLR signs the case file states, so
                      that the amplitude LLR favours the outer level
 case_pass_through    ``pass_through_8x8_6x8``: one vector packet per job, the
@@ -248,7 +261,8 @@ the suite into ``build/tb/test/cover.txt`` and names every point of
   (a STATUS or SET_LOCK read in a header's acceptance cycle that shows the
   value before the header);
 - ``sigma2_clamped``, ``noise_free_beat``, ``vector_before_job_end``,
-  ``vector_out``, ``status_out`` and ``reset``.
+  ``vector_out``, ``status_out`` and ``reset``;
+- ``vector_out_test_en``: a vector packet that left with test_en high.
 
 Design review cases
 -------------------

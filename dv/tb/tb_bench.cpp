@@ -66,7 +66,7 @@ Bench::Bench(uint64_t seed, int argc, char** argv)
   // reset-output check begin after that edge.
   context_->assertOn(false);
   dut_->clk = 0;
-  dut_->test_en = 0;
+  dut_->test_en = test_en_;
   dut_->rst_ni = 1;
   dut_->eval();
   dut_->rst_ni = 0;
@@ -178,7 +178,8 @@ void Bench::drain(uint64_t limit) {
 
 // RESET
 
-void Bench::reset(int low_cycles, bool access_after, bool write_after) {
+void Bench::reset(int low_cycles, bool access_after, bool write_after,
+                  std::optional<bool> test_en_in_reset) {
   dut_->rst_ni = 0;
   dut_->eval();
   in_reset_ = true;
@@ -195,7 +196,10 @@ void Bench::reset(int low_cycles, bool access_after, bool write_after) {
   header_taken_.reset();
   tree_counters_unknown_ = false;
 
-  for (int count = 0; count < low_cycles; ++count) tick();
+  for (int count = 0; count < low_cycles; ++count) {
+    if (test_en_in_reset && count == low_cycles / 2) set_test_en(*test_en_in_reset);
+    tick();
+  }
 
   // release between edges; the internal reset ends on the second edge after this
   dut_->rst_ni = 1;
@@ -213,6 +217,22 @@ void Bench::reset(int low_cycles, bool access_after, bool write_after) {
     }
   }
   last_progress_ = cycle_;
+}
+
+// TEST MODE
+
+// Whether the block is idle is judged from the testbench's side: every packet has left and every
+// beat was checked. Tests read STATUS before the change as well.
+void Bench::set_test_en(bool high) {
+  const bool idle = !busy() && early_.empty() && apb_phase_ == ApbPhase::kIdle;
+  if (high != test_en_ && !in_reset_ && !idle) {
+    fail(std::string("test error: test_en ") + (high ? "raised" : "lowered") +
+         " while traffic is in flight");
+  }
+  if (trace_ && high != test_en_) {
+    std::printf("trace %" PRIu64 ": test_en %d\n", cycle_, high);
+  }
+  test_en_ = high;
 }
 
 // ONE CLOCK CYCLE
@@ -246,6 +266,8 @@ void Bench::drive_inputs() {
     sink_ready_ = !rng_.chance(out_stall);
   }
   dut_->m_axis_tready = sink_ready_;
+
+  dut_->test_en = test_en_;
 
   // apb
   dut_->psel = apb_phase_ != ApbPhase::kIdle;
@@ -610,6 +632,7 @@ void Bench::check_vector_beat(ExpectedJob& job, const hx::OutBeat& beat) {
     job.next_beat = 0;
     ++job.next_vector;
     cover_.hit("vector_out");
+    if (test_en_) cover_.hit("vector_out_test_en");
   } else {
     ++job.next_beat;
   }

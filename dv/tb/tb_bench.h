@@ -68,12 +68,17 @@ class Bench {
   JobSpec job(const hx::Cfg& cfg, const JobOptions& options);
   void run(uint64_t cycles);
   void drain(uint64_t limit = 400000);  // until every packet has left and every beat was checked
-  // access_after starts an APB access in the first cycle after rst_ni rises
-  void reset(int low_cycles, bool access_after, bool write_after = false);
+  // access_after starts an APB access in the first cycle after rst_ni rises; test_en_in_reset
+  // changes test_en while rst_ni is low
+  void reset(int low_cycles, bool access_after, bool write_after = false,
+             std::optional<bool> test_en_in_reset = std::nullopt);
+  // test_en may change only while the block is idle or in reset
+  void set_test_en(bool high);
   void final_checks();
 
   // STATE SEEN BY TESTS
   const hx::Cfg& shadow(uint8_t set) const { return shadow_[set]; }
+  bool test_en() const { return test_en_; }
   bool source_idle() const { return source_.empty(); }
   size_t expected_jobs() const { return jobs_.size(); }
   const std::vector<VectorTiming>& vector_timing() const { return vector_timing_; }
@@ -176,6 +181,7 @@ class Bench {
   std::vector<VectorTiming> vector_timing_;
   std::vector<JobTiming> job_timing_;
   bool in_reset_ = false;
+  bool test_en_ = false;  // low in functional operation
   bool trace_ = false;
   bool keep_going_ = false;  // +keep_going: report every error and run to the end
   bool power_on_ = false;

@@ -491,6 +491,95 @@ void test_random(Bench& bench, bool full) {
   bench.drain();
 }
 
+// TEST MODE
+
+// Eight sets of mixed shapes and K policies: 8x8 alone, 4x4, 2x2 and 1x2 in bundles, and 3x3
+// and 5x5, whose bundles pass through the engines below the last level
+void setup_mixed_sets(Bench& bench) {
+  struct Shape {
+    int streams;
+    int antennas;
+    uint8_t policy;
+    bool sic;
+  };
+  const Shape shapes[] = {{8, 8, hx::kKFixed, false},  {8, 8, hx::kKGamma, true},
+                          {4, 4, hx::kKMin, false},    {4, 4, hx::kKGamma, true},
+                          {2, 2, hx::kKChannel, false}, {1, 2, hx::kKGamma, true},
+                          {3, 3, hx::kKMin, true},     {5, 5, hx::kKGamma, false}};
+  Rng& rng = bench.rng();
+  for (uint8_t set = 0; set < 8; ++set) {
+    const Shape& shape = shapes[set];
+    hx::Cfg cfg = random_cfg(rng, shape.streams, shape.antennas);
+    cfg.k_policy = shape.policy;
+    cfg.sic_en = shape.sic;
+    cfg.k_low = static_cast<uint8_t>(rng.range(1, 8));
+    cfg.k_high = static_cast<uint8_t>(rng.range(cfg.k_low, 16));
+    cfg.k_gamma_low = static_cast<uint8_t>(rng.range(4, 16));
+    cfg.k_gamma_mid = static_cast<uint8_t>(rng.range(2, cfg.k_gamma_low));
+    cfg.k_gamma_high = static_cast<uint8_t>(rng.range(1, cfg.k_gamma_mid));
+    setup(bench, set, cfg);
+  }
+}
+
+// Random jobs over the mixed sets, some with a zero column, a truncation or extra beats
+void send_mixed_jobs(Bench& bench, int count) {
+  Rng& rng = bench.rng();
+  for (int job = 0; job < count; ++job) {
+    JobOptions options = vectors(rng.range(1, 20), rng.range(0, 35));
+    if (rng.chance(0.15)) options.channel = ChannelKind::kZeroColumn;
+    if (rng.chance(0.1)) {
+      options.fault = rng.chance(0.5) ? Fault::kTruncated : Fault::kOverlong;
+      options.extra = rng.range(1, 3);
+      options.vectors = std::max(options.vectors, 2);
+    }
+    send_jobs(bench, static_cast<uint8_t>(rng.range(0, 7)), 1, options);
+  }
+}
+
+// Runs until the source has sent everything, holding m_axis_tready low in bursts meanwhile
+void run_with_bursts(Bench& bench, int longest) {
+  for (int step = 0; step < 1000 && !bench.source_idle() && bench.errors() == 0; ++step) {
+    bench.run(static_cast<uint64_t>(bench.rng().range(50, 400)));
+    if (bench.rng().chance(0.4)) bench.out_stall_burst = bench.rng().range(1, longest);
+  }
+}
+
+// Every gated clock runs from before a reset to the end of the traffic
+void test_test_mode(Bench& bench, bool full) {
+  bench.set_test_en(true);
+  bench.reset(4, true);
+  traffic_noise(bench);
+  setup_mixed_sets(bench);
+  send_mixed_jobs(bench, full ? 400 : 96);
+  run_with_bursts(bench, 400);
+  bench.drain();
+}
+
+// test_en changed between bursts while the block is idle, and once while rst_ni is low
+void test_test_mode_toggle(Bench& bench, bool full) {
+  traffic_noise(bench);
+  setup_mixed_sets(bench);
+  const int bursts = full ? 32 : 12;
+  for (int burst = 0; burst < bursts; ++burst) {
+    bench.drain();
+    const ApbOutcome status = bench.apb_read(HX_STATUS);
+    if (status.prdata & HX_STATUS_BUSY) bench.fail("STATUS.BUSY is set with every job drained");
+    bench.run(static_cast<uint64_t>(bench.rng().range(0, 40)));
+    if (burst == 0 || bench.rng().chance(0.75)) bench.set_test_en(!bench.test_en());
+    bench.run(static_cast<uint64_t>(bench.rng().range(0, 40)));
+    send_mixed_jobs(bench, bench.rng().range(3, 6));
+    run_with_bursts(bench, 300);
+  }
+
+  send_mixed_jobs(bench, 6);
+  bench.run(static_cast<uint64_t>(bench.rng().range(20, 600)));
+  bench.reset(bench.rng().range(2, 5), true, false, !bench.test_en());
+  setup_mixed_sets(bench);
+  send_mixed_jobs(bench, 8);
+  run_with_bursts(bench, 300);
+  bench.drain();
+}
+
 // TARGETS
 
 // Target 1: vectors a cycle at the output over a long run of 16-vector jobs
@@ -620,6 +709,8 @@ const std::map<std::string, TestFunction>& tests() {
       {"zero_column", test_zero_column},
       {"reset_mid", test_reset_mid},
       {"random", test_random},
+      {"test_mode", test_test_mode},
+      {"test_mode_toggle", test_test_mode_toggle},
       {"case_bias", test_case_bias},
       {"case_pass_through", test_case_pass_through},
       {"case_zero_column", test_case_zero_column},
