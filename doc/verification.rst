@@ -125,6 +125,13 @@ test_mode_toggle     the same sets in twelve bursts, with test_en changed betwee
                      bursts once every job has drained and STATUS.BUSY reads
                      0, then a reset in mid-traffic that changes test_en while
                      rst_ni is low
+idle_gaps            jobs at 8x8 (fixed K = 10, and γ K with SIC), 4x8, 4x4, 2x2
+                     and 1x2, separated by idle gaps of 1 to 1,500 cycles, half
+                     of them with their vectors spread by gaps of 0 to 64
+                     cycles, with m_axis_tready held low for 1 to 700 cycles
+                     while jobs are in the engines and now and then a full
+                     drain. The rotation unit and the level engines read their
+                     register files after idle periods of every length
 case_bias            ``bias_1x1_16qam``: the LLR signs the case file states, so
                      that the amplitude LLR favours the outer level
 case_pass_through    ``pass_through_8x8_6x8``: one vector packet per job, the
@@ -262,7 +269,9 @@ the suite into ``build/tb/test/cover.txt`` and names every point of
   value before the header);
 - ``sigma2_clamped``, ``noise_free_beat``, ``vector_before_job_end``,
   ``vector_out``, ``status_out`` and ``reset``;
-- ``vector_out_test_en``: a vector packet that left with test_en high.
+- ``vector_out_test_en``: a vector packet that left with test_en high;
+- ``m_axis_held_in_burst``: a cycle in which an offered output beat waits
+  because the sink holds tready low in a burst.
 
 Design review cases
 -------------------

@@ -259,6 +259,7 @@ void Bench::drive_inputs() {
   }
 
   // sink
+  in_stall_burst_ = out_stall_burst > 0;
   if (out_stall_burst > 0) {
     --out_stall_burst;
     sink_ready_ = false;
@@ -317,6 +318,7 @@ void Bench::tick() {
     fail("m_axis_tvalid fell before the beat was taken");
   }
   out_hold_ = !power_on_ && dut_->m_axis_tvalid && !sink_ready_;
+  if (out_hold_ && in_stall_burst_) cover_.hit("m_axis_held_in_burst");
   out_held_ = out_beat;
 
   ApbOutcome apb_seen{dut_->prdata, static_cast<bool>(dut_->pslverr)};

@@ -138,6 +138,7 @@ class Bench {
 
   // sink
   bool sink_ready_ = true;
+  bool in_stall_burst_ = false;  // tready held low by out_stall_burst this cycle
   bool out_hold_ = false;
   hx::OutBeat out_held_;
   uint64_t out_beats_ = 0;

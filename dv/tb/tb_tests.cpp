@@ -580,6 +580,54 @@ void test_test_mode_toggle(Bench& bench, bool full) {
   bench.drain();
 }
 
+// IDLE PERIODS
+
+// Jobs at 8x8 and in bundles, separated by idle gaps of many lengths, some with their vectors
+// spread out, and the output held in bursts of many lengths while jobs are in the engines. The
+// rotation unit and the level engines then read their arrays after idle periods of every length.
+void test_idle_gaps(Bench& bench, bool full) {
+  Rng& rng = bench.rng();
+  bench.out_stall = 0.1;
+  setup(bench, 0, make_cfg(8, 8, hx::k64Qam, 10));
+  hx::Cfg gamma = random_cfg(rng, 8, 8);
+  gamma.k_policy = hx::kKGamma;
+  gamma.sic_en = true;
+  setup(bench, 1, gamma);
+  setup(bench, 2, random_cfg(rng, 4, 4));
+  setup(bench, 3, random_cfg(rng, 2, 2));
+  setup(bench, 4, random_cfg(rng, 1, 2));
+  hx::Cfg smaller = random_cfg(rng, 4, 8);
+  smaller.k_policy = hx::kKMin;
+  smaller.sic_en = true;
+  setup(bench, 5, smaller);
+
+  const int gaps[] = {1, 2, 3, 4, 5, 6, 8, 11, 16, 23, 32, 64, 100, 250, 600, 1500};
+  const int stalls[] = {0, 1, 2, 3, 5, 12, 30, 80, 200, 700};
+  const int rounds = full ? 400 : 100;
+  for (int round = 0; round < rounds && bench.errors() == 0; ++round) {
+    JobOptions options = vectors(rng.range(1, 16), rng.range(10, 30));
+    options.set = static_cast<uint8_t>(rng.range(0, 5));
+    options.group = static_cast<uint16_t>(rng.next());
+    JobSpec spec = bench.job(bench.shadow(options.set), options);
+    spec.beats[0].gap_before = gaps[rng.range(0, 15)];
+    if (rng.chance(0.5)) {
+      const size_t first_vector = spec.beats.size() - static_cast<size_t>(spec.sent_vectors);
+      for (size_t beat = first_vector; beat < spec.beats.size(); ++beat) {
+        spec.beats[beat].gap_before = rng.chance(0.5) ? 0 : gaps[rng.range(0, 11)];
+      }
+    }
+    bench.send(spec);
+
+    bench.run(static_cast<uint64_t>(rng.range(0, 300)));
+    bench.out_stall_burst = stalls[rng.range(0, 9)];
+    if (rng.chance(0.15)) {
+      bench.drain();
+      bench.run(static_cast<uint64_t>(gaps[rng.range(0, 15)]));
+    }
+  }
+  bench.drain();
+}
+
 // TARGETS
 
 // Target 1: vectors a cycle at the output over a long run of 16-vector jobs
@@ -711,6 +759,7 @@ const std::map<std::string, TestFunction>& tests() {
       {"random", test_random},
       {"test_mode", test_test_mode},
       {"test_mode_toggle", test_test_mode_toggle},
+      {"idle_gaps", test_idle_gaps},
       {"case_bias", test_case_bias},
       {"case_pass_through", test_case_pass_through},
       {"case_zero_column", test_case_zero_column},
