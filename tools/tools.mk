@@ -129,7 +129,9 @@ pnr-gls:
 # state, through reset and register reads of both the register block and the sets.
 GLS_TOP_NETLIST ?= $(SYNTH_DIR)/$(TOP).v
 GLS_TOP_DIR := $(CURDIR)/$(BUILD)/pnr/gls_top
-GLS_MACRO_MODELS := $(ASAP7)/verilog/fakeram7_256x256.v $(ASAP7)/verilog/fakeram7_64x256.sv
+# The macros run on our own models, because the platform's Verilog ORs each write into
+# the old word.
+GLS_MACRO_MODELS := $(addprefix $(CURDIR)/,$(ASAP7_MACRO_MODELS))
 
 .PHONY: pnr-gls-top
 pnr-gls-top:
