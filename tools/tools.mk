@@ -93,7 +93,10 @@ pnr:
 	@status=0; \
 	for unit in $(PNR_UNITS); do $(MAKE) pnr-$$unit || status=1; done; \
 	$(MAKE) pnr-gls || status=1; \
-	$(MAKE) pnr-gls-top || status=1; \
+	if $(MAKE) synth; then \
+	  $(MAKE) pnr-gls-top || status=1; \
+	  $(MAKE) gls-top-test || status=1; \
+	else status=1; fi; \
 	echo "pnr: summary"; \
 	for unit in $(PNR_UNITS); do \
 	  cat $(BUILD)/pnr/$$unit/summary.txt 2>/dev/null || echo "$$unit not run"; done; \
@@ -132,12 +135,15 @@ GLS_TOP_DIR := $(CURDIR)/$(BUILD)/pnr/gls_top
 # The macros run on our own models, because the platform's Verilog ORs each write into
 # the old word.
 GLS_MACRO_MODELS := $(addprefix $(CURDIR)/,$(ASAP7_MACRO_MODELS))
+GLS_TOP_SOURCES = $(TOP_FLIST) $(shell grep -v '^\s*\(\#\|//\|$$\)' $(TOP_FLIST))
 
 .PHONY: pnr-gls-top
 pnr-gls-top:
 	@for file in $(GLS_MODELS) $(GLS_MACRO_MODELS) $(GLS_TOP_NETLIST); do \
 	  test -f $$file || { echo "pnr-gls-top: $$file is missing (make synth writes the netlist)"; \
 	  exit 1; }; done
+	@stale=$$(find $(GLS_TOP_SOURCES) -newer $(GLS_TOP_NETLIST) -print -quit); test -z "$$stale" || \
+	  { echo "pnr-gls-top: $(GLS_TOP_NETLIST) is older than $$stale (run make synth)"; exit 1; }
 	@status=0; \
 	mkdir -p $(GLS_TOP_DIR); \
 	cd $(GLS_TOP_DIR) && $(POPPY) sim $(CURDIR)/rtl/hx_pkg.sv $(abspath $(GLS_TOP_NETLIST)) \
@@ -146,3 +152,29 @@ pnr-gls-top:
 	cat $(GLS_TOP_DIR)/sim.log; \
 	test $$status -eq 0 && grep -q "^tb_top_gate: pass" $(GLS_TOP_DIR)/sim.log
 
+# TOP-LEVEL TESTBENCH ON THE DETECTOR NETLIST (outside CI)
+# poppy verilate builds the C++ harness of make test on the netlist of make synth, with the
+# cell and macro models, and the runner checks every LLR against the C++ model. The build
+# is two-state, so each run starts from random register and macro contents, and the start
+# from X is left to pnr-gls-top.
+GLS_TEST_DIR := $(BUILD)/pnr/gls_test
+GLS_TEST_OBJ := $(GLS_TEST_DIR)/obj
+GLS_TEST_SUITE := pnr/gls/suite.txt
+GLS_TEST_VFLAGS = --cc --exe --build --x-assign unique --x-initial unique \
+  --top-module $(TOP) -CFLAGS "$(TB_CFLAGS)"
+
+.PHONY: gls-top-test
+gls-top-test:
+	@for file in $(GLS_MODELS) $(GLS_MACRO_MODELS) $(GLS_TOP_NETLIST) $(GLS_TEST_SUITE); do \
+	  test -f $$file || { echo "gls-top-test: $$file is missing (make synth writes the netlist)"; \
+	  exit 1; }; done
+	@stale=$$(find $(GLS_TOP_SOURCES) -newer $(GLS_TOP_NETLIST) -print -quit); test -z "$$stale" || \
+	  { echo "gls-top-test: $(GLS_TOP_NETLIST) is older than $$stale (run make synth)"; exit 1; }
+	@rm -rf $(GLS_TEST_DIR)
+	@mkdir -p $(GLS_TEST_DIR)
+	$(POPPY) verilate $(GLS_TEST_VFLAGS) --Mdir $(GLS_TEST_OBJ) -j $(JOBS) \
+	  $(abspath $(GLS_TOP_NETLIST)) $(GLS_MODELS) $(GLS_MACRO_MODELS) \
+	  $(addprefix $(CURDIR)/,$(TB_SRCS) $(MODEL_SRCS)) > $(GLS_TEST_DIR)/build.log 2>&1 \
+	  || { tail -n 60 $(GLS_TEST_DIR)/build.log; exit 1; }
+	$(PYTHON) dv/tb/run_tests.py --jobs $(JOBS) --out $(GLS_TEST_DIR)/run \
+	  --bin $(GLS_TEST_OBJ)/V$(TOP) --suite $(GLS_TEST_SUITE)
