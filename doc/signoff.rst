@@ -170,44 +170,86 @@ of ``make synth``.
 Gate-level simulation
 ---------------------
 
-Both runs use the simulator in four-state mode with the kit's RVT cell models
+We simulate the synthesized netlists with the kit's RVT cell models
 (``$FLOW_HOME/platforms/asap7/verilog/stdcell``, ``empty.v`` for the physical
-cells) and ``-nospecify``, seed 1. Each testbench clocks the netlist for two
-cycles before reset and checks that its control outputs are still unknown, so
-the run really starts from X. It then asserts ``rst_ni`` for four cycles,
-releases it and checks the control outputs in reset and in every cycle after
-it, and ends with register accesses whose expected values come from
-``doc/interface.rst``.
+cells), timing off. The macros run on our own models in ``dv/macros/``,
+because the platform's models OR each write into the old word. Two runs start
+from X and one runs the top-level C++ testbench on the detector netlist.
 
-===========  ===============  ===============================================  ======
-target       netlist          checks                                           result
-===========  ===============  ===============================================  ======
-pnr-gls      ``hx_regs`` as   ``pready``, ``pslverr``, ``irq_o``, ``in_en_o``  pass
-             ``make pnr``     and the strobes ``stg_write``, ``commit`` and
-             synthesizes it   ``rd_set`` known, reset values, slave errors,
-                              writes, one good and one failed job through the
-                              counters, interrupt and error log
-pnr-gls-top  ``hx_detector``  ``s_axis_tready``, ``m_axis_tvalid``,            pass
-             of ``make        ``m_axis_tlast``, ``pready``, ``pslverr`` and
-             synth``          ``irq`` known, reset values of ID, CTRL,
-                              STATUS, STG_SHAPE, STG_K, STG_LLR, SET0_SHAPE
-                              and SET7_LLR
-===========  ===============  ===============================================  ======
+===============  ===============  =============================================  ======
+target           netlist          checks                                         result
+===============  ===============  =============================================  ======
+pnr-gls          ``hx_regs`` as   ``pready``, ``pslverr``, ``irq_o``,            pass
+                 ``make pnr``     ``in_en_o`` and the strobes ``stg_write``,
+                 synthesizes it   ``commit`` and ``rd_set`` known, reset
+                                  values, slave errors, writes, one good and
+                                  one failed job through the counters,
+                                  interrupt and error log
+pnr-gls-top      ``hx_detector``  ``s_axis_tready``, ``m_axis_tvalid``,          pass
+                 of ``make        ``m_axis_tlast``, ``pready``, ``pslverr``
+                 synth``          and ``irq`` known, reset values of ID, CTRL,
+                                  STATUS, STG_SHAPE, STG_K, STG_LLR,
+                                  SET0_SHAPE and SET7_LLR
+gls-top-test     ``hx_detector``  every output beat, LLR, status beat, register  pass
+                 of ``make        read and the interrupt against the C++ model,
+                 synth``          in the tests of ``pnr/gls/suite.txt``
+===============  ===============  =============================================  ======
+
+Start from X
+~~~~~~~~~~~~
+
+``pnr-gls`` and ``pnr-gls-top`` run in four states with ``-nospecify`` and
+seed 1. Each testbench clocks the netlist for two cycles before reset and
+checks that its control outputs are still unknown, so the run really starts
+from X. It then asserts ``rst_ni`` for four cycles, releases it and checks the
+control outputs in reset and in every cycle after it, and ends with register
+accesses whose expected values come from ``doc/interface.rst``.
 
 The first run of ``pnr-gls-top`` failed because ``m_axis_tlast`` stayed
 unknown in reset and after it, until the first beat was sent. ``hx_out``
 loaded ``m_axis_tlast``, ``m_axis_tkeep`` and ``m_axis_tuser`` in a register
 without a reset, beside the data. ``m_axis_tvalid`` was low throughout, so an
 AXI4-Stream receiver ignores the value, but the output is a control output
-that left reset unknown. These three now have a reset value. ``make synth``
-and ``make pnr-gls-top`` were then run again on commit f86eac8, which holds
-the Givens QR and the early order port, and every check passed.
+that left reset unknown. These three now have a reset value.
+
+Top-level testbench on the netlist
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``gls-top-test`` builds the C++ testbench of ``make test`` on the detector
+netlist and runs it with the same checks as on the RTL. The simulator builds
+the C++ testbench in two states only, so these runs start from random values
+in every register and macro word, drawn from the seed of the run, and the
+start from X is covered by ``pnr-gls-top``. The netlist has no assertions. The
+tests are:
+
+- ``smoke``, seeds 1 and 2: three 2x2 16-QAM jobs of four vectors (542
+  cycles);
+- ``kfixed``, seed 1: sixteen jobs at fixed K from 1 to 16, on four and
+  eight streams with eight antennas, with input gaps and output backpressure
+  (2,356 cycles);
+- ``shapes``, seed 1: two jobs for each of up to three antenna counts at
+  every stream count from 1 to 8, with input gaps and output backpressure
+  (4,407 cycles).
+
+Beyond that list, ``regs``, ``reset_mid``, ``reconfig``, ``errors``,
+``random`` and ``malformed_mid`` (seed 1 each) were run by hand on the same
+build, and every one passed. The rest of the top-level suite has not been run
+on the netlist.
+
+Gate-level results
+~~~~~~~~~~~~~~~~~~
+
+``make synth``, ``make pnr-gls-top`` and ``make gls-top-test`` were run on
+commit ac3469c, whose RTL is that of 773992b, and passed. The netlist has
+2,386,959 cells (447,119 registers), with six fakeram7_256x256, 219
+fakeregfile_32x46 and four fakeregfile_64x64 macros. ``pnr-gls`` was not run
+on this commit.
 
 Not run
 -------
 
 - Layout of ``hx_tree`` and ``hx_detector`` whole.
-- A test of the top-level suite (``dv/tb``) on the synthesized netlist. The
-  gate-level runs above are the testbenches of ``pnr/gls/``.
+- The top-level testbench on the netlist from X, and the top-level suite on
+  the netlist beyond the tests named above.
 - A DRC deck beyond the router's own checks. The platform has none for
   ASAP7.
