@@ -231,10 +231,10 @@ tests are:
   every stream count from 1 to 8, with input gaps and output backpressure
   (4,407 cycles).
 
-Beyond that list, ``regs``, ``reset_mid``, ``reconfig``, ``errors``,
-``random`` and ``malformed_mid`` (seed 1 each) were run by hand on the same
-build, and every one passed. The rest of the top-level suite has not been run
-on the netlist.
+Beyond that list, every other test of ``dv/tb/suite.txt`` was run by hand on
+the same build at seed 1 alone, the short target measurements included, and
+every one passed. Further seeds and the ``+full`` runs of ``shapes`` have not
+been run on the netlist.
 
 Gate-level results
 ~~~~~~~~~~~~~~~~~~
@@ -250,6 +250,6 @@ Not run
 
 - Layout of ``hx_tree`` and ``hx_detector`` whole.
 - The top-level testbench on the netlist from X, and the top-level suite on
-  the netlist beyond the tests named above.
+  the netlist at seeds other than those named above.
 - A DRC deck beyond the router's own checks. The platform has none for
   ASAP7.
