@@ -195,6 +195,8 @@ void Bench::reset(int low_cycles, bool access_after, bool write_after,
   apb_phase_ = ApbPhase::kIdle;
   header_taken_.reset();
   tree_counters_unknown_ = false;
+  stalls_dropped_ += static_cast<int>(stall_schedule_.size());
+  stall_schedule_.clear();
 
   for (int count = 0; count < low_cycles; ++count) {
     if (test_en_in_reset && count == low_cycles / 2) set_test_en(*test_en_in_reset);
@@ -259,6 +261,11 @@ void Bench::drive_inputs() {
   }
 
   // sink
+  if (out_stall_burst == 0) burst_scheduled_ = false;
+  if (out_stall_burst == 0 && !stall_schedule_.empty() && !in_reset_ && dut_->m_axis_tvalid &&
+      !jobs_.empty() && stall_schedule_.begin()->first <= jobs_.front().sequence) {
+    start_scheduled_stall();
+  }
   in_stall_burst_ = out_stall_burst > 0;
   if (out_stall_burst > 0) {
     --out_stall_burst;
@@ -318,7 +325,7 @@ void Bench::tick() {
     fail("m_axis_tvalid fell before the beat was taken");
   }
   out_hold_ = !power_on_ && dut_->m_axis_tvalid && !sink_ready_;
-  if (out_hold_ && in_stall_burst_) cover_.hit("m_axis_held_in_burst");
+  if (out_hold_ && in_stall_burst_) note_burst_hold();
   out_held_ = out_beat;
 
   ApbOutcome apb_seen{dut_->prdata, static_cast<bool>(dut_->pslverr)};
@@ -384,6 +391,72 @@ void Bench::tick() {
   }
 }
 
+// OUTPUT STALL SCHEDULE
+
+void Bench::stall_output_at(uint64_t job, uint64_t cycles) {
+  if (cycles == 0) return;
+  stall_schedule_.emplace(job, cycles);
+  ++stalls_scheduled_;
+}
+
+// m_axis_tvalid still shows the beat offered since the last edge, so the burst holds it from
+// this cycle on
+void Bench::start_scheduled_stall() {
+  const auto next = stall_schedule_.begin();
+  out_stall_burst = next->second;
+  if (trace_) {
+    std::printf("trace %" PRIu64 ": scheduled burst of %" PRIu64 " cycles at job %" PRIu64 "\n",
+                cycle_, next->second, jobs_.front().sequence);
+  }
+  stall_schedule_.erase(next);
+  ++stalls_started_;
+  burst_scheduled_ = true;
+  burst_held_ = false;
+}
+
+uint64_t Bench::held_between(uint8_t from, uint8_t to) const {
+  const auto found = held_between_.find({from, to});
+  return found == held_between_.end() ? 0 : found->second;
+}
+
+void Bench::note_burst_hold() {
+  cover_.hit("m_axis_held_in_burst");
+  if (burst_scheduled_) {
+    ++scheduled_hold_cycles_;
+    if (!burst_held_) ++stalls_holding_;
+    burst_held_ = true;
+  }
+
+  // a later job of another set or set version with a vector already inside the block
+  if (jobs_.empty()) return;
+  const ExpectedJob& front = jobs_.front();
+  for (size_t index = 1; index < jobs_.size(); ++index) {
+    const ExpectedJob& later = jobs_[index];
+    if (later.in_cycles.empty() || hx::rejected(later.status)) continue;
+    if (later.set == front.set && later.cfg == front.cfg) continue;
+    cover_.hit("m_axis_held_across_switch");
+    ++held_between_[{front.set, later.set}];
+    return;
+  }
+}
+
+void Bench::check_stall_schedule() {
+  if (stalls_scheduled_ == 0) return;
+  std::printf("stall schedule: %d bursts, %d started, %d held an offered beat, %" PRIu64
+              " cycles held, %d dropped at a reset\n",
+              stalls_scheduled_, stalls_started_, stalls_holding_, scheduled_hold_cycles_,
+              stalls_dropped_);
+  if (!stall_schedule_.empty()) {
+    fail("test error: " + std::to_string(stall_schedule_.size()) +
+         " scheduled output bursts never started, the first at job " +
+         std::to_string(stall_schedule_.begin()->first));
+  }
+  if (stalls_holding_ < stalls_started_) {
+    fail("test error: " + std::to_string(stalls_started_ - stalls_holding_) +
+         " scheduled output bursts held no offered beat");
+  }
+}
+
 // INPUT SIDE
 
 void Bench::on_input(const SourceBeat& beat) {
@@ -398,6 +471,7 @@ void Bench::on_input(const SourceBeat& beat) {
     job.spec = sent_[beat.job];
     const uint8_t set = beat.beat.data[0] & 0x7u;
     job.cfg = shadow_[set];
+    job.set = set;
     job.status = expected_status(job.cfg, job.spec->options);
     if (hx::rejected(job.status)) {
       job.delivered = 0;
@@ -693,6 +767,7 @@ void Bench::final_checks() {
   }
   if (!early_.empty()) fail(std::to_string(early_.size()) + " beats the model never produced");
   if (!jobs_.empty()) fail(std::to_string(jobs_.size()) + " jobs never sent a status beat");
+  if (errors_ == 0) check_stall_schedule();
 
   // with traffic drained, the timing-dependent registers must agree as well
   if (errors_ == 0) {

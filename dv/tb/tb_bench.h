@@ -6,6 +6,7 @@
 #include <optional>
 #include <memory>
 #include <string>
+#include <utility>
 #include <vector>
 
 #include "hx_model.h"
@@ -60,6 +61,18 @@ class Bench {
   uint64_t out_stall_burst = 0;  // cycles of tready low still to come
   uint64_t watchdog_limit = 20000;
 
+  // OUTPUT STALL SCHEDULE
+  // Holds m_axis_tready low for the given cycles from the first cycle in which a beat of the job
+  // is offered, so that a burst armed while jobs are only being queued still meets their output.
+  // Bursts start one at a time in job order, and the end of the test fails unless each started
+  // and held an offered beat.
+  void stall_output_at(uint64_t job, uint64_t cycles);
+  uint64_t last_sent_job() const { return next_job_ - 1; }
+  uint64_t sent_jobs() const { return next_job_; }
+  // cycles in which a beat of a job on set `from` waited in a burst while a job on set `to`
+  // already had a vector beat taken
+  uint64_t held_between(uint8_t from, uint8_t to) const;
+
   // STIMULUS
   void send(JobSpec job);
   ApbOutcome apb_write(uint32_t addr, uint32_t data, uint8_t strb = 0xF, bool compare = true);
@@ -105,6 +118,7 @@ class Bench {
     int next_vector = 0;
     int next_beat = 0;
     bool closed = false;  // its TLAST was accepted
+    uint8_t set = 0;
     std::vector<uint64_t> in_cycles;
   };
 
@@ -120,6 +134,9 @@ class Bench {
   void check_status_beat(ExpectedJob& job, const hx::OutBeat& beat);
   void on_apb_complete(ApbOutcome seen);
   void on_counter_clear();
+  void start_scheduled_stall();
+  void note_burst_hold();
+  void check_stall_schedule();
   bool busy() const;
 
   std::unique_ptr<VerilatedContext> context_;
@@ -143,6 +160,17 @@ class Bench {
   hx::OutBeat out_held_;
   uint64_t out_beats_ = 0;
   std::vector<hx::OutBeat> out_log_;
+
+  // output stall schedule
+  std::multimap<uint64_t, uint64_t> stall_schedule_;  // job to burst length
+  bool burst_scheduled_ = false;  // the burst running now came from the schedule
+  bool burst_held_ = false;       // and has held an offered beat
+  int stalls_scheduled_ = 0;
+  int stalls_started_ = 0;
+  int stalls_holding_ = 0;
+  int stalls_dropped_ = 0;  // still pending at a reset
+  uint64_t scheduled_hold_cycles_ = 0;
+  std::map<std::pair<uint8_t, uint8_t>, uint64_t> held_between_;
 
   // apb
   enum class ApbPhase { kIdle, kSetup, kAccess };

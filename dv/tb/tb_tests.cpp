@@ -52,6 +52,15 @@ void traffic_noise(Bench& bench) {
   bench.out_stall = 0.3;
 }
 
+// Fails unless an output burst of the test held an offered beat
+void require_held_bursts(Bench& bench) {
+  if (bench.errors()) return;
+  const auto found = bench.cover().hits.find("m_axis_held_in_burst");
+  if (found == bench.cover().hits.end() || found->second == 0) {
+    bench.fail("test error: no output burst held an offered beat");
+  }
+}
+
 bool measure(const char* name, double value, const char* unit, const char* relation, double limit) {
   const bool ok = std::string(relation) == ">=" ? value >= limit : value <= limit;
   std::printf("MEASURE %s %.3f %s (target %s %.3f) %s\n", name, value, unit, relation, limit,
@@ -341,10 +350,14 @@ void test_truncated_switch(Bench& bench, bool) {
     truncated.fault = Fault::kTruncated;
     truncated.extra = 11;
     send_jobs(bench, first, 1, truncated);
+    bench.stall_output_at(bench.last_sent_job(), 200);
     send_jobs(bench, static_cast<uint8_t>(1 - first), 1, vectors(16));
-    bench.out_stall_burst = 200;
   }
   bench.drain();
+  require_held_bursts(bench);
+  if (bench.errors() == 0 && bench.held_between(0, 1) + bench.held_between(1, 0) == 0) {
+    bench.fail("test error: no burst held a beat with the other set's vectors behind it");
+  }
 }
 
 void test_malformed_mid(Bench& bench, bool) {
@@ -370,11 +383,15 @@ void test_reconfig(Bench& bench, bool full) {
   for (int round = 0; round < rounds; ++round) {
     const int length = round % 3 == 0 ? 1 : bench.rng().range(1, 8);
     send_jobs(bench, static_cast<uint8_t>(round % 2), 1, vectors(length, 25.0));
-    if (round % 5 == 4) bench.out_stall_burst = 300;
+    if (round % 5 == 4) bench.stall_output_at(bench.last_sent_job(), 300);
+  }
+  bench.drain();
+  require_held_bursts(bench);
+  if (bench.errors() == 0 && bench.held_between(0, 1) == 0) {
+    bench.fail("test error: no 8x8 1024-QAM beat was held with 1x2 QPSK vectors behind it");
   }
 
   // a new version of a set once its jobs have left
-  bench.drain();
   setup(bench, 0, make_cfg(1, 2, hx::kQpsk, 3));
   setup(bench, 1, make_cfg(8, 8, hx::k1024Qam, 12));
   for (int round = 0; round < 6; ++round) {
@@ -478,6 +495,7 @@ void test_random(Bench& bench, bool full) {
     setup(bench, set, cfg);
   }
   const int jobs = full ? 200 : 40;
+  const uint64_t first_job = bench.sent_jobs();
   for (int job = 0; job < jobs; ++job) {
     JobOptions options = vectors(bench.rng().range(1, 20), bench.rng().range(0, 35));
     if (bench.rng().chance(0.1)) {
@@ -486,9 +504,16 @@ void test_random(Bench& bench, bool full) {
       options.vectors = std::max(options.vectors, 2);
     }
     send_jobs(bench, static_cast<uint8_t>(bench.rng().range(0, 7)), 1, options);
-    if (bench.rng().chance(0.05)) bench.out_stall_burst = bench.rng().range(50, 500);
+    if (bench.rng().chance(0.05)) {
+      bench.stall_output_at(bench.last_sent_job(), bench.rng().range(50, 500));
+    }
   }
+
+  // one more burst at a random job, so that every seed has one
+  const uint64_t extra_job = first_job + bench.rng().range(0, jobs - 1);
+  bench.stall_output_at(extra_job, bench.rng().range(50, 500));
   bench.drain();
+  require_held_bursts(bench);
 }
 
 // TEST MODE
