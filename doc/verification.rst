@@ -43,6 +43,16 @@ Every cycle the testbench:
   change it only while rst_ni is low or while no packet is in flight and no
   APB access is open.
 
+An output burst holds m_axis_tready low for a set number of cycles. A test
+that runs the clock between its steps starts a burst at once. A test that
+queues all its jobs before it runs the clock schedules each burst at a job
+instead, and the burst starts in the first cycle in which a beat of that job
+is offered. A burst started while jobs are only being queued would end
+before any output exists. Scheduled bursts start one at a time in job order.
+The log of a test with scheduled bursts gives how many were scheduled,
+started and held an offered beat, and the cycles held, and the test fails
+unless every scheduled burst started and held a beat.
+
 CNT_NODES, CNT_KSUM and CNT_KDEC count as the level engines decide, while
 the model counts a job's nodes and K decisions when it detects the job. After
 a CNT_CLR that completes while any job is in flight (header accepted, status
@@ -70,6 +80,22 @@ Channels are Rayleigh (unit-variance entries), diagonally dominant (for the
 noise-free checks), full scale, or Rayleigh with one zero column. Lanes above
 the antenna count, the unused bits of the noise beat and the data of idle
 cycles are random.
+
+Macro build
+~~~~~~~~~~~
+
+``make test-macro`` builds the same testbench with the macro guard
+``HX_ASAP7_MACROS`` and the macro models in ``dv/macros/``, and runs the
+lines of ``dv/tb/suite_macro.txt`` on it. The register files of the rotation
+unit and the level engines and the one-port RAMs of the context store and
+the raw vector buffer then run on models whose read data is random except in
+the cycle after a read (see the RAM wrappers in ``units.rst``). A unit that
+uses read data outside that cycle shows up as a mismatch with the model.
+
+The selection is smoke, shapes, joblen, errors, reconfig, reset_mid, random,
+case_backlog, case_backlog_full and idle_gaps on the seeds of the main
+suite, and test_mode on seeds 1 and 2. ``make test`` runs it as one of its
+unit targets, beside the normal build, with logs in ``build/tb-macro/``.
 
 Tests
 -----
@@ -100,11 +126,17 @@ noise_free           noise-free vectors at every modulation and stream count giv
 errors               every status code, each fault between good jobs on another
                      set, under 50% output backpressure
 truncated_switch     a truncated 8x8 job followed by a 1x2 job on another set, and
-                     the reverse, under heavy output backpressure
+                     the reverse, with tready low in 70% of cycles and held low
+                     for 200 cycles from the first offered beat of each
+                     truncated job. It fails unless a burst held a beat after
+                     a vector of a later job on the other set was taken in
 malformed_mid        malformed headers between good jobs on continuous input
 reconfig             8x8 1024-QAM and 1x2 QPSK alternating between adjacent
-                     jobs, single-vector jobs included, under output
-                     backpressure, then new versions of both sets
+                     jobs, single-vector jobs included, with tready low in 60%
+                     of cycles and held low for 300 cycles from the first
+                     offered beat of every fifth job, then new versions of
+                     both sets. It fails unless a burst held an 8x8 1024-QAM
+                     beat after a vector of a later 1x2 QPSK job was taken in
 commit_race          commits to a set while its jobs are in flight, taken or
                      refused as the model decides
 sigma_zero           noise codes 0, 1, 15, 16 and 17 and the clamp flag
@@ -114,7 +146,10 @@ clip_input           full-scale channels and vectors clipped at the input format
 zero_column          channels with a zero column, with the channel-K policy
 reset_mid            reset at a random point of traffic, an APB read in the first
                      cycle after reset, then new traffic
-random               eight random sets, random faults, gaps and backpressure
+random               eight random sets and random faults, with tvalid withheld in
+                     20% and tready low in 30% of cycles, and tready held low
+                     for 50 to 500 cycles from the first offered beat of about
+                     one job in twenty and of one more job drawn at random
 test_mode            test_en high from before a reset to the end, with 96 jobs on
                      eight sets (8x8 under fixed and γ K, 4x4, 2x2 and 1x2
                      bundles, and 3x3 and 5x5), every K policy, SIC on some,
@@ -271,7 +306,10 @@ the suite into ``build/tb/test/cover.txt`` and names every point of
   ``vector_out``, ``status_out`` and ``reset``;
 - ``vector_out_test_en``: a vector packet that left with test_en high;
 - ``m_axis_held_in_burst``: a cycle in which an offered output beat waits
-  because the sink holds tready low in a burst.
+  because the sink holds tready low in a burst;
+- ``m_axis_held_across_switch``: such a cycle while a later job on another
+  set, or on another version of the same set, already has a vector beat
+  taken in.
 
 Design review cases
 -------------------
