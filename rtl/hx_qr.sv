@@ -17,6 +17,32 @@ module hx_qr
 
   localparam int unsigned GExactWidth = 36;
 
+  // PORT REGISTER
+  // The channel is registered at the port and the Gram stage takes it in the next cycle. The
+  // unit's inputs arrive late in the cycle, too late for the masking of H and for a load enable
+  // that fans out to all of it, so they drive only D pins here and chan_valid_i one flop.
+  logic port_valid_q;
+  logic gram_chan_ready;
+  hx_chan_t port_chan_q;
+
+  assign chan_ready_o = gram_chan_ready && !port_valid_q;
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      port_valid_q <= 1'b0;
+    end else if (chan_ready_o) begin
+      port_valid_q <= chan_valid_i;
+    end else if (gram_chan_ready) begin
+      port_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (chan_ready_o) begin
+      port_chan_q <= chan_i;
+    end
+  end
+
   // GRAM STAGE
   logic gram_valid;
   logic gram_ready;
@@ -32,9 +58,9 @@ module hx_qr
   hx_qr_gram u_gram (
       .clk               (clk),
       .rst_ni            (rst_ni),
-      .chan_valid_i      (chan_valid_i),
-      .chan_ready_o      (chan_ready_o),
-      .chan_i            (chan_i),
+      .chan_valid_i      (port_valid_q),
+      .chan_ready_o      (gram_chan_ready),
+      .chan_i            (port_chan_q),
       .factor_free_soon_i(array_free_soon),
       .gram_valid_o      (gram_valid),
       .gram_ready_i      (gram_ready),
@@ -289,6 +315,12 @@ module hx_qr
       res_o
   ))
   else $error("hx_qr: result dropped or changed under backpressure");
+
+  // The Gram stage stays ready while the port register holds a channel, because it is idle
+  // and the factor stage only drains until the Gram stage gives it the next channel.
+  a_port_taken :
+  assert property (@(posedge clk) disable iff (!rst_ni) port_valid_q |-> gram_chan_ready)
+  else $error("hx_qr: channel left waiting in the port register");
 
   a_stage_together :
   assert property (@(posedge clk) disable iff (!rst_ni) factor_idle == array_idle)
