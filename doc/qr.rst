@@ -9,12 +9,19 @@ H^H H in detection order and 1/σ². Jobs leave in the order they arrive.
 Design
 ------
 
-The unit has a Gram stage, a factor stage and an output register with
-handshakes between them, so three channels can be in flight at once. The
-factor stage holds the ordering engine and the Givens array, which take a
-channel together and release it together when its result enters the output
-register.
+The unit has a port register, a Gram stage, a factor stage and an output
+register with handshakes between them. The port register holds a channel
+for one cycle only, while the Gram stage is idle, so three channels can be
+in flight at once. The factor stage holds the ordering engine and the Givens
+array, which take a channel together and release it together when its
+result enters the output register.
 
+* The port register (in hx_qr) copies chan_i whole in every cycle that
+  chan_ready_o is high, and the Gram stage takes the channel from it in the
+  next cycle. The inputs of the unit therefore drive only register inputs,
+  and chan_valid_i drives one flop. In the unit's layout every input arrives
+  1,000 ps into the 2,500 ps cycle, which left too little time for the
+  masking of H and for a load enable that fans out to every bit of it.
 * The Gram stage (hx_qr_gram) accepts a channel, forms G = H^H H exactly,
   one antenna per cycle, and in parallel computes 1/σ² and σ with its own
   reciprocal square root (hx_qr_rsqrt).
@@ -76,7 +83,8 @@ order no later than the matching result (as hx_cond does) keeps this wait
 to one cycle at most, which happens only when it takes the previous
 channel's order and result in the same cycle.
 
-chan_ready_o is low during reset and in the first cycle after it. order_o
+chan_ready_o is low during reset and in the first cycle after it, and it
+never depends on chan_valid_i or chan_i of the same cycle. order_o
 and res_o are held stable while their valid is high and their ready is low.
 A reset drops every channel in flight, its order and its result.
 
@@ -346,10 +354,11 @@ handshake and a new channel must be accepted every 160 cycles. For four
 streams or fewer a new channel must be accepted every 80 cycles. The unit
 testbench measures both with no backpressure.
 
-The Gram stage takes a channel in cycle 0 and offers it to the factor stage
-from cycle 10. The ordering engine chooses pivot k in cycle 2 + 14k after
-the factor stage takes the channel, and the Givens array reads the first
-pivot column in that cycle and hands it to the parameter unit in the next.
+The port register takes a channel in cycle 0. The Gram stage takes it in
+cycle 1 and offers it to the factor stage from cycle 11. The ordering engine
+chooses pivot k in cycle 2 + 14k after the factor stage takes the channel,
+and the Givens array reads the first pivot column in that cycle and hands it
+to the parameter unit in the next.
 
 A step of the Givens array counts its cycles t from the cycle the parameter
 unit takes the pivot column a_k. Column j of the step (j = 0, 1, ...) moves
@@ -391,9 +400,10 @@ chooses its last pivot, cycle 3 + 14(n − 1) after the factor stage takes
 the channel, and order_valid_o rises in the next cycle. A channel without
 pivot steps (rejected) enters the order register in the cycle the factor
 stage takes it. The result enters the output register in the cycle after
-the last write-back of the last step. The Gram stage takes the next channel once
-the last column of the last step is two stages into the pipeline, so that
-the next channel reaches the factor stage as it becomes free.
+the last write-back of the last step. The port register takes the next
+channel once the last column of the last step is one stage into the
+pipeline, so that the next channel reaches the factor stage as it becomes
+free.
 
 We ran ``make test-qr QR_SEEDS="1 2 3 4 5 6 7 8 9 10"``. The largest latency
 (channel handshake to the first cycle of res_valid_o), the largest order
@@ -403,21 +413,21 @@ largest interval over the ten runs were:
 =====  ==============  ============  ===============
 shape  latency/cycles  order/cycles  interval/cycles
 =====  ==============  ============  ===============
-1x1    29              14            19
-1x8    36              14            26
-2x2    45              28            35
-2x8    51              28            41
-3x3    62              42            52
-3x8    67              42            57
-4x4    80              56            70
-4x8    84              56            74
-5x5    99              70            89
-5x8    102             70            92
-6x6    118             84            108
-6x8    119             84            109
-7x7    134             98            124
-7x8    135             98            125
-8x8    152             112           142
+1x1    30              15            19
+1x8    37              15            26
+2x2    46              29            35
+2x8    52              29            41
+3x3    63              43            52
+3x8    68              43            57
+4x4    81              57            70
+4x8    85              57            74
+5x5    100             71            89
+5x8    103             71            92
+6x6    119             85            108
+6x8    120             85            109
+7x7    135             99            124
+7x8    136             99            125
+8x8    153             113           142
 =====  ==============  ============  ===============
 
 Accuracy
@@ -438,7 +448,7 @@ from n to 8:
   fixed-point order equals the floating-point order, measured only.
 
 We ran ``make test-qr QR_SEEDS="1 2 3 4 5 6 7 8 9 10"``, which measured
-3,383 channels in the accuracy set, 720 in the low-noise set and 2,158 in
+3,380 channels in the accuracy set, 720 in the low-noise set and 2,158 in
 the directed set. The largest errors over all ten runs were:
 
 ==========================  ============  ==========  ========  =====================
@@ -481,8 +491,8 @@ Limitations
   The ordering engine holds 89 (72 in the Schur outer products, 16 on the
   pivot row and one reciprocal square root), the Gram stage three, and the
   Gram array 144 16x16 products.
-* W, the parameter banks and the rows of the result are flops, 12,288 bits
-  for W alone.
+* W, the parameter banks, the port register and the rows of the result are
+  flops, 12,288 bits for W alone and 2,257 for the port register.
 
 Verification
 ------------
@@ -519,7 +529,7 @@ backpressure on eight channels of each shape, and fails on an 8x8 latency
 above 160 cycles, an interval above 160 cycles, or an interval above 80
 cycles for n ≤ 4. An assertion failure or a time-out also fails the run.
 
-With seeds 1 to 10, ``make test-qr`` passed every run. It compared 7,310
+With seeds 1 to 10, ``make test-qr`` passed every run. It compared 7,309
 results and 7,319 orders with the model and found no mismatch, and the
 testbench's own implementation agreed with the model on every result. The
 order matched floating point on all 3,103 channels checked. More orders than

@@ -65,7 +65,7 @@ committed with this table. Coverage and proof results are in
 | 8x8 first LLR after the vector's last input beat, context resident | ≤ 240 cycles | 222 cycles | `make perf` (perf_t2_latency) |
 | first vector of a job after an idle period | reported | 500 cycles | `make perf` (perf_t2_latency) |
 | bubble cycles per switch between two sets (8x8, 4x4, 2x2, 1x2) | ≤ 16 | 2.04 at most | `make perf` (perf_t4_switch) |
-| QR latency from the channel handshake / channel interval, 8x8 | ≤ 160 / ≤ 160 cycles | 152 / 142 cycles | `make test-qr` |
+| QR latency from the channel handshake / channel interval, 8x8 | ≤ 160 / ≤ 160 cycles | 153 / 142 cycles | `make test-qr` |
 | QR channel interval, 4 streams | ≤ 80 cycles | 74 cycles | `make test-qr` |
 | κ estimator latency / interval, 8x8 | ≤ 160 / ≤ 160 cycles | 133 / 119 cycles | `make test-cond` |
 | κ estimator interval, 4 streams | ≤ 80 cycles | 59 cycles | `make test-cond` |
