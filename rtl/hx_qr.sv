@@ -20,20 +20,24 @@ module hx_qr
   // PORT REGISTER
   // The channel is registered at the port and the Gram stage takes it in the next cycle. The
   // unit's inputs arrive late in the cycle, too late for the masking of H and for a load enable
-  // that fans out to all of it, so they drive only D pins here and chan_valid_i one flop.
+  // that fans out to all of it, so they drive only D pins here and chan_valid_i two flops.
+  // chan_ready_o comes straight from a flop for the same reason at the output. It is set one
+  // cycle after the Gram stage is ready with the port register empty and nothing taken, which
+  // holds into the cycle of the handshake because an idle Gram stage stays ready.
   logic port_valid_q;
+  logic ready_q;
   logic gram_chan_ready;
   hx_chan_t port_chan_q;
 
-  assign chan_ready_o = gram_chan_ready && !port_valid_q;
+  assign chan_ready_o = ready_q;
 
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
       port_valid_q <= 1'b0;
-    end else if (chan_ready_o) begin
-      port_valid_q <= chan_valid_i;
-    end else if (gram_chan_ready) begin
-      port_valid_q <= 1'b0;
+      ready_q <= 1'b0;
+    end else begin
+      port_valid_q <= chan_valid_i && ready_q;
+      ready_q <= gram_chan_ready && !port_valid_q && !(chan_valid_i && ready_q);
     end
   end
 
@@ -318,6 +322,11 @@ module hx_qr
 
   // The Gram stage stays ready while the port register holds a channel, because it is idle
   // and the factor stage only drains until the Gram stage gives it the next channel.
+  a_ready_free :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      chan_ready_o |-> gram_chan_ready && !port_valid_q)
+  else $error("hx_qr: channel ready while the port register or the Gram stage is taken");
+
   a_port_taken :
   assert property (@(posedge clk) disable iff (!rst_ni) port_valid_q |-> gram_chan_ready)
   else $error("hx_qr: channel left waiting in the port register");

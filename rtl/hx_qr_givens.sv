@@ -109,9 +109,8 @@ module hx_qr_givens
 
   assign idle_o = (state_q == GvIdle);
   assign done_o = (state_q == GvDone);
-  // A channel taken at the unit's port now reaches this stage as it goes idle.
-  assign free_soon_o = (state_q != GvRun) ||
-      (last_open_q && (pending_q == '0) && !stage_q[0].valid);
+  // A channel offered at the unit's port from now on reaches this stage as it goes idle.
+  assign free_soon_o = (state_q != GvRun) || (last_open_q && (pending_q == '0));
 
   // PIVOTS
   always_ff @(posedge clk or negedge rst_ni) begin
