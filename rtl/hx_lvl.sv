@@ -619,4 +619,17 @@ module hx_lvl
       in_valid_i && !in_last_i |=> in_valid_i && !in_first_i)
   else $error("hx_lvl %0d: input bundle interrupted", Position);
 
+  // Under the macro guard the arrays return defined data only in the cycle after a read,
+  // so every record field taken from them must have been read in the cycle before.
+  a_parent_read_before_use :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      out_valid_o && (out_ctl_q.live || out_ctl_q.through) |-> $past(
+      parent_re
+  ))
+  else $error("hx_lvl %0d: parent entry used without a read", Position);
+
+  a_pass_read_before_use :
+  assert property (@(posedge clk) disable iff (!rst_ni) out_valid_o |-> $past(pass_re))
+  else $error("hx_lvl %0d: passenger entry used without a read", Position);
+
 endmodule
