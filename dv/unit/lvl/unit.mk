@@ -15,7 +15,7 @@ LVL_SEEDS := 1 2 3
 
 .PHONY: test-lvl test-lvl-chain $(addprefix test-lvl-engine-,$(LVL_POSITIONS))
 
-UNIT_TESTS += test-lvl
+UNIT_TESTS += test-lvl test-lvl-macro
 
 $(LVL_BUILD)/chain/Vhx_tree: $(LVL_RTL) $(LVL_DIR)/tb_lvl.cpp $(LVL_DIR)/tree_ref.cpp $(LVL_DIR)/tree_ref.h \
     $(MODEL_BUILD)/libhx_model.a
@@ -43,3 +43,38 @@ $(addprefix test-lvl-engine-,$(LVL_POSITIONS)): test-lvl-engine-%: $(LVL_BUILD)/
 	$(LVL_BUILD)/engine$*/Vhx_lvl +seed=4 +phases=12 +reset
 
 test-lvl: $(addprefix test-lvl-engine-,$(LVL_POSITIONS)) test-lvl-chain
+
+# MACRO BUILD
+# The parent and passenger arrays as register-file macros, whose models return random bits
+# for a read that the macro leaves undefined
+LVL_MACRO_BUILD := $(BUILD)/unit/lvl-macro
+LVL_MACRO_RTL := $(shell cat dv/macros/macros.f) $(LVL_RTL)
+LVL_MACRO_POSITION := 6
+
+.PHONY: test-lvl-macro test-lvl-macro-chain test-lvl-macro-engine
+
+$(LVL_MACRO_BUILD)/chain/Vhx_tree: $(LVL_MACRO_RTL) $(LVL_DIR)/tb_lvl.cpp $(LVL_DIR)/tree_ref.cpp \
+    $(LVL_DIR)/tree_ref.h $(MODEL_BUILD)/libhx_model.a
+	@mkdir -p $(@D)
+	$(VERILATOR) $(LVL_VFLAGS) -DHX_ASAP7_MACROS -CFLAGS "$(LVL_CFLAGS)" --Mdir $(@D) \
+	  --top-module hx_tree $(LVL_MACRO_RTL) $(LVL_CPP) > $(@D)/build.log 2>&1 \
+	  || { tail -n 40 $(@D)/build.log; exit 1; }
+
+$(LVL_MACRO_BUILD)/engine/Vhx_lvl: $(LVL_MACRO_RTL) $(LVL_DIR)/tb_lvl.cpp $(LVL_DIR)/tree_ref.cpp \
+    $(LVL_DIR)/tree_ref.h $(MODEL_BUILD)/libhx_model.a
+	@mkdir -p $(@D)
+	$(VERILATOR) $(LVL_VFLAGS) -DHX_ASAP7_MACROS \
+	  -CFLAGS "$(LVL_CFLAGS) -DHX_TB_ENGINE -DHX_POSITION=$(LVL_MACRO_POSITION)" \
+	  -GPosition=$(LVL_MACRO_POSITION) --Mdir $(@D) --top-module hx_lvl \
+	  $(LVL_MACRO_RTL) $(LVL_CPP) > $(@D)/build.log 2>&1 || { tail -n 40 $(@D)/build.log; exit 1; }
+
+# one random run, one reset run and the 8x8 contract run of the chain, and one engine
+test-lvl-macro-chain: $(LVL_MACRO_BUILD)/chain/Vhx_tree
+	$(LVL_MACRO_BUILD)/chain/Vhx_tree +seed=1
+	$(LVL_MACRO_BUILD)/chain/Vhx_tree +seed=4 +reset
+	$(LVL_MACRO_BUILD)/chain/Vhx_tree +seed=1 +perf=8 +phases=2 +bundles=200
+
+test-lvl-macro-engine: $(LVL_MACRO_BUILD)/engine/Vhx_lvl
+	$(LVL_MACRO_BUILD)/engine/Vhx_lvl +seed=1 +phases=12
+
+test-lvl-macro: test-lvl-macro-engine test-lvl-macro-chain
