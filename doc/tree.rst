@@ -318,6 +318,37 @@ pass-through bundles and once the bank's survivors have left. The first-child
 pipeline, the parent and passenger arrays, the residual update and the
 handshake counters stay on the free-running clock.
 
+Parent and passenger arrays
+---------------------------
+
+Each engine keeps its parents in one array and its passengers in another, both
+behind the register-file wrapper (``hx_rf_1r1w``) with 32 words, the two banks
+of 16 entries side by side (address bit 4 is the bank). An incoming record is
+written at its record index in stage 2, into the passenger array always and
+into the parent array when it is a parent or belongs to a pass-through bundle.
+Under ``HX_ASAP7_MACROS`` both arrays map to fakeregfile_32x46 macros (10 for
+the parents and 7 for the passengers), whose read data is defined only in the
+cycle after a read, and never for a read of the word being written in the
+same cycle. The engine keeps to both rules in either build:
+
+* Every emission cycle reads the passenger array at the record index. The
+  parent array is read at the winner's slot in a cycle with a win, and at the
+  record index in every emission cycle of a pass-through bundle.
+* The record is formed in the next cycle from that read alone. Parent fields
+  are taken only for a live or pass-through record, and a passenger-only
+  record has zeros there. The residual update takes the parent's residuals
+  into its own register in that cycle, so no read data is held.
+* A bank emits only from the cycle after its final record was written, and
+  the previous engine starts a bundle toward it only once the count says its
+  emission will have ended, so a bank is never written while it is read.
+
+``hx_lvl`` asserts the first two rules (``a_parent_read_before_use``,
+``a_pass_read_before_use``) and that a bank is never written while it emits,
+and the wrapper asserts that no address is read and written in one cycle.
+Between records, with ``out_valid_o`` low, the record ports carry undefined
+data under the macro guard, and the flop build holds the last record there.
+The next engine and the LLR generator read a record only with its valid.
+
 Engine ports
 ------------
 
@@ -394,6 +425,12 @@ engines compare their statistics ports with ``tree_ref``. The engine at
 position 15 also gets the SIC case of parents at PED 1.0 and 1.1 whose first
 children come to 3.0 and 1.2, which must leave as 1.2 and then 3.0.
 
+``make test-lvl-macro`` builds the same testbench under ``HX_ASAP7_MACROS``
+with the macro models of ``dv/macros``, which return random bits for a read
+that the macro leaves undefined. It runs the chain on seed 1, one reset run
+and the 8x8 contract run, and the engine at position 6 on seed 1. ``make
+test`` runs it beside ``test-lvl``.
+
 A line-coverage build of the chain, run on the three random seeds, one reset
 run and the 4x4 contract run, reached every line of the tree's RTL in at
 least one engine. Counted per engine instance, 496 of 530 lines (93%) were
@@ -403,13 +440,7 @@ record at the first engine) and the bank's idle branch, which its gated clock
 never reaches.
 
 The chain testbench was also built with the simulator, and its random run and
-the 8x8 contract run pass there as well. Synthesis of one engine (position 8)
-at the slow corner with a 2,500 ps clock, and 1,000 ps of input and output
-delay on every port, gave 143,645 cells, of them 43,335 registers, and
-21,720 µm², and met the clock by an estimate of the layout with 46 ps to
-spare. Its latest path runs from the bundle's slot at the input through the
-slot table to the slicer. The two register files of the engine were built from flops in
-that run.
+the 8x8 contract run pass there as well.
 
 The engines assert that survivors leave in PED order, that a PED never falls
 along a path, that live records come first and number K_out, that a bundle
@@ -418,3 +449,23 @@ bank is never written while it is full or emitting, and that the first win
 comes three cycles after the last parent when the engine and the next one are
 free. The tree asserts that a root is never taken for a slot whose parameters
 are not ready (see Timing), which every unit and top-level test checks.
+
+Synthesis
+---------
+
+``make pnr-hx_lvl`` synthesizes one engine (position 0, the parameter's
+default) under ``HX_ASAP7_MACROS`` at the slow corner with a 2,500 ps clock
+and 1,000 ps of input and output delay on every port. On commit 72b3e50 it
+gave 101,657 cells, of them 22,140 registers and 16 fakeregfile_32x46 macros,
+and 15,885 µm² (1,319 µm² of it in the macros). It met the clock by an
+estimate of the layout with 19 ps to spare, on a path from the bundle's slot
+at the input through the slot table to the slicer. Position 0 never reads the
+passenger path below its member, so synthesis removes the passenger macro
+that holds only those bits, and the other positions keep all 17 macros.
+
+The macros' read data arrives about 170 ps later in the cycle than a flop's.
+It feeds only the record ports, through one select, and the base register of
+the residual update, so no stage behind the arrays was re-timed and the
+engine keeps its cycle counts. An earlier synthesis of position 8 with both
+arrays in flops gave 143,645 cells, of them 43,335 registers, and 21,720 µm²,
+and met the clock with 46 ps to spare.
