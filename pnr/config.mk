@@ -49,3 +49,12 @@ ifeq ($(DESIGN_NAME),hx_qr)
 export CORE_UTILIZATION = 30
 export PLACE_DENSITY = 0.50
 endif
+
+# The condition-number estimator is synthesized as its three estimate units and the rest,
+# each alone, and laid out with that hierarchy. Its 11,273 pins did not fit round the die of
+# 40% utilization, so the core is made a little larger.
+ifeq ($(DESIGN_NAME),hx_cond)
+export SYNTH_HIERARCHICAL = 1
+export OPENROAD_HIERARCHICAL = 1
+export CORE_UTILIZATION = 38
+endif
