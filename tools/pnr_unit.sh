@@ -2,7 +2,8 @@
 # Synthesis, place and route, sign-off figures and equivalence of one unit.
 set -euo pipefail
 
-# The whole script is one function, so that bash reads it to the end before it runs.
+# The script is made of functions and ends on the line that calls them, so that bash has
+# read it to the end before it runs.
 main() {
   unit=$1
   stop=${2:-}
@@ -10,8 +11,8 @@ main() {
   out=$repo/build/pnr/$unit
   if [[ $stop == synth ]]; then
     out=$repo/build/pnr/synth/$unit
-  elif [[ -n $stop ]]; then
-    echo "usage: pnr_unit.sh UNIT [synth]"
+  elif [[ -n $stop && $stop != equiv ]]; then
+    echo "usage: pnr_unit.sh UNIT [synth|equiv]"
     exit 2
   fi
   cores=${PNR_CORES:-4}
@@ -21,6 +22,8 @@ main() {
   laypnr=$(command -v "${LAYPNR:-laypnr}") || { echo "pnr: laypnr is not on PATH"; exit 1; }
   eqcheck=${EQCHECK:-eqcheck}
   python=${PYTHON:-python3}
+  # modules synthesized on their own and proved part by part
+  modules=${PNR_MODULES:-}
 
   # same cells and macros as the flow: the platform's don't-use list is kept in synthesis
   macros="fakeram7_256x256 fakeram7_64x256 fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64"
@@ -36,8 +39,36 @@ main() {
     [[ $file == --lib ]] || test -f "$file" || { echo "pnr: $file is missing"; exit 1; }
   done
 
+  results=$out/flow/results/asap7/$unit/base
+  reports=$out/flow/reports/asap7/$unit/base
+  logs=$out/flow/logs/asap7/$unit/base
+  flow_flags=()
+  if [[ -n $modules ]]; then
+    flow_flags+=(PNR_KEEP_MODULES=1)
+  fi
+
+  # An equivalence run alone takes the synthesis and layout already in the unit's folder.
+  if [[ $stop == equiv ]]; then
+    for file in "$out/src/commit.txt" "$out/synth/cells.txt" "$results/6_final.v" \
+      "$reports/signoff.txt" "$logs/5_2_route.json"; do
+      test -f "$file" || { echo "pnr: $file is missing, run the unit's layout first"; exit 1; }
+    done
+    source_state=$(cat "$out/src/commit.txt")
+    cells=$(cat "$out/synth/cells.txt")
+    # Parts whose synthesized netlist is already proved keep their result.
+    if [[ -n $modules ]]; then
+      again=""
+      for part in $modules $unit; do
+        [[ $(part_result synth "$part") == pass ]] || again+=" $part"
+      done
+      [[ -z $again ]] || PNR_EQUIV_PARTS="${again# }" equivalence synth
+    fi
+    signoff_and_equivalence
+    return
+  fi
+
   rm -rf "$out"
-  mkdir -p "$out/synth" "$out/eq/in" "$out/src"
+  mkdir -p "$out/synth" "$out/src"
 
   # SOURCES
   # Synthesis and the equivalence reference read one copy of rtl/, taken here, so that
@@ -47,26 +78,33 @@ main() {
   if [[ -n $(git status --porcelain -- rtl) ]]; then
     source_state+="+changes"
   fi
+  echo "$source_state" > "$out/src/commit.txt"
   echo "pnr: $unit synthesis of rtl/ at $source_state"
 
   # SYNTHESIS
-  status=0
-  (cd "$out/src" && "$gatesyn" --run-record "$out/synth/$unit.run.json" --top "$unit" "${lib_flags[@]}" \
-    --sdc "$repo/pnr/hx_unit.sdc" --same-polarity --threads "$cores" \
-    --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' --dont-use 'SDF*' ${PNR_SYNTH_FLAGS:-} \
-    --stages "$out/eq/in/stages" --stat "$out/synth/$unit.stat.txt" -o "$out/synth/$unit.v" \
-    -D HX_ASAP7_MACROS -D HX_ASAP7_CELLS -f rtl/hx_detector.f \
-    > "$out/synth/$unit.log" 2>&1) || status=$?
-  "$python" tools/check_record.py "$out/synth/$unit.run.json" "$status"
-  if grep -q "SDC-002" "$out/synth/$unit.log"; then
-    grep "SDC-002" "$out/synth/$unit.log"
-    echo "pnr: synthesis could not apply every constraint of pnr/hx_unit.sdc"
-    exit 1
-  fi
-  cells=$(awk '/ cells$/ {print $1; exit}' "$out/synth/$unit.stat.txt")
+  # A kept module is synthesized alone, with stages of its own for its own proof, and the
+  # unit around it with the module as a black box. The flow reads the netlists as one.
+  netlists=()
+  cells=0
+  for module in $modules; do
+    synthesize_part "$module" "$out/synth/$module" ""
+    netlists+=("$out/synth/$module/$module.v")
+    cells=$((cells + $(unit_cells "$out/synth/$module/$module.stat.txt")))
+  done
+  synthesize_part "$unit" "$out/synth" "$modules"
+  netlists=("$out/synth/$unit.v" "${netlists[@]}")
+  cells=$((cells + $(unit_cells "$out/synth/$unit.stat.txt")))
+  echo "$cells" > "$out/synth/cells.txt"
   if [[ $stop == synth ]]; then
     echo "$unit rtl=$source_state cells=$cells synthesis_only" | tee "$out/summary.txt"
     exit 0
+  fi
+
+  # EQUIVALENCE OF THE SYNTHESIZED NETLISTS
+  # Where modules are kept, each part's netlist is proved against its RTL before layout, and
+  # the routed netlist is later proved against these netlists.
+  if [[ -n $modules ]]; then
+    equivalence synth
   fi
 
   # PLACE AND ROUTE
@@ -74,11 +112,8 @@ main() {
   status=0
   make -f "$flow_home/Makefile" DESIGN_CONFIG="$repo/pnr/config.mk" DESIGN_NAME="$unit" \
     WORK_HOME="$out/flow" FLOW_HOME="$flow_home" OPENROAD_EXE="$laypnr" \
-    SYNTH_NETLIST_FILES="$out/synth/$unit.v" NUM_CORES="$cores" finish \
+    SYNTH_NETLIST_FILES="${netlists[*]}" NUM_CORES="$cores" "${flow_flags[@]}" finish \
     > "$out/flow.log" 2>&1 || status=$?
-  results=$out/flow/results/asap7/$unit/base
-  reports=$out/flow/reports/asap7/$unit/base
-  logs=$out/flow/logs/asap7/$unit/base
   if [[ $status -ne 0 || ! -f $reports/signoff.txt ]]; then
     tail -n 20 "$out/flow.log"
     echo "$unit cells=$cells routed=no" > "$out/summary.txt"
@@ -86,6 +121,49 @@ main() {
     exit 1
   fi
 
+  signoff_and_equivalence
+}
+
+# synthesize_part TOP DIR BOXES: synthesizes module TOP into DIR, with the modules BOXES as
+# black boxes.
+synthesize_part() {
+  local top=$1 dir=$2 boxes=$3 box box_flags=() status=0
+  mkdir -p "$dir"
+  for box in $boxes; do box_flags+=(--blackbox "$box"); done
+  (cd "$out/src" && "$gatesyn" --run-record "$dir/$top.run.json" --top "$top" "${lib_flags[@]}" \
+    --sdc "$repo/pnr/hx_unit.sdc" --same-polarity --threads "$cores" \
+    --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' --dont-use 'SDF*' ${PNR_SYNTH_FLAGS:-} "${box_flags[@]}" \
+    --stages "$dir/stages" --stat "$dir/$top.stat.txt" -o "$dir/$top.v" \
+    -D HX_ASAP7_MACROS -D HX_ASAP7_CELLS -f rtl/hx_detector.f \
+    > "$dir/$top.log" 2>&1) || status=$?
+  "$python" tools/check_record.py "$dir/$top.run.json" "$status"
+  if grep -q "SDC-002" "$dir/$top.log"; then
+    grep "SDC-002" "$dir/$top.log"
+    echo "pnr: synthesis of $top could not apply every constraint of pnr/hx_unit.sdc"
+    exit 1
+  fi
+}
+
+# The cell count of the whole unit: a kept hierarchy lists each module and then the total.
+unit_cells() {
+  awk '/^=== design hierarchy ===/ {total = 1} / cells$/ && (total || !first) {first = $1; if (total) {print $1; exit}}
+    END {if (!total) print first}' "$1"
+}
+
+# part_result STEP PART: the result of one proof, no_answer where there is none.
+part_result() {
+  cat "$out/equiv/$1/$2/result" 2>/dev/null || echo no_answer
+}
+
+# equivalence STEP: runs pnr_equiv.sh, which leaves the result of each proof in
+# equiv/STEP/PART/result.
+equivalence() {
+  echo "pnr: $unit equivalence, step $1"
+  PNR_LIB_FLAGS="${lib_flags[*]}" PNR_MACROS="$macros" GATESYN="$gatesyn" EQCHECK="$eqcheck" \
+    bash "$repo/tools/pnr_equiv.sh" "$1" "$out" "$unit" "$cores" $modules || true
+}
+
+signoff_and_equivalence() {
   # SIGN-OFF FIGURES
   drc=$("$python" -c 'import json,sys; print(json.load(open(sys.argv[1]))["detailedroute__route__drc_errors"])' \
     "$logs/5_2_route.json")
@@ -95,52 +173,40 @@ main() {
   done < <(grep -v '^unrouted_net ' "$reports/signoff.txt")
 
   # EQUIVALENCE OF THE ROUTED NETLIST
-  echo "pnr: $unit equivalence of the routed netlist"
-  ref_flags=()
-  for file in "${lib_flags[@]}"; do ref_flags+=("$file"); done
-  for macro in $macros; do ref_flags+=(--blackbox "$macro"); done
-  (cd "$out/src" && "$gatesyn" ref --top "$unit" "${ref_flags[@]}" -o "$out/eq/in/ref.v" \
-    --findings "$out/eq/in/ref.findings" \
-    -D HX_ASAP7_MACROS -D HX_ASAP7_CELLS -f rtl/hx_detector.f > "$out/eq/ref.log" 2>&1)
-  cp "$results/6_final.v" "$out/eq/in/routed.v"
-  {
-    echo "input_paths:"
-    echo "  - ['in/ref.v', 'in/ref.v.boxes']"
-    echo "  - ['in/routed.v', 'in/ref.v.boxes']"
-    echo "verilog_design1_top: '$unit'"
-    echo "verilog_design2_top: '$unit'"
-    echo -n "liberty_files: ["
-    first=1
-    for file in "${lib_flags[@]}"; do
-      [[ $file == --lib ]] && continue
-      [[ $first -eq 1 ]] || echo -n ", "
-      echo -n "'$file'"
-      first=0
+  # A unit without kept modules is proved whole, the RTL against the routed netlist. With kept
+  # modules the routed netlist is proved against the synthesized netlists, whose parts the
+  # synthesis step proved against the RTL, and every proof of both steps has to pass.
+  parts=""
+  equal=pass
+  if [[ -z $modules ]]; then
+    equivalence direct
+    steps="direct"
+  else
+    equivalence layout
+    steps="synth layout"
+  fi
+  for step in $steps; do
+    step_parts=$unit
+    [[ $step != synth ]] || step_parts="$modules $unit"
+    for part in $step_parts; do
+      result=$(part_result "$step" "$part")
+      [[ $step == direct ]] || parts+=" eq_${step}_$part=$result"
+      if [[ $result == fail ]]; then
+        equal=fail
+      elif [[ $result != pass && $equal == pass ]]; then
+        equal=$result
+      fi
     done
-    echo "]"
-    echo "mode: replace"
-    echo "golden_x: free"
-    echo "coarse_cells: true"
-    echo "clock: ['clk']"
-    echo "hints: ['in/stages']"
-    echo "report_json: 'report.json'"
-    echo "log_file: 'eqcheck.log'"
-    echo "budget_wall_s: 1800"
-    echo "threads: $cores"
-  } > "$out/eq/job.yaml"
-  status=0
-  (cd "$out/eq" && "$eqcheck" --config job.yaml > run.log 2>&1) || status=$?
-  case $status in
-    0) equal=pass ;;
-    1) equal=fail ;;
-    *) equal="no_answer($status)" ;;
-  esac
-  tail -n 5 "$out/eq/run.log"
+  done
 
   # SUMMARY
   line="$unit rtl=$source_state cells=$cells routed_insts=${figure[instances]} unrouted=${figure[unrouted_nets]} drc=$drc"
   line+=" setup_WC=${figure[setup_slack_WC]} hold_WC=${figure[hold_slack_WC]}"
-  line+=" setup_BC=${figure[setup_slack_BC]} hold_BC=${figure[hold_slack_BC]} equivalence=$equal"
+  line+=" setup_BC=${figure[setup_slack_BC]} hold_BC=${figure[hold_slack_BC]}"
+  if [[ -n $modules ]]; then
+    line+="$parts"
+  fi
+  line+=" equivalence=$equal"
   echo "$line" | tee "$out/summary.txt"
 
   "$python" - "$out/summary.txt" <<'CHECK'
@@ -156,6 +222,9 @@ for key in ("setup_WC", "hold_WC", "setup_BC", "hold_BC"):
         misses.append(f"negative {key} slack")
 if fields["equivalence"] != "pass":
     misses.append("routed netlist not proved equal to the RTL")
+for key, value in fields.items():
+    if key.startswith("eq_") and value != "pass":
+        misses.append(f"{key} did not pass")
 if misses:
     print("pnr: miss: " + ", ".join(misses))
     sys.exit(1)
@@ -163,5 +232,4 @@ print("pnr: clean")
 CHECK
 }
 
-main "$@"
-exit
+main "$@"; exit

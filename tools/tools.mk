@@ -78,12 +78,25 @@ PNR_CORES ?= 4
 LAYPNR ?= laypnr
 EQCHECK ?= eqcheck
 PNR_SYNTH_FLAGS :=
+PNR_MODULES :=
+PNR_EQUIV_BUDGET := 1800
 PNR_ENV = PNR_CORES=$(PNR_CORES) FLOW_HOME=$(FLOW_HOME) GATESYN=$(GATESYN) \
-  LAYPNR=$(LAYPNR) EQCHECK=$(EQCHECK) PYTHON=$(PYTHON) PNR_SYNTH_FLAGS="$(PNR_SYNTH_FLAGS)"
+  LAYPNR=$(LAYPNR) EQCHECK=$(EQCHECK) PYTHON=$(PYTHON) PNR_SYNTH_FLAGS="$(PNR_SYNTH_FLAGS)" \
+  PNR_MODULES="$(PNR_MODULES)" PNR_EQUIV_BUDGET=$(PNR_EQUIV_BUDGET)
 
 # The control unit's paths from its inputs to its outputs missed setup with the
 # default build, so it is built for speed.
 pnr-hx_kctl: PNR_SYNTH_FLAGS := --goal speed --effort 3
+
+# The equivalence check of the condition-number estimator gave no answer on the flat routed
+# netlist. Its estimate units are synthesized alone, and the rest with them as black boxes.
+# Each part's netlist is proved against its RTL, and the routed netlist against the
+# synthesized netlists as one design. --block keeps the registers that synthesis would join
+# (the two triangles of the Hermitian matrix hold equal words), so that every register of the
+# RTL has its partner. The proofs of the parts run on one thread each, so each gets an hour.
+pnr-hx_cond pnr-equiv-hx_cond: PNR_MODULES := hx_cond_power hx_cond_chol hx_cond_kappa
+pnr-hx_cond pnr-equiv-hx_cond: PNR_EQUIV_BUDGET := 3600
+pnr-hx_cond: PNR_SYNTH_FLAGS := --block
 
 .PHONY: pnr pnr-gls
 
@@ -99,6 +112,10 @@ pnr:
 
 pnr-hx_%:
 	@$(PNR_ENV) bash tools/pnr_unit.sh hx_$*
+
+# the equivalence check again, on the synthesis and layout that pnr-UNIT left in its folder
+pnr-equiv-hx_%:
+	@$(PNR_ENV) bash tools/pnr_unit.sh hx_$* equiv
 
 # GATE-LEVEL TEST OF THE REGISTER BLOCK NETLIST (outside CI)
 # The synthesized netlist runs with the kit's cell models, timing off, from unknown
