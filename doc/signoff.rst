@@ -62,6 +62,11 @@ Flow settings
 - ``hx_kctl`` is synthesized for speed (``--goal speed --effort 3``).
 - ``hx_qr`` is placed at 30% core utilization and a placement density of
   0.50.
+- ``hx_cond`` is synthesized in four parts, its three estimate units alone
+  and the rest with them as black boxes, and laid out with that hierarchy
+  (see Equivalence of hx_cond). Its synthesis keeps every register that is
+  read, also constant and equal ones. Its core is placed at 38% utilization,
+  because the 11,273 pins of the unit did not fit round the die at 40%.
 
 Results
 ~~~~~~~
@@ -83,7 +88,7 @@ hx_front  45,430   169,577    all     0    47.6      56.1     252.2     17.3    
 hx_rot    82,663   258,722    all     0    8.8       84.4     256.4     18.0     pass
 hx_llr    82,432   219,712    all     0    113.4     90.1     290.9     14.8     pass
 hx_lvl    172,185  532,942    all     0    6.3       74.3     265.0     15.6     pass
-hx_cond   217,181  593,155    all     0    32.9      81.3     337.3     14.4     not run
+hx_cond   221,688  623,684    all     0    7.9       72.7     348.8     13.9     pass
 hx_qr     435,005  1,431,270  all     0    -5.8      72.9     824.0     11.8     refused
 ========  =======  =========  ======  ===  ========  =======  ========  =======  ===========
 
@@ -92,7 +97,7 @@ equivalence check compares them at their pins.
 
 The RTL changed while these runs were made. The rows of ``hx_kctl`` and
 ``hx_llr`` were measured on commit 1cd3617 and the row of ``hx_cond`` on
-a3e9f50. The rows of ``hx_regs``,
+773992b. The rows of ``hx_regs``,
 ``hx_cfg``, ``hx_out``, ``hx_ctx``, ``hx_front``, ``hx_rot`` and ``hx_lvl``
 were measured on earlier commits, and the files these units are built from
 are the same at 1cd3617 but for a type added to ``hx_pkg`` that they do not
@@ -105,8 +110,8 @@ changed between its synthesis and its reference, which then had a port
 sources once at the start of a unit and writes their commit into the
 unit's summary.
 
-Eight of the eleven units pass. The three that miss or are incomplete are
-listed below with their best figures.
+Nine of the eleven units pass. The two that miss are listed below with
+their best figures.
 
 - ``hx_kctl`` misses setup at the slow corner by 62.6 ps on its paths from
   ``win_ped_i`` to ``kout_o`` and ``decision_k_o``. The path compares the PED
@@ -119,14 +124,54 @@ listed below with their best figures.
   to the enables of the channel register ``u_gram.h_q``, which loads all of
   H at once. The input arrives at 1,000 ps and fans out to every bit of the
   register. ``chan_i`` to the same register misses by 2.4 ps.
-- ``hx_cond`` meets every timing and layout check, but its routed netlist
-  is not proved equal to the RTL. The equivalence check of the row above was
-  stopped before its budget ran out. On the sources before commit 8dd58f3 the
-  check ended without an answer within its 1,800 s budget (exit 2), and a
-  second check of the same files, run by hand with the reset named
-  (``rst_ni`` low for two cycles) and a budget of 1,500 s, also ended
-  without an answer. That earlier layout met timing with 81.9 ps of setup
-  slack at the slow corner.
+
+Equivalence of hx_cond
+~~~~~~~~~~~~~~~~~~~~~~
+
+The routed netlist of ``hx_cond`` laid out flat (217,181 cells, 593,155
+instances, on commit a3e9f50) was never proved equal to the RTL. One check
+was stopped before its budget ran out. On the sources before commit 8dd58f3
+a check ended without an answer within its budget of 1,800 s, and a second
+one with the reset named (``rst_ni`` low for two cycles) and a budget of
+1,500 s also ended without an answer.
+
+We now prove it in parts and in two steps. ``hx_cond_power``,
+``hx_cond_chol`` and ``hx_cond_kappa`` are each synthesized alone from
+``pnr/hx_unit.sdc``, and the rest of ``hx_cond`` with the three as black
+boxes. The four netlists are laid out together as one unit.
+
+- After synthesis, each estimate unit's netlist is proved equal to its own
+  RTL, and the netlist of the rest is proved equal to the RTL of ``hx_cond``
+  with the three units as black boxes on both sides. That run compares every
+  pin where an estimate unit meets the rest, so the four runs together prove
+  the synthesized unit equal to its RTL.
+- After layout, the four synthesized netlists, read as one design, are
+  proved equal to the whole routed netlist. The layout gave the estimate
+  units new ports (the buffered reset, and register outputs shared with the
+  rest), so this step does not go unit by unit.
+
+The unit passes only when every run passes. Synthesis keeps every register
+that is read, because the power method holds both triangles of its Hermitian
+matrix and synthesis had joined the equal words of the two. The check then
+had to pair 733 registers over time, and on the synthesized netlist of
+``hx_cond_power`` alone it gave no answer within 900 s. With the registers
+kept it passed.
+
+``make pnr-hx_cond`` synthesized and laid out the unit on commit 773992b.
+The runs of the first step were made with ``tools/pnr_equiv.sh`` on those
+netlists while the layout ran, and ``make pnr-equiv-hx_cond`` then ran the
+second step on the layout, took the results of the first and wrote the
+unit's summary. Times are wall clock on a machine shared with other layouts.
+
+==============  =========  =========================================  =======  =======  ======
+run             step       golden / candidate                         threads  time     result
+==============  =========  =========================================  =======  =======  ======
+hx_cond_power   synthesis  RTL / 41,203 cells                         1        435 s    pass
+hx_cond_chol    synthesis  RTL / 108,688 cells                        1        1,454 s  pass
+hx_cond_kappa   synthesis  RTL / 16,939 cells                         1        29 s     pass
+hx_cond         synthesis  RTL, units as black boxes / 54,858 cells   1        209 s    pass
+hx_cond         layout     the four netlists / 623,684 instances      3        22 s     pass
+==============  =========  =========================================  =======  =======  ======
 
 First attempt
 ~~~~~~~~~~~~~
