@@ -37,9 +37,9 @@ module hx_lvl
 );
 
   localparam int unsigned NextPosition = Position + 1;
+  localparam int unsigned PassWidth = $bits(hx_pass_t) - (MaxLevels - Position) * SymWidth;
 
-  // bundle facts kept per bank from its first record
-  typedef struct packed {
+  typedef struct packed {  // bundle facts kept per bank from its first record
     hx_slot_t slot;
     hx_bnd_t bnd;
     logic through;  // pass-through bundle
@@ -130,12 +130,13 @@ module hx_lvl
 
   stage_t stage1_d;
   stage_t stage1_q;
-  // The last position has no level below it and ignores has_next.
+  // The last position ignores has_next, and the passenger array keeps part of its word.
   // verilator lint_off UNUSEDSIGNAL
   stage_t stage2_q;
+  hx_pass_t pass_wdata;
   // verilator lint_on UNUSEDSIGNAL
-  logic   stage1_valid_q;
-  logic   stage2_valid_q;
+  logic stage1_valid_q;
+  logic stage2_valid_q;
 
   always_comb begin
     stage1_d.first    = in_first_i;
@@ -208,7 +209,6 @@ module hx_lvl
 
   // parent and passenger arrays, both banks in one register file each
   hx_parent_t parent_wdata;
-  hx_pass_t pass_wdata;
   logic parent_we;
 
   assign parent_we = load_valid && (stage2_q.through || stage2_q.parent);
@@ -249,15 +249,15 @@ module hx_lvl
 
   hx_rf_1r1w #(
       .Words(2 * MaxK),
-      .Width($bits(hx_pass_t))
+      .Width(PassWidth)
   ) u_pass_rf (
       .clk  (clk),
       .we   (load_valid),
       .waddr({load_bank, stage2_q.index}),
-      .wdata(pass_wdata),
+      .wdata(pass_wdata[PassWidth-1:0]),
       .re   (pass_re),
       .raddr(pass_raddr),
-      .rdata(pass_rdata)
+      .rdata(pass_rdata[PassWidth-1:0])
   );
 
   // EMISSION CONTROL
@@ -475,13 +475,17 @@ module hx_lvl
     end
   end
 
-  assign in_free_o    = free_q;
+  assign in_free_o = free_q;
 
   // READS
-  assign parent_re    = active && (emit_through || win);
+  assign parent_re = active && (emit_through || win);
   assign parent_raddr = {emit_bank_q, emit_through ? emit_index : win_slot};
-  assign pass_re      = active;
-  assign pass_raddr   = {emit_bank_q, emit_index};
+  assign pass_re = active;
+  assign pass_raddr = {emit_bank_q, emit_index};
+
+  // The passenger array keeps the path positions below this engine only, because a
+  // passenger's path is read below its member's first engine. The rest reads as zero.
+  assign pass_rdata[$bits(hx_pass_t)-1:PassWidth] = '0;
 
   // OUTPUT STAGE
   hx_out_ctl_t out_ctl_q;

@@ -64,10 +64,11 @@ package hx_lvl_pkg;
     hx_resv_t res;
   } hx_parent_t;
 
+  // The path is the top field, so that an engine can keep the low positions alone.
   typedef struct packed {
-    logic [MaxStreams-1:0] pass_live;
-    hx_ped_t [MaxStreams-1:0] pass_ped;
     hx_sym_t [MaxLevels-1:0] path;
+    hx_ped_t [MaxStreams-1:0] pass_ped;
+    logic [MaxStreams-1:0] pass_live;
   } hx_pass_t;
 
   // EMITTED RECORD CONTROL
