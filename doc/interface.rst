@@ -213,7 +213,8 @@ reads return zero.
 =======  =============  ====  ===========  =========================================
 offset   name           type  reset        fields
 =======  =============  ====  ===========  =========================================
-0x000    ID             RO    0x48584D31   block identifier
+0x000    ID             RO    0x48580100   [31:16] block name 0x4858, [15:8] major
+                                           version, [7:0] minor version
 0x004    CTRL           RW    0x00000001   [0] IN_EN, [1] CNT_CLR (write 1, reads 0)
 0x008    STATUS         RO    0            [0] BUSY, [15:8] jobs in flight
 0x00C    IRQ_STATUS     W1C   0            [0] ERR, [1] REFUSED, [2] LOG_OVF, [3] DONE

@@ -24,7 +24,11 @@ module hx_regs
     input  hx_cfg_rsp_t                    cfg_rsp_i
 );
 
-  localparam logic [ApbDataWidth-1:0] BlockId = 32'h4858_4D31;
+  // identifier "HX" above the release number 1.0
+  localparam logic [15:0] BlockName = 16'h4858;
+  localparam logic [7:0] VersionMajor = 8'd1;
+  localparam logic [7:0] VersionMinor = 8'd0;
+  localparam logic [ApbDataWidth-1:0] BlockId = {BlockName, VersionMajor, VersionMinor};
   localparam int unsigned WordAddrWidth = ApbAddrWidth - 2;
   localparam int unsigned NumIrq = 4;
   localparam int unsigned InFlightWidth = 8;

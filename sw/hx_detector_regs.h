@@ -39,7 +39,12 @@
 #define HX_SET_HTV(s)       (HX_SET_BASE(s) + 0x18u)
 #define HX_SET_LLR(s)       (HX_SET_BASE(s) + 0x1Cu)
 
-#define HX_ID_VALUE         0x48584D31u
+#define HX_ID_VALUE         0x48580100u
+
+/* ID */
+#define HX_ID_NAME(v)       (((v) >> 16) & 0xFFFFu)
+#define HX_ID_MAJOR(v)      (((v) >> 8) & 0xFFu)
+#define HX_ID_MINOR(v)      ((v) & 0xFFu)
 
 /* CTRL */
 #define HX_CTRL_IN_EN       (1u << 0)

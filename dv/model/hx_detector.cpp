@@ -28,7 +28,7 @@ constexpr uint32_t kRegErrlogStatus = 0x060;
 constexpr uint32_t kRegErrlogPop = 0x064;
 constexpr uint32_t kRegSets = 0x100;
 constexpr uint32_t kRegSetsEnd = 0x200;
-constexpr uint32_t kIdValue = 0x48584D31;
+constexpr uint32_t kIdValue = 0x48580100;
 
 constexpr uint8_t kIrqErr = 1u << 0;
 constexpr uint8_t kIrqRefused = 1u << 1;
