@@ -200,11 +200,15 @@ def main():
         expression, count = induction_case
         width = max(1, (count - 1).bit_length())
         lines = common + ["  reg started = 1'b0;", "  always @(posedge clk) started <= 1'b1;",
-                          "  reg first;",
-                          f"  always @* if (!started) assume (({expression}) == case_value);"]
+                          "  reg first;"]
         lines += [re.sub(r"\bassert\s*\((.*)\);",
                          r"begin if (started) assert (\1); else assume (\1); end", line)
                   for line in body]
+        # After the body, so that the expression may name the row's own ghost registers. Both sides
+        # are offset by one because Yosys turns a comparison with zero into a reduction, which the
+        # solver does not take as a substitution, and case 0 then runs far slower than the others.
+        lines.append(f"  wire [{width - 1}:0] case_bits = {expression};")
+        lines.append(f"  always @* if (!started) assume ({{1'b0, case_bits}} + 1'b1 == {{1'b0, case_value}} + 1'b1);")
         lines.append("endmodule")
         text = "\n".join(lines).replace(
             "module equiv_top (\n", f"module equiv_ind (\n    input wire [{width - 1}:0] case_value,\n", 1)
