@@ -375,6 +375,15 @@ SymbiYosys then runs smtbmc with Bitwuzla on these tasks:
   that case, and out of reset, the row's assertions make the registers kept
   apart equal, so one register stands for both and the step is checked
   without them. ``step`` then covers only the case and reset.
+- ``ind0`` to ``indN`` run for a row whose file names an induction case
+  (``// induction-case: EXPR COUNT``). They replace the induction of
+  ``inv``, which then checks the assertions at reset only. Task ``indK``
+  assumes the row's assertions and EXPR equal to K in one cycle, from any
+  state, and asserts them in the next. The split gives the solver fixed
+  equalities between the copies, which it cannot find while they depend on a
+  register. Both sides of the case comparison are offset by one, because
+  Yosys turns a comparison with zero into a reduction that the solver does
+  not substitute, and case 0 then ran far longer than the others.
 
 ``inv`` makes the row's assertions hold in every reachable state, and the step
 tasks show that from such a state both copies agree on the outputs and keep
@@ -388,13 +397,13 @@ id    file                    fault                                 outcome
 ====  ======================  ====================================  ==================================================
 1     hx_qr_gram.sv           reset value of mult_valid_q 0 to 1    proved on ``hx_qr``
 4     hx_qr_factor.sv         saturation bound ``>`` to ``>=``      proved on ``hx_qr_factor``
-5     hx_cond_kappa.sv        stream bound ``<`` to ``<=``          open
+5     hx_cond_kappa.sv        stream bound ``<`` to ``<=``          open, proof of the finishing pipeline unfinished
 6     hx_cond_power.sv        reset value of s2_last_q 0 to 1       proved on ``hx_cond_power``
 13    hx_cond.sv              ``&&`` to ``||`` in the diagonal      killed by ``test-cond`` (words in unused lanes)
 16    hx_qr_gram.sv           a zero Gram output to all ones        proved on ``hx_qr``
 17    hx_qr_factor.sv         reset value of streams_q to ones      waived
 23    hx_qr_factor.sv         reset value of cycle_q to ones        proved on ``hx_qr_factor``
-24    hx_qr_factor.sv         reset value of diff_im_q to ones      open
+24    hx_qr_factor.sv         imaginary Schur diagonal 0 to ones    proved on ``hx_qr_factor``
 27    hx_ctx.sv               reset value of read_macro_q           waived
 30    hx_qr_factor.sv         cleared row of rr_im_q to ones        line gone after the Givens merge
 34    hx_llr.sv               reset value of has1_q to ones         proved on ``hx_llr``
@@ -448,6 +457,53 @@ What each proof shows:
   the difference. The proof assumes the two input rules that ``hx_llr``
   asserts, that a record outside a bundle opens one and that the records of
   a bundle are consecutive.
+
+- Mutant 24. The diagonal of the imaginary Schur difference is all ones
+  instead of zero, so the imaginary diagonal of A becomes -1 after the first
+  update. It is read only as the pivot's own lane of the pivot row, which
+  reaches only that lane of the imaginary row product, and the row of R takes
+  only remaining columns, which the pivot leaves when it is selected. Ghost
+  registers follow the lane from the select to the product and to its
+  result, and the induction is split by the lane of the last select. The
+  proof assumes the input rule that ``hx_qr_factor`` asserts, that a channel
+  is loaded only in the idle state, which ``hx_qr`` keeps by loading the
+  factor stage only when it is idle.
+
+``run.sh 5 24`` ran both tests on copies of the sources at commit 773992b,
+and both mutants survived them as before. The proof of row 24 then passed in
+3 min 15 s of wall time on the shared machine under a load average of about
+20, 1 min 25 s of it in the Yosys front end and 1 min 50 s in SymbiYosys.
+Row 5 stays a known issue.
+
+Mutant 5 is still open. The fault widens the largest exponent of the
+finishing pipeline to the lane at the stream count. A Cholesky start clears
+every lane of ex and ey, and a lane at or past the stream count is never
+written, so that lane holds zero at the handoff. Lane 0 of ex is at least 8,
+because the forward solve makes abs(w) at least 2^24. The last used lane of
+ey is not negative, because t of the last row is x of the last pivot, whose
+mantissa is at least 2^14 and whose exponent is at least 8. This rests on a
+lemma on the seed table, which is a constant: every seed is at least 2^17
+and (index + 1) times its square stays below 2^24, so the reciprocal square
+root of a pivot in 3 to 2^17 - 1 is at least 2^16. The largest exponents
+therefore differ only for a rejected job, whose kappa and chan_k are forced
+to zero. ``dv/mutants/equiv/row5.sv`` holds the proof on ``hx_cond``.
+
+- The first run found two invariants missing (the exponent of the last row
+  wrapped in 10 bits without an upper bound, and the pivot root's valid bits
+  were tied to their phases in one direction only), each shown by an
+  induction counterexample.
+- With them, the invariants of the slot, the Cholesky unit, the seed table
+  and the handoff prove by induction alone in 2 min 21 s, with the finishing
+  pipeline left out. The ``step`` and ``cover`` tasks of the whole row pass.
+- The whole induction did not finish within the 15-minute budget of a proof,
+  in two attempts. The finishing pipeline's registers differ only while their
+  job is rejected or singular, so each stage's multipliers must be shown
+  equal under a condition that holds only for some jobs, and the solver does
+  not finish that. Yices and Boolector in place of Bitwuzla were stopped after
+  10 minutes without a result. The second attempt added that the pipeline
+  holds one job at a time, and it also ran out of time.
+- A split by the pipeline position and the job's status would give fixed
+  equalities, but it needs 30 induction tasks, which we have not run.
 
 The two waivers:
 
