@@ -51,8 +51,8 @@ Flow settings
 - Core utilization 40%, aspect ratio 1, placement density 0.60. ``hx_kctl``
   has 1,202 port bits and 100 µm² of cells, so its die is sized for the pins
   at 10% utilization.
-- The fakeram macros of ``hx_ctx`` and ``hx_front`` are placed by the flow
-  with a halo of 2 µm.
+- The fakeram macros of ``hx_ctx`` and ``hx_front``, and the register-file
+  macros of ``hx_lvl``, are placed by the flow with a halo of 2 µm.
 - Hold is repaired with a margin of 20 ps (``HOLD_SLACK_MARGIN``), and
   ``pnr/hold_repair.tcl`` runs a second hold repair after the clock tree that
   may add buffers up to 60% of the instances. Every input of a unit is timed
@@ -62,6 +62,10 @@ Flow settings
 - ``hx_kctl`` is synthesized for speed (``--goal speed --effort 3``).
 - ``hx_qr`` is placed at 30% core utilization and a placement density of
   0.50.
+- ``hx_lvl`` is placed at 30% core utilization and a placement density of
+  0.50. With its arrays in macros it has 15,883 µm² of cells, and at 40% the
+  hold buffers of its 2,249 input bits packed the rows (see the engine's
+  entry below).
 
 Results
 ~~~~~~~
@@ -82,18 +86,19 @@ hx_ctx    5,672    74,565     all     0    187.2     36.7     321.1     17.0    
 hx_front  45,430   169,577    all     0    47.6      56.1     252.2     17.3     pass
 hx_rot    82,663   258,722    all     0    8.8       84.4     256.4     18.0     pass
 hx_llr    82,432   219,712    all     0    113.4     90.1     290.9     14.8     pass
-hx_lvl    172,185  532,942    all     0    6.3       74.3     265.0     15.6     pass
+hx_lvl    102,571  375,838    all     0    -50.6     27.5     260.1     12.0     pass
 hx_cond   217,181  593,155    all     0    32.9      81.3     337.3     14.4     not run
 hx_qr     435,005  1,431,270  all     0    -5.8      72.9     824.0     11.8     refused
 ========  =======  =========  ======  ===  ========  =======  ========  =======  ===========
 
-``hx_ctx`` holds four fakeram7_256x256 macros and ``hx_front`` two. The
-equivalence check compares them at their pins.
+``hx_ctx`` holds four fakeram7_256x256 macros, ``hx_front`` two and
+``hx_lvl`` (position 0) fifteen fakeregfile_32x46 macros. The equivalence
+check compares them at their pins.
 
 The RTL changed while these runs were made. The rows of ``hx_kctl`` and
-``hx_llr`` were measured on commit 1cd3617 and the row of ``hx_cond`` on
-a3e9f50. The rows of ``hx_regs``,
-``hx_cfg``, ``hx_out``, ``hx_ctx``, ``hx_front``, ``hx_rot`` and ``hx_lvl``
+``hx_llr`` were measured on commit 1cd3617, the row of ``hx_cond`` on
+a3e9f50 and the row of ``hx_lvl`` on e16e230. The rows of ``hx_regs``,
+``hx_cfg``, ``hx_out``, ``hx_ctx``, ``hx_front`` and ``hx_rot``
 were measured on earlier commits, and the files these units are built from
 are the same at 1cd3617 but for a type added to ``hx_pkg`` that they do not
 use. The row of ``hx_qr`` was measured on sources that have changed since
@@ -105,7 +110,7 @@ changed between its synthesis and its reference, which then had a port
 sources once at the start of a unit and writes their commit into the
 unit's summary.
 
-Eight of the eleven units pass. The three that miss or are incomplete are
+Seven of the eleven units pass. The four that miss or are incomplete are
 listed below with their best figures.
 
 - ``hx_kctl`` misses setup at the slow corner by 62.6 ps on its paths from
@@ -113,8 +118,32 @@ listed below with their best figures.
   with the two registered γ bounds, picks K and drives it out without a
   register, and at the unit's ports it gets the 450 ps of a path from input
   to output. In the detector the path runs from registers of ``hx_lvl``
-  through ``hx_kctl`` back into ``hx_lvl``, and the ``hx_lvl`` layout, which
-  holds it, meets setup with 6.3 ps to spare.
+  through ``hx_kctl`` back into ``hx_lvl``. In the routed ``hx_lvl`` of the
+  row above, which holds it, the latest path between registers runs from the
+  minimum finder's comparison registers to ``emit_bank_q`` with 140.0 ps to
+  spare.
+- ``hx_lvl`` misses setup at the slow corner by 50.6 ps, from ``in_bnd_i``
+  through the slot table to the slicer register ``u_fc.near_q``. The slot
+  arrives at 1,000 ps, and about 230 ps of hold buffers sit at the
+  register's input. The short path from ``in_rec_i`` to the same register
+  needs them, because the flops sit behind 164 to 497 ps of clock tree. In
+  the detector both inputs come from registers of the previous engine. The
+  path does not pass the macros. The latest path from a macro's read data
+  ends at ``out_rec_o`` with 817.6 ps to spare (a timing report read from
+  the routed design's files, not part of ``make pnr-hx_lvl``). On an earlier commit, with both arrays in flops, the layout met
+  setup on the same path with 6.3 ps to spare, with 172,185 cells, 532,942
+  instances, 74.3 ps of hold slack, 265.0 and 15.6 ps at the fast corner and
+  a proved equivalence.
+  Two runs came before the row above. At 40% utilization and a density of
+  0.60 (commit 72b3e50) the hold repair after global routing was still at
+  -230 ps of hold slack and -37 ps of setup slack after 40 minutes, with
+  rows packed where its buffers had to go, and was stopped. At 30% and 0.50
+  (commit 7a04268) the layout routed with no DRC and missed setup by 5.2 ps
+  on the same path (hold 35.7 ps, 300.0 and 11.8 ps at the fast corner),
+  and the equivalence check gave no answer (exit 2). Synthesis had removed a
+  passenger macro whose bits position 0 never reads, and the reference kept
+  it. Commit e16e230 sizes the passenger array by position, so no macro is
+  left unread.
 - ``hx_qr`` misses setup at the slow corner by 5.8 ps, from ``chan_valid_i``
   to the enables of the channel register ``u_gram.h_q``, which loads all of
   H at once. The input arrives at 1,000 ps and fans out to every bit of the

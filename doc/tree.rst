@@ -326,10 +326,14 @@ behind the register-file wrapper (``hx_rf_1r1w``) with 32 words, the two banks
 of 16 entries side by side (address bit 4 is the bank). An incoming record is
 written at its record index in stage 2, into the passenger array always and
 into the parent array when it is a parent or belongs to a pass-through bundle.
-Under ``HX_ASAP7_MACROS`` both arrays map to fakeregfile_32x46 macros (10 for
-the parents and 7 for the passengers), whose read data is defined only in the
-cycle after a read, and never for a read of the word being written in the
-same cycle. The engine keeps to both rules in either build:
+A passenger's path is read only below its member's first engine, so the
+passenger array keeps path positions 0 to e-1 alone, and its word has
+200 + 5e bits at position e. Under ``HX_ASAP7_MACROS`` both arrays map to
+fakeregfile_32x46 macros, 10 for the parents and 5 (positions 0 to 6) or 6
+(positions 7 to 15) for the passengers. The read data of these macros is
+defined only in the cycle after a read, and never for a read of the word
+being written in the same cycle. The engine keeps to both rules in either
+build:
 
 * Every emission cycle reads the passenger array at the record index. The
   parent array is read at the winner's slot in a cycle with a win, and at the
@@ -455,13 +459,14 @@ Synthesis
 
 ``make pnr-hx_lvl`` synthesizes one engine (position 0, the parameter's
 default) under ``HX_ASAP7_MACROS`` at the slow corner with a 2,500 ps clock
-and 1,000 ps of input and output delay on every port. On commit 72b3e50 it
-gave 101,657 cells, of them 22,140 registers and 16 fakeregfile_32x46 macros,
-and 15,885 µm² (1,319 µm² of it in the macros). It met the clock by an
-estimate of the layout with 19 ps to spare, on a path from the bundle's slot
-at the input through the slot table to the slicer. Position 0 never reads the
-passenger path below its member, so synthesis removes the passenger macro
-that holds only those bits, and the other positions keep all 17 macros.
+and 1,000 ps of input and output delay on every port. On commit e16e230 it
+gave 102,571 cells, of them 22,140 registers and 15 fakeregfile_32x46 macros,
+and 15,883 µm² (1,236 µm² of it in the macros). It met the clock by an
+estimate of the layout with 48 ps to spare, on a path from the bundle's slot
+at the input through the slot table to the slicer. The layout of the same run
+routed with no DRC and met hold at both corners, but missed setup at the slow
+corner by 50.6 ps on that path, behind the hold buffers of the unit's inputs.
+The sign-off notes give its figures.
 
 The macros' read data arrives about 170 ps later in the cycle than a flop's.
 It feeds only the record ports, through one select, and the base register of
