@@ -143,7 +143,10 @@ listed below with their best figures.
   and the equivalence check gave no answer (exit 2). Synthesis had removed a
   passenger macro whose bits position 0 never reads, and the reference kept
   it. Commit e16e230 sizes the passenger array by position, so no macro is
-  left unread.
+  left unread. A later run of the same RTL at 35% and 0.55 (commit d34c8c5)
+  routed with no DRC and missed setup by 54.0 ps at the same register, from
+  ``in_rec_i``, so the settings stay at 30% and 0.50. Its equivalence check
+  was stopped before it ended.
 - ``hx_qr`` misses setup at the slow corner by 5.8 ps, from ``chan_valid_i``
   to the enables of the channel register ``u_gram.h_q``, which loads all of
   H at once. The input arrives at 1,000 ps and fans out to every bit of the
