@@ -19,9 +19,13 @@ result enters the output register.
 * The port register (in hx_qr) copies chan_i whole in every cycle that
   chan_ready_o is high, and the Gram stage takes the channel from it in the
   next cycle. The inputs of the unit therefore drive only register inputs,
-  and chan_valid_i drives one flop. In the unit's layout every input arrives
-  1,000 ps into the 2,500 ps cycle, which left too little time for the
-  masking of H and for a load enable that fans out to every bit of it.
+  and chan_valid_i drives two flops. chan_ready_o comes straight from a
+  flop, which is set in the cycle after the Gram stage can take a channel
+  with the port register empty and no channel taken. In the unit's layout
+  every input arrives 1,000 ps into the 2,500 ps cycle and every output is
+  required 1,000 ps before its end, which left too little time for the
+  masking of H, for a load enable that fans out to every bit of it and for
+  the ready logic of the Gram stage and the Givens array.
 * The Gram stage (hx_qr_gram) accepts a channel, forms G = H^H H exactly,
   one antenna per cycle, and in parallel computes 1/σ² and σ with its own
   reciprocal square root (hx_qr_rsqrt).
@@ -83,8 +87,9 @@ order no later than the matching result (as hx_cond does) keeps this wait
 to one cycle at most, which happens only when it takes the previous
 channel's order and result in the same cycle.
 
-chan_ready_o is low during reset and in the first cycle after it, and it
-never depends on chan_valid_i or chan_i of the same cycle. order_o
+chan_ready_o is low during reset and in the first two cycles after it. It
+is a register output, so it never depends on chan_valid_i or chan_i of the
+same cycle. order_o
 and res_o are held stable while their valid is high and their ready is low.
 A reset drops every channel in flight, its order and its result.
 
@@ -400,10 +405,9 @@ chooses its last pivot, cycle 3 + 14(n − 1) after the factor stage takes
 the channel, and order_valid_o rises in the next cycle. A channel without
 pivot steps (rejected) enters the order register in the cycle the factor
 stage takes it. The result enters the output register in the cycle after
-the last write-back of the last step. The port register takes the next
-channel once the last column of the last step is one stage into the
-pipeline, so that the next channel reaches the factor stage as it becomes
-free.
+the last write-back of the last step. chan_ready_o rises again once the
+last column of the last step is one stage into the pipeline, so that the
+next channel reaches the factor stage as it becomes free.
 
 We ran ``make test-qr QR_SEEDS="1 2 3 4 5 6 7 8 9 10"``. The largest latency
 (channel handshake to the first cycle of res_valid_o), the largest order
@@ -448,7 +452,7 @@ from n to 8:
   fixed-point order equals the floating-point order, measured only.
 
 We ran ``make test-qr QR_SEEDS="1 2 3 4 5 6 7 8 9 10"``, which measured
-3,380 channels in the accuracy set, 720 in the low-noise set and 2,158 in
+3,381 channels in the accuracy set, 720 in the low-noise set and 2,158 in
 the directed set. The largest errors over all ten runs were:
 
 ==========================  ============  ==========  ========  =====================
@@ -529,7 +533,7 @@ backpressure on eight channels of each shape, and fails on an 8x8 latency
 above 160 cycles, an interval above 160 cycles, or an interval above 80
 cycles for n ≤ 4. An assertion failure or a time-out also fails the run.
 
-With seeds 1 to 10, ``make test-qr`` passed every run. It compared 7,309
+With seeds 1 to 10, ``make test-qr`` passed every run. It compared 7,310
 results and 7,319 orders with the model and found no mismatch, and the
 testbench's own implementation agreed with the model on every result. The
 order matched floating point on all 3,103 channels checked. More orders than
