@@ -476,17 +476,14 @@ floating-point error was not measured.
 Limitations
 -----------
 
-* Synthesis of hx_qr alone at the slow corner (ASAP7 RVT, 2500 ps, the
-  port constraints of the detector) estimated the clock met with 54 ps of
-  slack, on the accumulation of the Gram array, with 872,280 cells,
-  105,449 of them registers, and an area of 110,560 µm². That run came
-  before the coefficients were taken from the norm mantissas and before the
-  order port was added, and was not repeated for the unit alone. The
-  synthesis of the whole detector (``make synth``) includes both changes and
-  is reported in the README. The
-  structural check of synthesis (latches, combinational loops, undriven and
-  multiply driven nets) passes on the whole detector. Place and route has
-  not been run.
+* The synthesis step of ``make pnr-hx_qr`` (ASAP7 RVT slow corner, 2500 ps,
+  the per-unit port constraints and the platform's don't-use list) on
+  commit 00d2ede gave 884,510 cells, 109,049 of them registers, and an area
+  of 124,580 µm², and estimated the clock met with 49 ps of slack, on the
+  Schur update of the ordering engine. The structural check of synthesis
+  (latches, combinational loops, undriven and multiply driven nets) passes
+  on the whole detector. No layout of the unit has been run to the end, as
+  ``doc/signoff.rst`` records.
 * The rotation pipeline holds 202 two-stage multipliers: 128 of 24x24 bits
   for the exact products, 46 for the products with y and 28 for the
   products with cs and sn. The parameter unit holds 76 (32 squares, 15

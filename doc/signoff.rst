@@ -84,7 +84,7 @@ hx_rot    82,663   258,722    all     0    8.8       84.4     256.4     18.0    
 hx_llr    82,432   219,712    all     0    113.4     90.1     290.9     14.8     pass
 hx_lvl    172,185  532,942    all     0    6.3       74.3     265.0     15.6     pass
 hx_cond   217,181  593,155    all     0    32.9      81.3     337.3     14.4     not run
-hx_qr     435,005  1,431,270  all     0    -5.8      72.9     824.0     11.8     refused
+hx_qr     884,510  n/a        no      n/a  n/a       n/a      n/a       n/a      not run
 ========  =======  =========  ======  ===  ========  =======  ========  =======  ===========
 
 ``hx_ctx`` holds four fakeram7_256x256 macros and ``hx_front`` two. The
@@ -96,14 +96,9 @@ a3e9f50. The rows of ``hx_regs``,
 ``hx_cfg``, ``hx_out``, ``hx_ctx``, ``hx_front``, ``hx_rot`` and ``hx_lvl``
 were measured on earlier commits, and the files these units are built from
 are the same at 1cd3617 but for a type added to ``hx_pkg`` that they do not
-use. The row of ``hx_qr`` was measured on sources that have changed since
-(commit 8dd58f3 and later rework the QR unit), so it describes an earlier
-design and must be run again. The
-equivalence check of ``hx_qr`` was refused (exit 3) because the sources
-changed between its synthesis and its reference, which then had a port
-(``order_valid_o``) that the netlist lacked. ``pnr_unit.sh`` now copies the
-sources once at the start of a unit and writes their commit into the
-unit's summary.
+use. The ``hx_qr`` layout has not been run to the end on the current QR
+design, and the cell count of its row is that of the synthesis of
+``make pnr-hx_qr`` on commit 00d2ede (see QR unit below).
 
 Eight of the eleven units pass. The three that miss or are incomplete are
 listed below with their best figures.
@@ -115,10 +110,10 @@ listed below with their best figures.
   to output. In the detector the path runs from registers of ``hx_lvl``
   through ``hx_kctl`` back into ``hx_lvl``, and the ``hx_lvl`` layout, which
   holds it, meets setup with 6.3 ps to spare.
-- ``hx_qr`` misses setup at the slow corner by 5.8 ps, from ``chan_valid_i``
-  to the enables of the channel register ``u_gram.h_q``, which loads all of
-  H at once. The input arrives at 1,000 ps and fans out to every bit of the
-  register. ``chan_i`` to the same register misses by 2.4 ps.
+- ``hx_qr`` has no finished layout of the current design. Its last two
+  layouts were stopped, the first after the clock tree and the second in
+  detailed routing. The second met setup and hold at both corners after
+  global routing (see QR unit below).
 - ``hx_cond`` meets every timing and layout check, but its routed netlist
   is not proved equal to the RTL. The equivalence check of the row above was
   stopped before its budget ran out. On the sources before commit 8dd58f3 the
@@ -128,12 +123,59 @@ listed below with their best figures.
   without an answer. That earlier layout met timing with 81.9 ps of setup
   slack at the slow corner.
 
+QR unit
+~~~~~~~
+
+The earlier ``hx_qr`` layout (435,005 cells, 1,431,270 instances) was made on
+the QR design before commit 8dd58f3, which replaced it with the Givens array.
+Every net was routed with no DRC violation. It missed setup at the slow
+corner by 5.8 ps, from ``chan_valid_i`` to the enables of the channel
+register ``u_gram.h_q``, which loaded all of H at once, and by 2.4 ps from
+``chan_i`` to the same register. Hold slack was 72.9 ps at the slow corner
+and 11.8 ps at the fast one, setup slack at the fast corner 824.0 ps. Its
+equivalence check was refused (exit 3) because the sources changed between
+its synthesis and its reference, which then had a port (``order_valid_o``)
+that the netlist lacked. ``pnr_unit.sh`` now copies the sources once at the
+start of a unit and writes their commit into the unit's summary.
+
+The channel now enters a port register in ``hx_qr``, so the inputs drive
+only register inputs (``doc/qr.rst``). The Givens design synthesizes to about
+884,500 cells, twice the earlier count. We ran ``make pnr-hx_qr
+PNR_CORES=3`` twice on it, and neither run reached the end of detailed
+routing. The figures below are the flow's own after the clock tree and its
+timing repair, with placement parasitics, so they are not sign-off figures.
+
+=======  =======  =========  ========  =======  ============================================
+commit   cells    instances  setup WC  hold BC  worst setup path
+=======  =======  =========  ========  =======  ============================================
+fe5d12d  884,029  n/a        -147.9    n/a      from the ready logic of the Gram stage and
+                                                the Givens array to ``chan_ready_o``
+00d2ede  884,510  1,224,282  11.9      5.6      ``rst_ni`` to the reset of a valid flop of
+                                                the ordering engine (recovery)
+=======  =======  =========  ========  =======  ============================================
+
+The run on fe5d12d ended its setup repair after the clock tree with five
+endpoints failing at the slow corner (a total negative slack of 218.9 ps),
+the worst of them ``chan_ready_o``, and was stopped in the hold repair that
+follows. ``chan_ready_o`` was then formed from the state of the Gram stage
+and the Givens array, and the output delay leaves such a path 1,450 ps less
+the clock tree. It now comes straight from a flop. In the run on 00d2ede every
+path met setup and hold after the clock tree, the worst path between
+registers with 24.3 ps to spare (``ready_q`` to the enables of the port
+register). After global routing, with every one of its 1,350,818 nets
+routed and an overflow of 145 tracks on 137 gcell edges that the router
+reported as having free tracks, it had 166.9 ps of setup slack at the slow
+corner and 20.0 ps of hold slack at the fast one, with 1,268,576 instances. It was then
+stopped in detailed routing, so its DRC, routed slack and equivalence are
+not known.
+
 First attempt
 ~~~~~~~~~~~~~
 
 The first run of the first six units used the same constraints with the
 flow's own hold repair alone, no hold margin and the default synthesis of
-``hx_kctl``, and the first run of ``hx_qr`` used the default core size. The
+``hx_kctl``, and the first run of the earlier ``hx_qr`` design used the
+default core size. The
 units below missed and were run once more with the settings above, which
 change no RTL and no constraint. ``hx_cfg`` and ``hx_ctx`` passed in both
 runs, and ``hx_rot``, ``hx_llr``, ``hx_lvl`` and ``hx_cond`` were laid out
@@ -150,9 +192,9 @@ hx_out    244.7     -97.9    350.8     -60.9    ``llr_i`` to the vector FIFO (ho
 hx_front  11.8      -49.5    244.9     -55.8    ``s_axis_tdata`` to ``bank_h_q`` (hold)
 ========  ========  =======  ========  =======  ===========================================
 
-The first run of ``hx_qr`` stopped in global routing, congested with a total
-overflow of 69,730 tracks. After its clock tree the worst setup slack was 7.0 ps
-and the worst hold slack 2.0 ps.
+The first run of the earlier ``hx_qr`` design stopped in global routing,
+congested with a total overflow of 69,730 tracks. After its clock tree the
+worst setup slack was 7.0 ps and the worst hold slack 2.0 ps.
 
 Not laid out
 ~~~~~~~~~~~~

@@ -101,10 +101,11 @@ Each failing test is listed with its reason in `dv/tests/known_issues.txt`.
   whole, as `doc/signoff.rst` records. Eight of eleven units route with no
   DRC, no negative slack at either corner and a proved equivalence.
   `hx_kctl` misses setup at its own ports by 62.6 ps on a path that in the
-  detector runs between registers of `hx_lvl`. The `hx_qr` layout was made
-  before the Givens array and must be run again (it missed by 5.8 ps at its
-  ports). The equivalence check of `hx_cond` gave no answer. `hx_tree` and
-  the whole detector are not laid out, so their slack is the synthesis
+  detector runs between registers of `hx_lvl`. The `hx_qr` layout of the
+  Givens design has not been run to the end. Its last run met setup and
+  hold after global routing and was stopped in detailed routing. The
+  equivalence check of `hx_cond` gave no answer. `hx_tree` and the whole
+  detector are not laid out, so their slack is the synthesis
   estimate only.
 - The gate-level runs (`make pnr-gls`, `make pnr-gls-top`) cover reset from
   X and register accesses only. No test of the top-level suite has been run
