@@ -110,10 +110,11 @@ listed below with their best figures.
   to output. In the detector the path runs from registers of ``hx_lvl``
   through ``hx_kctl`` back into ``hx_lvl``, and the ``hx_lvl`` layout, which
   holds it, meets setup with 6.3 ps to spare.
-- ``hx_qr`` has no finished layout of the current design. Its last two
-  layouts were stopped, the first after the clock tree and the second in
-  detailed routing. The second met setup and hold at both corners after
-  global routing (see QR unit below).
+- ``hx_qr`` has no finished layout of the current design. The first of its
+  last two layouts was stopped after the clock tree. The second met setup
+  and hold at both corners after global routing and finished detailed
+  routing with no DRC violation, but ended before its final report, so it
+  has no sign-off figures and no equivalence check (see QR unit below).
 - ``hx_cond`` meets every timing and layout check, but its routed netlist
   is not proved equal to the RTL. The equivalence check of the row above was
   stopped before its budget ran out. On the sources before commit 8dd58f3 the
@@ -141,8 +142,7 @@ start of a unit and writes their commit into the unit's summary.
 The channel now enters a port register in ``hx_qr``, so the inputs drive
 only register inputs (``doc/qr.rst``). The Givens design synthesizes to about
 884,500 cells, twice the earlier count. We ran ``make pnr-hx_qr
-PNR_CORES=3`` twice on it, and neither run reached the end of detailed
-routing. The figures below are the flow's own after the clock tree and its
+PNR_CORES=3`` twice on it, and neither run reached the final report. The figures below are the flow's own after the clock tree and its
 timing repair, with placement parasitics, so they are not sign-off figures.
 
 =======  =======  =========  ========  =======  ============================================
@@ -162,12 +162,15 @@ and the Givens array, and the output delay leaves such a path 1,450 ps less
 the clock tree. It now comes straight from a flop. In the run on 00d2ede every
 path met setup and hold after the clock tree, the worst path between
 registers with 24.3 ps to spare (``ready_q`` to the enables of the port
-register). After global routing, with every one of its 1,350,818 nets
-routed and an overflow of 145 tracks on 137 gcell edges that the router
+register). After global routing, with all of its 1,350,818 nets given
+global routes and an overflow of 145 tracks on 137 gcell edges that the router
 reported as having free tracks, it had 166.9 ps of setup slack at the slow
-corner and 20.0 ps of hold slack at the fast one, with 1,268,576 instances. It was then
-stopped in detailed routing, so its DRC, routed slack and equivalence are
-not known.
+corner and 20.0 ps of hold slack at the fast one, with 1,268,576 instances.
+Detailed routing then ended after 500 s with no violation and no antenna
+violation, but the routed database could not be written because the disk
+was full, and the run ended there. Its count of unrouted nets from the
+final report, its routed slack and its equivalence are therefore not
+known.
 
 First attempt
 ~~~~~~~~~~~~~

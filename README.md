@@ -103,7 +103,8 @@ Each failing test is listed with its reason in `dv/tests/known_issues.txt`.
   `hx_kctl` misses setup at its own ports by 62.6 ps on a path that in the
   detector runs between registers of `hx_lvl`. The `hx_qr` layout of the
   Givens design has not been run to the end. Its last run met setup and
-  hold after global routing and was stopped in detailed routing. The
+  hold after global routing and finished detailed routing with no DRC
+  violation, but ended before its final report because the disk was full. The
   equivalence check of `hx_cond` gave no answer. `hx_tree` and the whole
   detector are not laid out, so their slack is the synthesis
   estimate only.
