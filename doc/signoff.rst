@@ -93,7 +93,7 @@ hx_rot    23,961   73,032     all     0    49.9      44.5     271.1     15.7    
 hx_llr    82,432   219,712    all     0    113.4     90.1     290.9     14.8     pass
 hx_lvl    102,571  375,838    all     0    -50.6     27.5     260.1     12.0     pass
 hx_cond   221,688  623,684    all     0    7.9       72.7     348.8     13.9     pass
-hx_qr     435,005  1,431,270  all     0    -5.8      72.9     824.0     11.8     refused
+hx_qr     884,510  n/a        no      n/a  n/a       n/a      n/a       n/a      not run
 ========  =======  =========  ======  ===  ========  =======  ========  =======  ===========
 
 ``hx_ctx`` holds four fakeram7_256x256 macros, ``hx_front`` two,
@@ -108,14 +108,9 @@ The RTL changed while these runs were made. The rows of ``hx_kctl`` and
 ``hx_cfg``, ``hx_out`` and ``hx_ctx``
 were measured on earlier commits, and the files these units are built from
 are the same at 1cd3617 but for a type added to ``hx_pkg`` that they do not
-use. The row of ``hx_qr`` was measured on sources that have changed since
-(commit 8dd58f3 and later rework the QR unit), so it describes an earlier
-design and must be run again. The
-equivalence check of ``hx_qr`` was refused (exit 3) because the sources
-changed between its synthesis and its reference, which then had a port
-(``order_valid_o``) that the netlist lacked. ``pnr_unit.sh`` now copies the
-sources once at the start of a unit and writes their commit into the
-unit's summary.
+use. The ``hx_qr`` layout has not been run to the end on the current QR
+design, and the cell count of its row is that of the synthesis of
+``make pnr-hx_qr`` on commit 00d2ede (see QR unit below).
 
 K controller
 ~~~~~~~~~~~~
@@ -161,10 +156,11 @@ below with their best figures.
   routed with no DRC and missed setup by 54.0 ps at the same register, from
   ``in_rec_i``, so the settings stay at 30% and 0.50. Its equivalence check
   was stopped before it ended.
-- ``hx_qr`` misses setup at the slow corner by 5.8 ps, from ``chan_valid_i``
-  to the enables of the channel register ``u_gram.h_q``, which loads all of
-  H at once. The input arrives at 1,000 ps and fans out to every bit of the
-  register. ``chan_i`` to the same register misses by 2.4 ps.
+- ``hx_qr`` has no finished layout of the current design. The first of its
+  last two layouts was stopped after the clock tree. The second met setup
+  and hold at both corners after global routing and finished detailed
+  routing with no DRC violation, but ended before its final report, so it
+  has no sign-off figures and no equivalence check (see QR unit below).
 
 Equivalence of hx_cond
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -214,12 +210,61 @@ hx_cond         synthesis  RTL, units as black boxes / 54,858 cells   1        2
 hx_cond         layout     the four netlists / 623,684 instances      3        22 s     pass
 ==============  =========  =========================================  =======  =======  ======
 
+QR unit
+~~~~~~~
+
+The earlier ``hx_qr`` layout (435,005 cells, 1,431,270 instances) was made on
+the QR design before commit 8dd58f3, which replaced it with the Givens array.
+Every net was routed with no DRC violation. It missed setup at the slow
+corner by 5.8 ps, from ``chan_valid_i`` to the enables of the channel
+register ``u_gram.h_q``, which loaded all of H at once, and by 2.4 ps from
+``chan_i`` to the same register. Hold slack was 72.9 ps at the slow corner
+and 11.8 ps at the fast one, setup slack at the fast corner 824.0 ps. Its
+equivalence check was refused (exit 3) because the sources changed between
+its synthesis and its reference, which then had a port (``order_valid_o``)
+that the netlist lacked. ``pnr_unit.sh`` now copies the sources once at the
+start of a unit and writes their commit into the unit's summary.
+
+The channel now enters a port register in ``hx_qr``, so the inputs drive
+only register inputs (``doc/qr.rst``). The Givens design synthesizes to about
+884,500 cells, twice the earlier count. We ran ``make pnr-hx_qr
+PNR_CORES=3`` twice on it, and neither run reached the final report. The figures below are the flow's own after the clock tree and its
+timing repair, with placement parasitics, so they are not sign-off figures.
+
+=======  =======  =========  ========  =======  ============================================
+commit   cells    instances  setup WC  hold BC  worst setup path
+=======  =======  =========  ========  =======  ============================================
+fe5d12d  884,029  n/a        -147.9    n/a      from the ready logic of the Gram stage and
+                                                the Givens array to ``chan_ready_o``
+00d2ede  884,510  1,224,282  11.9      5.6      ``rst_ni`` to the reset of a valid flop of
+                                                the ordering engine (recovery)
+=======  =======  =========  ========  =======  ============================================
+
+The run on fe5d12d ended its setup repair after the clock tree with five
+endpoints failing at the slow corner (a total negative slack of 218.9 ps),
+the worst of them ``chan_ready_o``, and was stopped in the hold repair that
+follows. ``chan_ready_o`` was then formed from the state of the Gram stage
+and the Givens array, and the output delay leaves such a path 1,450 ps less
+the clock tree. It now comes straight from a flop. In the run on 00d2ede every
+path met setup and hold after the clock tree, the worst path between
+registers with 24.3 ps to spare (``ready_q`` to the enables of the port
+register). After global routing, with all of its 1,350,818 nets given
+global routes and an overflow of 145 tracks on 137 gcell edges that the router
+reported as having free tracks, it had 166.9 ps of setup slack at the slow
+corner and 20.0 ps of hold slack at the fast one, with 1,268,576 instances.
+Detailed routing then ended after 500 s with no violation and no antenna
+violation, but the routed database could not be written because the disk
+was full, and the run ended there. Its count of unrouted nets from the
+final report, its routed slack and its equivalence are therefore not
+known.
+
 First attempt
 ~~~~~~~~~~~~~
 
 The first run of the first six units used the same constraints with the
 flow's own hold repair alone, no hold margin and the default synthesis of
-``hx_kctl``, and the first run of ``hx_qr`` used the default core size. The
+``hx_kctl``, and the first run of the earlier ``hx_qr`` design used the
+default core size. The
 units below missed and were run once more with the settings above, which
 change no RTL and no constraint. ``hx_cfg`` and ``hx_ctx`` passed in both
 runs, and ``hx_rot``, ``hx_llr``, ``hx_lvl`` and ``hx_cond`` were laid out
@@ -236,9 +281,9 @@ hx_out    244.7     -97.9    350.8     -60.9    ``llr_i`` to the vector FIFO (ho
 hx_front  11.8      -49.5    244.9     -55.8    ``s_axis_tdata`` to ``bank_h_q`` (hold)
 ========  ========  =======  ========  =======  ===========================================
 
-The first run of ``hx_qr`` stopped in global routing, congested with a total
-overflow of 69,730 tracks. After its clock tree the worst setup slack was 7.0 ps
-and the worst hold slack 2.0 ps.
+The first run of the earlier ``hx_qr`` design stopped in global routing,
+congested with a total overflow of 69,730 tracks. After its clock tree the
+worst setup slack was 7.0 ps and the worst hold slack 2.0 ps.
 
 Not laid out
 ~~~~~~~~~~~~
