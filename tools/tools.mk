@@ -177,6 +177,9 @@ pnr-gls-top:
 GLS_TEST_DIR := $(BUILD)/pnr/gls_test
 GLS_TEST_OBJ := $(GLS_TEST_DIR)/obj
 GLS_TEST_SUITE := pnr/gls/suite.txt
+# A run of the netlist holds 8 to 11 GB, so the runs go one at a time; three side by side
+# ran the machine out of memory.
+GLS_TEST_JOBS ?= 1
 GLS_TEST_VFLAGS = --cc --exe --build --x-assign unique --x-initial unique \
   --top-module $(TOP) -CFLAGS "$(TB_CFLAGS)"
 
@@ -193,5 +196,5 @@ gls-top-test:
 	  $(abspath $(GLS_TOP_NETLIST)) $(GLS_MODELS) $(GLS_MACRO_MODELS) \
 	  $(addprefix $(CURDIR)/,$(TB_SRCS) $(MODEL_SRCS)) > $(GLS_TEST_DIR)/build.log 2>&1 \
 	  || { tail -n 60 $(GLS_TEST_DIR)/build.log; exit 1; }
-	$(PYTHON) dv/tb/run_tests.py --jobs $(JOBS) --out $(GLS_TEST_DIR)/run \
+	$(PYTHON) dv/tb/run_tests.py --jobs $(GLS_TEST_JOBS) --out $(GLS_TEST_DIR)/run \
 	  --bin $(GLS_TEST_OBJ)/V$(TOP) --suite $(GLS_TEST_SUITE)
