@@ -1,7 +1,7 @@
 Sign-off
 ========
 
-The detector synthesizes to about 3.0 million cells (``make synth``), far
+The detector synthesizes to about 2.4 million cells (``make synth``), far
 past the 40,000 cells that the layout flow takes whole, so we take it through
 layout unit by unit. Every unit is synthesized alone and placed and routed on
 ASAP7 under the stock OpenROAD-flow-scripts from one config
@@ -256,7 +256,11 @@ Detailed routing then ended after 500 s with no violation and no antenna
 violation, but the routed database could not be written because the disk
 was full, and the run ended there. Its count of unrouted nets from the
 final report, its routed slack and its equivalence are therefore not
-known.
+known. A third run on the same RTL (commit 30ced35, ``PNR_CORES=5``) was
+ended in global placement, after 4.5 minutes of it, when the machine ran
+out of memory while a gate-level run of the whole detector was going on
+beside it. The unit is listed as not signed off, and its best figures are
+those of the run on 00d2ede above.
 
 First attempt
 ~~~~~~~~~~~~~
@@ -288,7 +292,7 @@ worst setup slack was 7.0 ps and the worst hold slack 2.0 ps.
 Not laid out
 ~~~~~~~~~~~~
 
-``hx_tree`` (sixteen ``hx_lvl`` engines) and ``hx_detector`` (about 3.0
+``hx_tree`` (sixteen ``hx_lvl`` engines) and ``hx_detector`` (about 2.4
 million cells by ``make synth``) are not laid out. Their timing is the synthesis estimate
 of ``make synth``.
 
