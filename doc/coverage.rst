@@ -46,8 +46,12 @@ most of it in the C++ compile of the instrumented top level (about 5 minutes alo
 Results
 -------
 
-The figures below are from ``make coverage`` on the current sources, with the
-exclusions of the next section applied. Cover points: 51 of 51 hit.
+The figures below are from ``make coverage`` on the RTL of release 1.0 (commit
+30ced35), with the exclusions of the next section applied. Cover points: 54 of
+54 hit. In that run the rebuild of the QR bench with the coverage options ran
+past the runner's 900 s limit on a machine loaded with layouts, after its
+first seed had written its data, so its second seed (1.8 s) was run again by
+hand and the check then run on all the data.
 
 ========================  ==============  =============
 file                      lines           branches
@@ -76,7 +80,7 @@ hx_lvl_fc.sv              100/100         20/20
 hx_lvl_out.sv             45/45           24/24
 hx_lvl_param.sv           74/74           20/20
 hx_out.sv                 78/78           22/22
-hx_qr.sv                  63/63           28/28
+hx_qr.sv                  73/73           32/32
 hx_qr_factor.sv           156/159         54/56
 hx_qr_givens.sv           187/195         69/72
 hx_qr_gparam.sv           19/19           6/6
@@ -96,12 +100,12 @@ hx_regs.sv                147/147         38/38
 hx_rot.sv                 115/115         52/52
 hx_rot_row.sv             40/40           8/8
 hx_tree.sv                33/33           12/12
-**total**                 5565/5592       976/984
+**total**                 5575/5602       980/988
                           (99.5%)         (99.2%)
 ========================  ==============  =============
 
 The generated QR table and the κ seed table are 2,458 of the counted lines.
-Without them the line figure is 3,107 of 3,134 (99.1%).
+Without them the line figure is 3,117 of 3,144 (99.1%).
 
 Most of what is left uncovered in the QR unit is the saturation of the
 Givens array's rotated rows and rounded sums (``hx_qr_grot.sv``), which no
