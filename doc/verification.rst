@@ -500,7 +500,10 @@ What each proof shows:
   cycle after it, in which the Gram stage takes no channel. The Gram sums
   then differ only until the first channel is taken, which clears them, and
   no Gram result is offered before that channel. A ghost register records
-  that a channel was taken.
+  that the Gram stage has taken a channel, seen as its state leaving idle,
+  because the channel now waits a cycle in the unit's port register before
+  the Gram stage takes it. Both proofs on ``hx_qr`` were run again on the
+  sources of release 1.0 and pass.
 - Mutant 4. No register is kept apart. The step shows that both comparisons
   return the same word, since at a rounded value equal to the bound both
   branches return the bound.

@@ -1,11 +1,12 @@
   // relax: u_gram\.mult_valid_q
   // relax: u_gram\.g_row\[\d\]\.g_col\[\d\]\.g_upper\.sum_(re|im)_q
   // group: sums u_gram\.g_row\[\d\]\.g_col\[\d\]\.g_upper\.sum_(re|im)_q
-  // set by the first channel taken after reset
+  // set by the first channel that the Gram stage takes after reset, which moves it out of idle
   reg accepted_state;
   wire accepted = rst_ni && accepted_state;
   always @(posedge clk) begin
-    accepted_state <= rst_ni && (accepted_state || (chan_valid_i && gold_port_chan_ready_o));
+    accepted_state <= rst_ni && (accepted_state ||
+        (gold_u_gram_state_q == 2'd0 && gold_u_gram_state_q_next != 2'd0));
   end
 
   // mult_valid_q differs only during reset and in the first cycle after it, when no channel can be
