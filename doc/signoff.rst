@@ -374,6 +374,18 @@ commit ac3469c, whose RTL is that of 773992b, and passed. The netlist has
 fakeregfile_32x46 and four fakeregfile_64x64 macros. ``pnr-gls`` was not run
 on this commit.
 
+On the RTL of release 1.0 (commit 046d021, which also sizes each engine's
+passenger array by its position) ``make synth`` gave 2,395,935 cells (452,293
+registers) with six fakeram7_256x256, 197 fakeregfile_32x46 and four
+fakeregfile_64x64 macros, and ``make pnr-gls-top`` passed on that netlist.
+The first ``make gls-top-test`` ran its four tests three at a time, and the
+machine ran out of memory, which ended three of them. The runs now go one at
+a time (``GLS_TEST_JOBS``). Run one at a time on the same build, ``smoke``
+seeds 1 and 2 and ``kfixed`` seed 1 passed. ``shapes`` seed 1 ran past the
+runner's limit of 600 s twice, on a machine shared with layouts and a CI run,
+where ``kfixed`` took 464 s against well under a minute before, so it has not
+passed on this netlist. ``pnr-gls`` was not run.
+
 Not run
 -------
 

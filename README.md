@@ -87,7 +87,7 @@ of each unit in `doc/signoff.rst`.
 | register-file macros after synthesis | | 197 fakeregfile_32x46 and 4 fakeregfile_64x64 | `make synth` |
 | worst setup slack at 2.5 ns, synthesis estimate of the layout | ≥ 0 | −15 ps (see known issues) | `make synth` |
 | cells of one level engine (position 0) / of the rotation unit | | 102,571 / 23,961, before the macros 172,185 / 82,663 | `make pnr-hx_lvl`, `make pnr-hx_rot` |
-| gate-level: the detector netlist through the top-level tests of `pnr/gls/suite.txt` | pass | @GLS@ | `make gls-top-test` |
+| gate-level: the detector netlist through the top-level tests of `pnr/gls/suite.txt` | pass | smoke 1–2 and kfixed 1 pass, shapes 1 ran past the runner's 600 s limit on a loaded machine (see known issues) | `make gls-top-test` |
 | gate-level: the detector netlist from X through reset and register reads | pass | pass | `make pnr-gls-top` |
 | whole CI run from a fresh clone, 8 cores | well within 120 min | not measured end to end on this release: a run on the same RTL, sharing the machine with layouts and a netlist simulation, passed lint, test, elab and formal, and its coverage stage ran one unit build past the runner's 900 s limit | `.ci/run` |
 
@@ -131,6 +131,10 @@ None of these is a data corruption or a hang.
   773992b, with the same engine logic, and the estimate has moved by tens of
   ps between runs before. The engine laid out alone meets setup between its
   registers.
+- On the netlist of this release, `shapes` seed 1 of `make gls-top-test` ran
+  past the runner's 600 s limit twice on a machine shared with other runs,
+  so it has not passed; smoke and kfixed passed, and all four passed on the
+  netlist of commit 773992b (`doc/signoff.rst`).
 - The top-level tests on the detector netlist (`make gls-top-test`) run in a
   two-state build, from random register and macro contents, because the
   simulator's build of the C++ testbench has no X. The start from X is
