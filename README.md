@@ -118,8 +118,8 @@ None of these is a data corruption or a hang.
   Of three runs, one was stopped after the clock tree, one finished
   detailed routing with no DRC violation (after global routing 166.9 ps of
   setup slack at the slow corner and 20.0 ps of hold slack at the fast one)
-  but could not write its result on a full disk, and one ran out of memory in
-  global placement. Its routed timing and equivalence are therefore not known.
+  but could not write its result on a full disk, and one was ended in global
+  placement when the machine ran out of memory. Its routed timing and equivalence are therefore not known.
   `hx_kctl` is signed off inside the `hx_lvl` layout. `hx_lvl` misses setup
   at the slow corner by 50.6 ps on its path from the input `in_bnd_i` to the
   slicer register, which in the detector starts at a register of the
@@ -128,8 +128,8 @@ None of these is a data corruption or a hang.
 - The synthesis estimate of the whole detector misses 2.5 ns by 15 ps, on a
   path inside the first level engine (`u_fc.square_q` to a bank's
   `down_q`). The same estimate met the clock with 76 ps to spare at commit
-  773992b, with the same engine logic, and the estimate has moved by tens of
-  ps between runs before. The engine laid out alone meets setup between its
+  773992b, whose engines differ only in the width of the passenger array,
+  and the estimate has moved by tens of ps between runs before. The engine laid out alone meets setup between its
   registers.
 - On the netlist of this release, `shapes` seed 1 of `make gls-top-test` ran
   past the runner's 600 s limit twice on a machine shared with other runs,
