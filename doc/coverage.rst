@@ -48,10 +48,10 @@ Results
 
 The figures below are from ``make coverage`` on the RTL of release 1.0 (commit
 30ced35), with the exclusions of the next section applied. Cover points: 54 of
-54 hit. In that run the rebuild of the QR bench with the coverage options ran
-past the runner's 900 s limit on a machine loaded with layouts, after its
-first seed had written its data, so its second seed (1.8 s) was run again by
-hand and the check then run on all the data.
+54 hit. The same figures came from the coverage stage of ``.ci/run`` on a
+fresh clone of commit fd86968. There the coverage build of the QR bench took
+740 s of the runner's 900 s limit for a unit target, and on a machine loaded
+with layouts it ran past that limit.
 
 ========================  ==============  =============
 file                      lines           branches

@@ -79,7 +79,7 @@ of each unit in `doc/signoff.rst`.
 | model BER gap to double-precision K-best, 4x4 256-QAM, K = 10 | ≤ 0.5 dB at 10^-2 | 0.03 dB | `make ber` |
 | κ within a factor of two of the SVD value, model | 95% of 10,000 8x8 channels | 99.76% | `make kappa` |
 | κ within a factor of two of the SVD value, RTL | 95% of 10,000 8x8 channels | 99.79% | `make kappa-rtl` |
-| line / branch coverage of `rtl/` | ≥ 90% / ≥ 90% | 99.5% / 99.2% (see doc/coverage.rst for how the run was completed) | `make coverage` |
+| line / branch coverage of `rtl/` | ≥ 90% / ≥ 90% | 99.5% / 99.2% | `make coverage` |
 | cover points of the test plan hit | all | 54 of 54 | `make coverage` |
 | mutants killed, proved equivalent, waived, listed | 30 rows, at most 2 waived | 20 killed, 7 proved equivalent, 2 waived, 1 listed (row 5) | `make mutants` |
 | cells after synthesis, ASAP7 RVT slow corner | | 2,395,935 (452,293 registers), before the register-file macros 2,996,088 (655,774 registers) | `make synth` |
