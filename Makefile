@@ -17,6 +17,9 @@ FLISTS := $(sort $(wildcard rtl/*.f))
 SHIPPED := $(patsubst rtl/%.f,%,$(FLISTS))
 
 VLT_WAIVERS := dv/lint/verilator.vlt
+# A unit bench is compiled in small files, so that the build runs in parallel and no single
+# generated function (the coverage table above all) holds the compiler for minutes.
+VLT_SPLIT := --output-split 1000 --output-split-cfuncs 1000
 SLANG_WAIVERS := dv/lint/slang.flags
 KNOWN_ISSUES := dv/tests/known_issues.txt
 

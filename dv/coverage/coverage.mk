@@ -24,7 +24,7 @@ coverage-build:
 # Each bench is rebuilt with the coverage options from the sources and C++ files its own
 # fragment lists, and runs in its own folder, where it writes coverage.dat.
 COV_UNIT_DIR := $(COV_DIR)/unit
-COV_UNIT_VFLAGS = --cc --exe --build --assert -Wall -O2 $(COV_FLAGS) -j $(JOBS)
+COV_UNIT_VFLAGS = --cc --exe --build --assert -Wall -O2 $(COV_FLAGS) $(VLT_SPLIT) -j $(JOBS)
 
 cov-unit-qr:
 	@rm -rf $(COV_UNIT_DIR)/qr && mkdir -p $(COV_UNIT_DIR)/qr
