@@ -1,7 +1,7 @@
 Verification
 ============
 
-The detector is verified at the top level by one C++ testbench in ``dv/tb/``
+The detector is tested at the top level by one C++ testbench in ``dv/tb/``
 that drives the ports of ``hx_detector`` and checks every output beat against
 the transaction-level model ``hx::Detector`` in ``dv/model/``. Units with a
 bench of their own are tested in ``dv/unit/``. Both the model and the
@@ -579,30 +579,7 @@ The two waivers:
 Every survivor that is neither proved nor waived is listed by its id in
 ``dv/tests/known_issues.txt`` with the reason we believe it is equivalent.
 ``make mutants`` reports such a row as a known issue and fails on any other
-survivor. The open rows:
-
-- Mutant 5. The exponent of the lane at the stream count is zero, because
-  the Cholesky stage clears its outputs at each start and writes only the
-  used lanes, so the fault changes the largest exponent only when every used
-  exponent is negative. ``ex_o[0]`` is at least 8 in every estimate, and the
-  last used ``ey_o`` is not negative as long as the seed table keeps every
-  pivot's reciprocal root above 2^10 (in U1.17). Proving the second bound
-  needs the table and the whole solve in the invariant, and was not done.
-- Mutant 24. Before the Givens merge, the diagonal imaginary entries of A
-  differed, so the pivot's lane of the imaginary row multiplier differed, and
-  that lane was never rounded into R because the pivot's column takes zero.
-  ``dv/mutants/equiv/row24.sv`` tracks the lane with ghost registers. Its
-  ``step`` passed, but plain induction of the lane assertions compared the
-  two copies' multipliers on equal operands and did not finish within seven
-  minutes. Split by the pivot in the first cycle (``// induction-case:``), so
-  that the equal lanes are fixed, the induction passed for pivots 1 to 7 in
-  about a minute each, and pivot 0 did not finish within nine minutes. The
-  row's file was not rerun on the new sources.
-- Mutant 30. Before the Givens merge, the entry of each R row at its own
-  pivot column differed, and neither the Q columns nor the result read it,
-  because the pivots of a job are distinct. The proof needed the distinct
-  pivots as an invariant of the pivot search, and was not done. The merge
-  removed the line.
+survivor. Row 5 is the only open row.
 
 Earlier attempts ran a plain miter of each whole unit (bounded smtbmc to depth
 9 on ``hx_cond_power``, and ``abc pdr``) and eqy on ``hx_qr_factor`` and
