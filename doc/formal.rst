@@ -32,10 +32,10 @@ Running
 ============  ==============================================================
 Target        Action
 ============  ==============================================================
-formal        every ``.sby`` file, all tasks; fails on any result but PASS,
-              an undecided task or one past its 600 s timeout included
+formal        every task of every ``.sby`` file, failing on any result but
+              PASS, an undecided task or one past its 600 s timeout included
 formal-<u>    one unit, for example ``make formal-hx_out``
-formal-sim    the four harnesses in the simulator with their SVA
+formal-sim    the four harnesses in Verilator with their SVA
 ============  ==============================================================
 
 Logs go to ``build/formal/<file>.log`` and the work folders beside them.
@@ -127,8 +127,8 @@ buffer.
 Output formatter
 ----------------
 
-``hx_out`` is proved with a vector FIFO of two entries (``-G VecDepth=2``);
-the simulation uses the default of four. Jobs follow a pattern of four
+``hx_out`` is proved with a vector FIFO of two entries (``-G VecDepth=2``),
+and the simulation uses the default of four. Jobs follow a pattern of four
 delivered counts from 0 to 3, chosen freely, which repeats. Vectors carry
 their job's tag and index and ``job_end`` on the last, packets are 1 to 80
 LLRs long, and every record and vector is held until taken. A job's record is
