@@ -3,10 +3,10 @@ Units and their boundaries
 
 The detector is split into the units below. Every boundary is a valid/ready
 pair carrying one struct from ``rtl/hx_pkg.sv``, except the context broadcast
-and the tree's record streams, which cannot stall. A unit hands over a whole
-item (a channel, a context, a bundle, a vector) and starts an item only when
-the receiver has room for all of it, so backpressure from m_axis reaches
-s_axis without deadlock.
+and the tree's record streams, which cannot stall. Items (a channel, a
+context, a bundle, a vector) cross a boundary whole, and a unit begins one
+only when the receiver can take all of it. Backpressure from m_axis then
+propagates back to s_axis with no deadlock.
 
 .. code-block:: text
 
@@ -164,13 +164,15 @@ hx_front (raw buffer)  vector samples, 2 banks   256 x 256    fakeram7_256x256 e
 hx_front (raw buffer)  tag and job end, 2 banks  256 x 9      flops
 hx_rot                 Q1^H table                64 x 256     4 fakeregfile_64x64
 hx_lvl                 parent array              32 x 425     10 fakeregfile_32x46
-hx_lvl                 passenger array           32 x 280     7 fakeregfile_32x46
+hx_lvl                 passenger array           32 x 200+5e  5 or 6 fakeregfile_32x46 by
+                                                              position e (``tree.rst``)
 =====================  ========================  ===========  ===================================
 
 How each unit keeps to the contract is in its own document. ``make test-rf``
-runs the wrapper against a plain array at the four hx_rf_1r1w shapes above,
-in both builds, with random traffic that mixes idle cycles, back-to-back
-reads and reads of the word written one cycle before. It checks rdata only in
+runs the wrapper against a plain array at the four hx_rf_1r1w arrays above,
+the passenger array at its full width of 280 bits, in both builds, with
+random traffic that mixes idle cycles, back-to-back reads and reads of the
+word written one cycle before. It checks rdata only in
 the cycles where the contract defines it, and checks that a planted
 collision stops the run with the wrapper's assertion. ``make test-macro``
 builds the top-level testbench with the macro guard and the models of
