@@ -8,8 +8,8 @@ bundle enters as a single root record, crosses every engine in order and
 leaves the last engine as a list of up to 16 records, one per cycle. The
 search is the distributed K-best of "A Low Complexity K-Best MIMO Detector
 with Adaptive Self-Adjusting Mechanism" (sections III and IV), on the
-real-valued model of "Efficient MIMO detection algorithms" (section on the
-K-Best sphere decoder).
+real-valued model of the thesis "Efficient detection algorithms for
+Multiple-Input Multiple-Output (MIMO) systems" (sections 3.1 and 3.3).
 
 This chapter gives the arithmetic bit for bit, so that a model written from it
 matches the RTL's records exactly, and then the timing that each engine keeps.
@@ -73,14 +73,14 @@ context, so that no symbol spacing is lost at large constellations:
 For a symbol value s the distance is d(s) = z - rr * s, exact in units of
 2^-11 (25 signed bits), and its increment is
 
-* (d(s)^2 + 2^7) >> 8 when |d(s)| < 2^16,
+* (d(s)^2 + 2^7) >> 8 when abs(d(s)) < 2^16,
 * 2^24 - 1 otherwise.
 
 The increment is an unsigned U10.14 value: d(s)^2 is in units of 2^-22, and
 the shift rounds it half up to 2^-14. Both cases are min(2^24 - 1,
 (d(s)^2 + 2^7) >> 8). A child's PED is min(parent PED + increment, 2^24 - 1),
 so a PED saturates at 2^24 - 1 and never wraps. Because the rounding is
-monotonic in |d(s)|, a side's increments never fall as it moves away from the
+monotonic in abs(d(s)), a side's increments never fall as it moves away from the
 first child.
 
 First child
@@ -298,7 +298,7 @@ difference. Along a side the exact square follows
 in units of 2^-22, where g is +1 up and -1 down, and the first differences
 start at D(s0+2) - D(s0) + 8 rr^2 and D(s0-2) - D(s0) + 8 rr^2. The
 increment is taken from D by the rounding shift above, so it needs no
-multiplier. A side whose D reaches 2^32 stays saturated, because |d| never
+multiplier. A side whose D reaches 2^32 stays saturated, because abs(d) never
 falls along a side. Each side also keeps its head's PED, which a step forms
 from the slot's parent PED and the new square. The next-level residual steps
 by -2 R(j-1,j) g, kept unsaturated in 25 bits and clipped when the record
