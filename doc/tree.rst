@@ -9,7 +9,7 @@ leaves the last engine as a list of up to 16 records, one per cycle. The
 search is the distributed K-best of "A Low Complexity K-Best MIMO Detector
 with Adaptive Self-Adjusting Mechanism" (sections III and IV), on the
 real-valued model of the thesis "Efficient detection algorithms for
-Multiple-Input Multiple-Output (MIMO) systems" (sections 3.1 and 3.3).
+Multiple-Input Multiple-Output (MIMO) systems" (sections 2.1 and 3.3).
 
 This chapter gives the arithmetic bit for bit, so that a model written from it
 matches the RTL's records exactly, and then the timing that each engine keeps.
