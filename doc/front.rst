@@ -195,8 +195,6 @@ Where ``interface.rst`` leaves a choice, we took these readings:
   write with a partial pstrb is a strobe error, changes nothing and is not a
   refusal.
 * COMMIT, being write-only, reads zero without an error.
-* ERR is raised for every status beat other than OK, including one whose log
-  push is dropped.
 * One APB access is handled a cycle, so a REFUSED write-1 can never meet a
   refusal of the same set.
 

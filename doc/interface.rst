@@ -267,9 +267,10 @@ choice of K for one bundle. The error log holds up to eight entries, one for
 every status beat with a code other than OK, pushed when the beat is sent. A
 push into a full log is dropped and raises LOG_OVF.
 
-Interrupt sources are sticky. ERR is raised by every error log push, REFUSED
-by every refused commit, LOG_OVF by a dropped push and DONE by every status
-beat. irq is high while (IRQ_STATUS & IRQ_ENABLE) is not zero.
+Interrupt sources are sticky. ERR is raised by every status beat with a code
+other than OK, also when its log push is dropped. REFUSED is raised by every
+refused commit, LOG_OVF by a dropped push and DONE by every status beat.
+irq is high while (IRQ_STATUS & IRQ_ENABLE) is not zero.
 
 Requests that meet
 ------------------

@@ -289,8 +289,5 @@ model makes.
 * STATUS counts a job in flight from its header, rejected or not, until its
   status beat is accepted. BUSY is set while a job is in flight or a packet
   has started.
-* ERR is raised for every status beat with a code other than OK, including
-  one whose log push is dropped, which also raises LOG_OVF. This follows
-  ``front.rst``, where ``interface.rst`` names only the log push.
 * The detection slot in ``hx_bnd_t`` is taken in turn over accepted jobs,
   modulo 8. It changes no output.
