@@ -143,20 +143,23 @@ line                                        meaning
 ``make model-cases`` writes the output of every case file to
 ``build/model/cases/<case>.out``.
 
-======================  ==========================================================
-case                    stimulus
-======================  ==========================================================
-bias_1x1_16qam          1x1 16-QAM, h = 1, σ² = 0.1, vectors (2.1 + 1.0j)/√10 and
-                        (−2.1 − 2.1j)/√10
-pass_through_8x8_6x8    one 8x8 16-QAM vector, then one 6x8 16-QAM vector, fixed
-                        K = 10, so the six-stream bundle passes engines 12 to 15
-                        behind the 8x8 bundle
-kappa_zero_column       8x8 QPSK, seven orthogonal columns of energy 8 (Hadamard
-                        columns) and one zero column, σ² = 1, channel K policy,
-                        four vectors
-backlog_1x2_then_8x8    eight jobs of 64 1x2 1024-QAM vectors, then an 8x8 16-QAM
-                        job of 16 vectors, fixed K = 10
-======================  ==========================================================
+=========================  ==========================================================
+case                       stimulus
+=========================  ==========================================================
+bias_1x1_16qam             1x1 16-QAM, h = 1, σ² = 0.1, vectors (2.1 + 1.0j)/√10 and
+                           (−2.1 − 2.1j)/√10
+pass_through_8x8_6x8       one 8x8 16-QAM vector, then one 6x8 16-QAM vector, fixed
+                           K = 10, so the six-stream bundle passes engines 12 to 15
+                           behind the 8x8 bundle
+kappa_zero_column          8x8 QPSK, seven orthogonal columns of energy 8 (Hadamard
+                           columns) and one zero column, σ² = 1, channel K policy,
+                           four vectors
+backlog_1x2_then_8x8       eight jobs of 64 1x2 1024-QAM vectors, then an 8x8 16-QAM
+                           job of 16 vectors, fixed K = 10
+backlog_full_1x2_then_8x8  the same with 48 jobs of 1x2 vectors, so the raw vector
+                           buffer fills before the 8x8 header when the beats are
+                           driven back to back
+=========================  ==========================================================
 
 ``gen_cases.py --check`` runs inside ``make model-check``. It regenerates each
 file and compares it with the committed one, replays it through the driver,
