@@ -304,5 +304,6 @@ estimate is low rather than high, because the Rayleigh quotient lies below
 the ratio of the estimate to the SVD value was 0.762 at the 5th
 percentile, 0.948 at the median and 0.988 at the 95th.
 
-Synthesis of hx_cond alone at the slow corner for the 2.5 ns clock gives
-about 227,000 cells, 24,000 of them flops, and meets the clock.
+``make pnr-hx_cond`` synthesized the unit to 221,688 cells on commit
+773992b, whose estimator sources are those of release 1.0, and its layout met
+setup and hold at both corners (``doc/signoff.rst``).

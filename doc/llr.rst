@@ -280,6 +280,5 @@ lines left are the constant functions that build the weight table at
 elaboration and the default arms of two case statements that no legal input
 reaches.
 
-Synthesis of each unit alone at the slow corner, with 150 ps port delays,
-met the 2.5 ns clock by its layout estimate: about 88,900 cells for hx_llr
-(8,410 of them flops) and 8,700 for hx_out.
+The layouts of both units, with their cell counts after synthesis, are in
+``doc/signoff.rst``.
