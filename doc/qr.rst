@@ -36,9 +36,9 @@ result enters the output register.
   order. The engine hands each pivot to the Givens array as soon as it is
   chosen and runs ahead of it. Its own factor is used only for the order.
 * The Givens array (hx_qr_givens) factors the augmented matrix [H; σI]
-  itself with complex Givens rotations in the order it is given. The same
-  rotations are applied to identity columns appended to the H rows, so row k
-  of Q1^H comes out with row k of R. The array rounds each row to its output
+  itself with complex Givens rotations in the order it is given. Identity
+  columns appended to the H rows go through the same rotations, so row k of
+  Q1^H comes out with row k of R. The array rounds each row to its output
   format as it is written, and hx_qr_out puts the result in detection order
   into the output register.
 
