@@ -1,11 +1,12 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had no part in it,
-working concrete cases through it. A second review of the plan added the
-cases marked R2. Every case below held for the plan, and the plan was changed
-for each. The last column names the tests and runs that cover the case. Top-level
-tests are named as in ``verification.rst``, unit tests by their make target.
+Before design work the architecture was reviewed independently of its
+writing, by working concrete cases through it. A second review added the
+cases marked R2. Every case below held for the architecture as first
+written, and the architecture was changed for each. The last column names
+the tests and runs for the case. Top-level tests are named as in
+``verification.rst``, unit tests by their make target.
 The last row is a case found while the units were joined at the top level,
 reviewed in the same way.
 
@@ -21,14 +22,15 @@ reviewed in the same way.
        job uses another set. Dispatch by declared count pulls eleven of the
        next job's vectors under the first job's context.
      - serious
-     - Job-end flag beside each raw vector buffer entry, in-order end-of-job
-       queue with the delivered count, dispatch closes jobs on the flag.
+     - A job-end flag sits beside each raw vector buffer entry, an in-order
+       end-of-job queue carries the delivered count, and dispatch closes jobs
+       on the flag.
      - ``truncated_switch`` and ``errors`` at the top level, ``test-front`` (truncated jobs and the delivered count)
    * - SIC at a single-parent level fires every time, so the final list
        collapses to one path and every LLR is clipped.
      - serious
-     - SIC only at levels with at least two parents; a member's root level
-       always enumerates.
+     - SIC applies only at levels with at least two parents, and a member's
+       root level always enumerates.
      - ``kpolicy`` and ``random`` against the model, ``test-lvl`` (SIC policies, bit-exact against the model)
    * - SIC survivors leave in parent order, so the LLR generator takes a
        larger PED as the hard decision.
@@ -44,8 +46,9 @@ reviewed in the same way.
    * - The residual update on the per-level critical path misses the 240-cycle
        latency.
      - serious
-     - Records leave with the next-level residual; deeper residuals follow a
-       cycle or two behind; parallel subtractor bank in the slicer.
+     - Records leave with the next-level residual, and deeper residuals
+       follow a cycle or two behind. The slicer has a parallel subtractor
+       bank.
      - ``perf_t2_latency`` (first LLR within 240 cycles), ``test-lvl`` (K + 3 contract), the K + 3 assertion in every engine
    * - Sorted Givens QR with the pivot choice after each round takes about
        296 cycles against 160.
@@ -64,8 +67,8 @@ reviewed in the same way.
      - ``kpolicy`` and ``shapes`` (3x3, 5x5 to 7x7), ``test-lvl`` (pass-through and gated banks)
    * - A QPSK root asked for ten survivors has only two children.
      - moderate
-     - K_out is capped at K_in times the PAM size; the other records carry
-       passengers only.
+     - K_out is capped at K_in times the PAM size, and the other records
+       carry passengers only.
      - ``kfixed`` and ``noise_free`` (QPSK and 16-QAM at K up to 16), ``test-lvl`` (capping)
    * - σ² = 0 leaves σ and 1/σ² undefined.
      - moderate
@@ -81,8 +84,8 @@ reviewed in the same way.
      - ``shapes`` and ``kpolicy`` (bundles), ``perf_t1_4x4``
    * - A job's own preprocessing cannot fit the 240-cycle latency.
      - moderate
-     - The latency target applies to vectors whose context is resident; the
-       first vector after an idle period is reported beside it.
+     - The latency target applies to vectors whose context is resident, and
+       the first vector after an idle period is reported beside it.
      - ``perf_t2_latency`` (first vector after an idle period reported beside the target)
    * - A one-port raw vector buffer cannot feed 8-vector bundles.
      - moderate
@@ -102,8 +105,8 @@ reviewed in the same way.
    * - R2. A header naming a set between two register writes captures a
        half-written set.
      - serious
-     - Staging registers and one COMMIT write; a commit meeting a header on
-       the same set is refused.
+     - Sets are written through staging registers and one COMMIT write, and
+       a commit meeting a header on the same set is refused.
      - ``commit_race`` and ``regs_traffic``, ``test-front`` (commit in the header's acceptance cycle), formal proof of the configuration sets
    * - R2. A six-stream bundle behind an 8x8 bundle reaches engine 12's single
        pass-through register before the 8x8 bundle has left.
@@ -114,8 +117,8 @@ reviewed in the same way.
    * - R2. Subtracting σ² from a rough λ_min estimate makes a channel with a
        zero column look well conditioned (κ about 3.5).
      - serious
-     - Both estimators run on R1 of H without σ²; a near-zero pivot forces
-       the maximum κ.
+     - Both estimators run on R1 of H without σ², and a near-zero pivot
+       forces the maximum κ.
      - ``case_zero_column`` at the top level and in ``model-check``, ``zero_column``, ``test-cond`` (singular flag and κ saturation)
    * - R2. Preprocessing budgeted at one channel per 160 cycles halves the
        4x4 rate with a new channel every 16 vectors.
@@ -136,7 +139,7 @@ reviewed in the same way.
        not hold yet and later frees a live context.
      - serious
      - The context store counts such early done pulses and drops the rejected
-       descriptor when it arrives; an assertion allows this for rejected jobs
-       only.
+       descriptor when it arrives. An assertion allows this for rejected
+       jobs only.
      - ``regs`` and ``errors`` at the top level, ``test-ctx``, formal proof of
        the context store
