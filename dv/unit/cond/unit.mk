@@ -24,6 +24,6 @@ $(COND_BIN): $(COND_RTL) $(COND_DIR)/tb_cond.cpp $(COND_DIR)/cond_ref.cpp $(COND
 test-cond: $(COND_BIN)
 	$(COND_BIN) +seed=1 +jobs=600 +accuracy=500 +verilator+rand+reset+2 +verilator+seed+1
 
-# the accuracy target of the specification, 10,000 8x8 Rayleigh channels
+# estimate accuracy over 10,000 8x8 Rayleigh channels
 kappa-rtl: $(COND_BIN)
 	$(COND_BIN) +seed=2 +jobs=0 +accuracy=10000 +verilator+rand+reset+2 +verilator+seed+2
