@@ -1,4 +1,4 @@
-# Proofs and their simulator runs. Included by the top Makefile.
+# Proofs and their Verilator runs. Included by the top Makefile.
 
 BUILD ?= build
 VERILATOR ?= verilator
