@@ -297,11 +297,11 @@ streams  latency, cycles  order to result, cycles   result latency  interval, cy
 =======  ===============  ========================  ==============  ================
 
 Against the SVD of the quantised channel, the estimate was within a factor
-of two on 499 of 500 random 8x8 Rayleigh channels in the unit test
-(seed 1), and on 9,975 of 10,000 in ``make kappa-rtl`` (seed 2). The
+of two on 500 of 500 random 8x8 Rayleigh channels in ``make test-cond``
+(seed 1), and on 9,979 of 10,000 in ``make kappa-rtl`` (seed 2). The
 estimate is low rather than high, because the Rayleigh quotient lies below
 λmax and the solve gives an upper bound of λmin. Over the 10,000 channels
-the ratio of the estimate to the SVD value was 0.762 at the 5th
+the ratio of the estimate to the SVD value was 0.765 at the 5th
 percentile, 0.948 at the median and 0.988 at the 95th.
 
 ``make pnr-hx_cond`` synthesized the unit to 221,688 cells on commit
