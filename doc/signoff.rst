@@ -296,6 +296,59 @@ Not laid out
 million cells by ``make synth``) are not laid out. Their timing is the synthesis estimate
 of ``make synth``.
 
+Constant registers
+~~~~~~~~~~~~~~~~~~
+
+On the RTL of release 1.0, ``make synth`` turned 31,105 register bits into
+constants. None of them has a reset. Synthesis gave each one the power-up
+value that equals its constant, so it needs no flop. We traced them by
+synthesizing each unit alone at the lowest effort, then the design without
+``hx_tree``, and the level engines as chains of two to eight positions fed
+like ``hx_tree``. The chains add the same count for each engine from
+position 2 to 7, and we took that count for positions 8 to 15 as well
+rather than build the whole tree.
+
+========================  ==========  ================  ======
+part                      unit alone  added in the top  total
+========================  ==========  ================  ======
+``hx_tree`` (16 engines)  16,030      9,489             25,519
+other units               5,441       36                5,477
+========================  ==========  ================  ======
+
+Of the other units, ``hx_qr`` has 4,225 such bits alone, ``hx_cond`` 1,189,
+``hx_llr`` 23, and ``hx_front`` and ``hx_rot`` 2 each. The two parts add up
+to 30,996. The other 109 bits were not traced, and the units were built at
+a lower effort than ``make synth`` uses.
+
+The bits fall into the groups below. We read the RTL of the larger groups,
+and each of their registers is written only with values that are constant
+in its place in the design:
+
+- bits that the arithmetic never sets, such as the high and low bits of
+  ``rr * k`` and the low bits of ``8 rr^2`` in the slot table of each
+  engine, the rounding addends of the QR multipliers, and partial products
+  of operand bits that are constant;
+- fields of the slot table that depend only on the engine position
+  (member, base, first, level and the deeper entries of ``rcol``);
+- the lower triangle of the Hermitian matrices in the QR factor stage and
+  the Cholesky unit, and the imaginary diagonal of these, of the Gram stage
+  and of the power method, which are loaded or summed as zero;
+- the residuals in the record of the two arrival stages of ``hx_lvl``
+  (``stage1_q`` and ``stage2_q``). The engine never reads them, because the
+  residuals travel on ``in_res_i``, and every engine after position 0
+  receives them as zero but for its own entry. These make up most of the
+  bits added in the top;
+- at position 0, the path, PED and passenger fields of the root record,
+  which rotation sends as zero;
+- the imaginary part of the last row slot of the Givens array (576 bits of
+  ``w_q``, and its copies in the rotation pipeline), which is loaded as zero.
+  A rotation moves the column up by one slot and writes zero into the last.
+
+None of the registers that we read is left unwritten. In RTL simulation
+such a register is unknown until its first load and holds its constant from
+then on, while the netlist holds the constant from power-up. The two can
+differ only where the RTL would read a value that it never wrote.
+
 Gate-level simulation
 ---------------------
 
