@@ -69,6 +69,32 @@ test-sim:
 	$(RUNNER) --out $(POPPY_DIR)/run --bin $(POPPY_BIN) --suite dv/tb/suite.txt \
 	  --cover dv/tb/cover_points.txt
 
+# FORMAL HARNESSES IN THE SIMULATOR
+# poppy sim runs each harness of dv/formal/ with its concurrent assertions, in four states,
+# on the stimulus and reset of formal-sim. A failed assertion is reported as an ERROR line
+# and the run carries on to the harness's closing line, so a run passes only on exit 0, no
+# ERROR line and that closing line. make formal runs these with the proofs. The
+# unit list and file lists come from dv/formal/formal.mk, which is read after this file, so
+# the units are named in the recipe rather than as prerequisites.
+.PHONY: formal-sim-4state
+formal-sim-4state:
+	@for unit in $(FORMAL_UNITS); do $(MAKE) formal-sim-4state-$$unit || exit 1; done
+	@echo "formal-sim-4state: every harness ran clean ($(FORMAL_UNITS))"
+
+formal-sim-4state-%:
+	@rm -rf $(FORMAL_DIR)/sim4/$*
+	@mkdir -p $(FORMAL_DIR)/sim4/$*
+	@cd $(FORMAL_DIR)/sim4/$* && $(POPPY) sim -D HX_FV_HARNESS=$*_fv \
+	  -D HX_FV_STIM_WIDTH=$(FORMAL_STIM_$*) \
+	  $(addprefix $(CURDIR)/,rtl/hx_pkg.sv $(FORMAL_SIM_$*) $(FORMAL_SRC)/$*_fv.sv \
+	  $(FORMAL_SRC)/hx_fv_tb.sv) --top hx_fv_tb --seed $(FORMAL_SIM_SEED) \
+	  +cycles=$(FORMAL_SIM_CYCLES) +seed=$(FORMAL_SIM_SEED) > run.log 2>&1 \
+	  || { tail -n 20 run.log; exit 1; }
+	@! grep -q '^ERROR' $(FORMAL_DIR)/sim4/$*/run.log \
+	  && grep -q 'no assertion failed' $(FORMAL_DIR)/sim4/$*/run.log \
+	  || { tail -n 20 $(FORMAL_DIR)/sim4/$*/run.log; exit 1; }
+	@echo "formal-sim-4state: $* $$(grep 'no assertion failed' $(FORMAL_DIR)/sim4/$*/run.log)"
+
 # PLACE AND ROUTE OF EACH UNIT (outside CI)
 # pnr_unit.sh synthesizes one unit, lays it out with the flow under pnr/config.mk, reads
 # its sign-off figures and proves the routed netlist equal to the RTL. The design is far
