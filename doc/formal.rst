@@ -20,9 +20,11 @@ together with its harness, which then also refers to the store's pointers.
 
 Every harness also holds the same properties as concurrent SVA under
 ``ifndef FORMAL``, without the strengthening invariants of the induction
-proofs. ``dv/formal/hx_fv_tb.sv`` runs each harness in Verilator
-with ``--assert`` for 20,000 cycles of random stimulus, with one reset in
-mid-traffic, at the units' full sizes.
+proofs. ``dv/formal/hx_fv_tb.sv`` runs each harness for 20,000 cycles of
+random stimulus, with one reset in mid-traffic, at the units' full sizes,
+in the simulator in four states and in Verilator with ``--assert``.
+``make formal`` includes the simulator runs, so every property is checked
+as concurrent SVA in CI as well as proved.
 
 Running
 -------
@@ -33,9 +35,12 @@ Running
 Target        Action
 ============  ==============================================================
 formal        every task of every ``.sby`` file, failing on any result but
-              PASS, an undecided task or one past its 600 s timeout included
+              PASS, an undecided task or one past its 600 s timeout
+              included, then ``formal-sim-4state``
 formal-<u>    one unit, for example ``make formal-hx_out``
 formal-sim    the four harnesses in Verilator with their SVA
+formal-sim-   the four harnesses in the simulator with their SVA, failing
+4state        on a failed assertion (``tools/tools.mk``)
 ============  ==============================================================
 
 Logs go to ``build/formal/<file>.log`` and the work folders beside them.

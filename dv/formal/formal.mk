@@ -32,8 +32,8 @@ FORMAL_SIM_hx_ctx := rtl/hx_lib/hx_sram_sp.sv rtl/hx_lib/hx_fifo.sv rtl/hx_ctx.s
 
 .PHONY: formal formal-sim $(addprefix formal-,$(FORMAL_PROOFS)) $(addprefix formal-sim-,$(FORMAL_UNITS))
 
-formal: $(addprefix formal-,$(FORMAL_PROOFS))
-	@echo "formal: every proof passed ($(FORMAL_PROOFS))"
+formal: $(addprefix formal-,$(FORMAL_PROOFS)) formal-sim-4state
+	@echo "formal: every proof passed ($(FORMAL_PROOFS)), and every harness ran clean in four states"
 
 $(FORMAL_DIR)/raw%/hx_pkg.sv: rtl/hx_pkg.sv $(FORMAL_SRC)/formal.mk
 	@mkdir -p $(@D)
