@@ -2,6 +2,7 @@
 module hx_out_fv
   import hx_pkg::*;
 #(
+    parameter int unsigned VecDepth = 4,  // the formatter's vector FIFO depth, for the helpers
     localparam int unsigned Jobs = 4,  // job pattern length
     localparam int unsigned CountWidth = 2,  // delivered counts 0 to 3
     localparam int unsigned StimWidth = 11 + $bits(
@@ -13,6 +14,20 @@ module hx_out_fv
     input logic                 clk,
     input logic                 rst_ni,
     input logic [StimWidth-1:0] stim
+`ifdef FORMAL
+    ,
+    // probes of the formatter's state, connected by the proof script (see PROOF HELPERS)
+    input logic dut_active,
+    input logic dut_is_status,
+    input logic dut_in_packet,
+    input logic [2:0] dut_beat,
+    input logic dut_closed,
+    input hx_count_t dut_started,
+    input logic [$clog2(VecDepth+1)-1:0] dut_count,
+    input logic [((VecDepth > 1) ? $clog2(VecDepth) : 1)-1:0] dut_rd_ptr,
+    input logic [((VecDepth > 1) ? $clog2(VecDepth) : 1)-1:0] dut_wr_ptr,
+    input hx_llr_vec_t [VecDepth-1:0] dut_mem
+`endif
 );
 
   localparam int unsigned JobWidth = 4;  // wide enough for the sources' lead in both directions
@@ -239,6 +254,148 @@ module hx_out_fv
   assign done_ok = done.valid == (beat && beat_status)
       && (!done.valid || done.eoj.tag == hx_tag_t'(out_job_q));
 
+  // PROOF HELPERS
+  // Invariants that tie the formatter's state to the sources and to the checker. They are
+  // proved with the properties above and make the order properties inductive. The proof
+  // script connects the probes to the formatter's state; the simulator run reads it here.
+  localparam int unsigned PtrWidth = (VecDepth > 1) ? $clog2(VecDepth) : 1;
+  localparam int unsigned FifoCountWidth = $clog2(VecDepth + 1);
+
+  typedef logic [PtrWidth-1:0] ptr_t;
+
+`ifndef FORMAL
+  logic dut_active;
+  logic dut_is_status;
+  logic dut_in_packet;
+  logic [2:0] dut_beat;
+  logic dut_closed;
+  hx_count_t dut_started;
+  logic [FifoCountWidth-1:0] dut_count;
+  ptr_t dut_rd_ptr;
+  ptr_t dut_wr_ptr;
+  hx_llr_vec_t [VecDepth-1:0] dut_mem;
+
+  assign dut_active = u_dut.active_q;
+  assign dut_is_status = u_dut.is_status_q;
+  assign dut_in_packet = u_dut.in_packet_q;
+  assign dut_beat = u_dut.beat_q;
+  assign dut_closed = u_dut.closed_q;
+  assign dut_started = u_dut.started_q;
+  assign dut_count = u_dut.u_fifo.count_q;
+  assign dut_rd_ptr = u_dut.u_fifo.rd_ptr_q;
+  assign dut_wr_ptr = u_dut.u_fifo.wr_ptr_q;
+  for (genvar k = 0; k < VecDepth; k++) begin : g_mem
+    assign dut_mem[k] = u_dut.u_fifo.mem_q[k];
+  end
+`endif
+
+  // The helpers read only the order fields of the vectors, not the LLRs.
+  // verilator lint_off UNUSEDSIGNAL
+
+  // vector of the job after the given one, or of the same job with the next index
+  function automatic logic follows(input hx_llr_vec_t a, input hx_llr_vec_t b);
+    job_t next_job;
+    next_job = job_t'(a.tag) + 1'b1;
+    return a.job_end ? b.tag == hx_tag_t'(next_job) && b.index == '0
+        : b.tag == a.tag && b.index == a.index + 1'b1;
+  endfunction
+
+  job_t eoj_next;
+  hx_count_t eoj_delivered;
+  logic status_held;  // a status beat waits in the output register
+  logic vector_held;  // a vector beat waits in the output register
+  hx_llr_vec_t fifo_entry[VecDepth];  // in order from the head
+  hx_llr_vec_t fifo_head;
+  hx_llr_vec_t fifo_tail;
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign eoj_next = eoj_job_q + 1'b1;
+  assign eoj_delivered = hx_count_t'(delivered_of(eoj_job_q));
+  assign status_held = tvalid && dut_is_status;
+  assign vector_held = tvalid && !dut_is_status;
+
+  always_comb begin
+    for (int unsigned k = 0; k < VecDepth; k++) begin
+      fifo_entry[k] = dut_mem[ptr_t'((32'(dut_rd_ptr) + k) % VecDepth)];
+    end
+    fifo_head = fifo_entry[0];
+    fifo_tail = fifo_entry[0];
+    for (int unsigned k = 1; k < VecDepth; k++) begin
+      if (32'(dut_count) == k + 1) begin
+        fifo_tail = fifo_entry[k];
+      end
+    end
+  end
+
+  // the sources: the vector source is level with the end-of-job source or up to two jobs
+  // ahead, and one job ahead it holds a vector only behind an offered record
+  logic inv_sources;
+  assign inv_sources = (vec_job_q == eoj_job_q || vec_job_q == eoj_next
+      || vec_job_q == eoj_next + 1'b1)
+      && (vec_index_q == '0 || 32'(vec_index_q) < 32'(delivered_of(vec_job_q)))
+      && (!vec_hold_q || (delivered_of(vec_job_q) != '0
+      && vec_free_q.bytes >= 7'd1 && vec_free_q.bytes <= 7'(MaxBits)
+      && (vec_job_q == eoj_job_q || (vec_job_q == eoj_next && eoj_hold_q))));
+
+  // the output register against the checker and the formatter's count of started packets
+  logic inv_output;
+  assign inv_output = (status_held
+      ? beat_status && beat_tag == hx_tag_t'(out_job_q) && tlast && beat_delivered == expected
+        && done.eoj.tag == hx_tag_t'(out_job_q)
+        && eoj_job_q == out_job_q + 1'b1 && !in_packet_q && out_packets_q == expected
+        && dut_started == '0 && !dut_in_packet && !dut_closed
+      : out_job_q == eoj_job_q)
+      && (!vector_held || (!beat_status && beat_tag == hx_tag_t'(out_job_q)
+        && beat_index == hx_vidx_t'(out_packets_q) && out_packets_q < expected
+        && tlast == !dut_in_packet && dut_started == out_packets_q + 7'd1))
+      && (tvalid || (!dut_in_packet && !in_packet_q && dut_started == out_packets_q))
+      && (!in_packet_q || vector_held)
+      && dut_started <= eoj_delivered
+      && dut_closed == (dut_started != '0 && dut_started == eoj_delivered)
+      && (dut_active || (!tvalid && dut_started == '0 && !dut_closed && dut_count == '0
+        && eoj_job_q == '0 && out_packets_q == '0));
+
+  // the FIFO holds the vectors that follow the started ones, in order, up to the source
+  logic inv_fifo;
+  always_comb begin
+    inv_fifo = 32'(dut_count) <= VecDepth
+        && dut_wr_ptr == ptr_t'((32'(dut_rd_ptr) + 32'(dut_count)) % VecDepth);
+    for (int unsigned k = 0; k < VecDepth; k++) begin
+      if (k < 32'(dut_count)) begin
+        inv_fifo &= (fifo_entry[k].tag == hx_tag_t'(eoj_job_q)
+            || (fifo_entry[k].tag == hx_tag_t'(eoj_next) && eoj_hold_q))
+            && 32'(fifo_entry[k].index) < 32'(delivered_of(job_t'(fifo_entry[k].tag)))
+            && fifo_entry[k].job_end
+            == (32'(fifo_entry[k].index) + 1 == 32'(delivered_of(job_t'(fifo_entry[k].tag))))
+            && fifo_entry[k].bytes >= 7'd1 && fifo_entry[k].bytes <= 7'(MaxBits);
+      end
+    end
+    for (int unsigned k = 0; k + 1 < VecDepth; k++) begin
+      if (k + 1 < 32'(dut_count)) begin
+        inv_fifo &= follows(fifo_entry[k], fifo_entry[k+1]);
+      end
+    end
+    if (dut_count == '0) begin
+      inv_fifo &= !dut_in_packet && (dut_started == eoj_delivered
+          ? vec_index_q == '0
+            && (vec_job_q == eoj_next || (vec_job_q == eoj_job_q && eoj_delivered == '0))
+          : vec_job_q == eoj_job_q && 32'(vec_index_q) == 32'(dut_started));
+    end else begin
+      if (fifo_head.tag == hx_tag_t'(eoj_job_q)) begin
+        inv_fifo &= dut_in_packet ? 32'(fifo_head.index) + 1 == 32'(dut_started)
+            && dut_beat != '0 && 7'(dut_beat) <= (fifo_head.bytes - 7'd1) >> 4
+            : 32'(fifo_head.index) == 32'(dut_started);
+      end else begin
+        inv_fifo &= !dut_in_packet && fifo_head.index == '0 && dut_started == eoj_delivered;
+      end
+      if (fifo_tail.job_end) begin
+        inv_fifo &= vec_job_q == job_t'(fifo_tail.tag) + 1'b1 && vec_index_q == '0;
+      end else begin
+        inv_fifo &= vec_job_q == job_t'(fifo_tail.tag) && vec_index_q == fifo_tail.index + 1'b1;
+      end
+    end
+  end
+
 `ifdef FORMAL
   // PAST VALUES
   logic stall_q;
@@ -282,6 +439,9 @@ module hx_out_fv
       assert (!stall_q || tvalid);
       assert (!stall_q || (tdata == tdata_q && tlast == tlast_q && tkeep == tkeep_q
           && tuser == tuser_q));
+      assert (inv_sources);
+      assert (inv_output);
+      assert (inv_fifo);
     end
   end
 
@@ -318,6 +478,11 @@ module hx_out_fv
       tuser
   ))
   else $error("hx_out_fv: m_axis beat changed before it was accepted");
+
+  a_helpers :
+  assert property (@(posedge clk) disable iff (!rst_ni) inv_sources && inv_output && inv_fifo)
+  else $error("hx_out_fv: proof helper failed (sources %0d output %0d fifo %0d)", inv_sources,
+      inv_output, inv_fifo);
   // verilator lint_on SYNCASYNCNET
 `endif
 
