@@ -69,8 +69,8 @@ of each unit in `doc/signoff.rst`.
 | 8x8 first LLR after the vector's last input beat, context resident | ≤ 240 cycles | 222 cycles | `make perf` (perf_t2_latency) |
 | first vector of a job after an idle period | reported | 501 cycles | `make perf` (perf_t2_latency) |
 | bubble cycles per switch between two sets (8x8, 4x4, 2x2, 1x2) | ≤ 16 | 2.04 at most | `make perf` (perf_t4_switch) |
-| QR latency from the channel handshake / channel interval, 8x8 | ≤ 160 / ≤ 160 cycles | 153 / 142 cycles | `make test-qr` (seeds 1 to 10) |
-| QR channel interval, 4 streams | ≤ 80 cycles | 74 cycles | `make test-qr` (seeds 1 to 10) |
+| QR latency from the channel handshake / channel interval, 8x8 | ≤ 160 / ≤ 160 cycles | 153 / 142 cycles | `make test-qr QR_SEEDS="1 2 3 4 5 6 7 8 9 10"` |
+| QR channel interval, 4 streams | ≤ 80 cycles | 74 cycles | `make test-qr QR_SEEDS="1 2 3 4 5 6 7 8 9 10"` |
 | κ estimator latency / interval, 8x8 | ≤ 160 / ≤ 160 cycles | 133 / 119 cycles | `make test-cond` |
 | κ estimator interval, 4 streams | ≤ 80 cycles | 59 cycles | `make test-cond` |
 | output bubbles after a short 1x2 1024-QAM backlog (164 vectors waiting), before an 8x8 job | ≤ 16 cycles | 9 cycles | `make test` (case_backlog) |
@@ -139,7 +139,7 @@ None of these is a data corruption or a hang.
   two-state build, from random register and macro contents, because the
   simulator's build of the C++ testbench has no X. The start from X is
   covered by `make pnr-gls-top`, through reset and register reads only.
-- The elaboration check warns (SV-258) that registers of the rotation unit,
+- The elaboration check warns that registers of the rotation unit,
   the level engines, the K controllers and the LLR generator clock blocks
   that read registers of the same edge. These registers drive the enables of
   the engines' clock gates, which the check reads as black boxes, so it does
