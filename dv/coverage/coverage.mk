@@ -14,9 +14,11 @@ COV_UNITS := cov-unit-qr cov-unit-cond cov-unit-llr cov-unit-ctx
 
 .PHONY: coverage coverage-build $(COV_UNITS)
 
+# At the testbench's split the coverage set-up comes out as a few very long functions, each of
+# which held the compiler for minutes, so this build takes the finer split of the unit benches.
 coverage-build:
 	@mkdir -p $(COV_DIR)
-	$(VERILATOR) $(TB_VFLAGS) $(COV_FLAGS) --Mdir $(COV_OBJ) -j $(JOBS) \
+	$(VERILATOR) $(TB_VFLAGS) $(COV_FLAGS) $(VLT_SPLIT) --Mdir $(COV_OBJ) -j $(JOBS) \
 	  $(addprefix $(CURDIR)/,$(TB_SRCS) $(MODEL_SRCS)) > $(COV_DIR)/build.log 2>&1 \
 	  || { tail -n 60 $(COV_DIR)/build.log; exit 1; }
 
