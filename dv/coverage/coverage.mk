@@ -27,11 +27,14 @@ coverage-build:
 # fragment lists, and runs in its own folder, where it writes coverage.dat.
 COV_UNIT_DIR := $(COV_DIR)/unit
 COV_UNIT_VFLAGS = --cc --exe --build --assert -Wall -O2 $(COV_FLAGS) $(VLT_SPLIT) -j $(JOBS)
+# Cold code, the coverage set-up above all, is compiled at -O1 and the rest at -O2. A bench's own
+# -O2 is then kept out of -CFLAGS, which come last on the compiler's line and would override it.
+COV_COLD_OPT := -MAKEFLAGS OPT_FAST=-O2 -MAKEFLAGS OPT_GLOBAL=-O2 -MAKEFLAGS OPT_SLOW=-O1
 
 cov-unit-qr:
 	@rm -rf $(COV_UNIT_DIR)/qr && mkdir -p $(COV_UNIT_DIR)/qr
-	$(VERILATOR) $(COV_UNIT_VFLAGS) --x-assign unique --x-initial unique \
-	  -CFLAGS "-O2 -std=c++20 -I$(CURDIR)/dv/model -I$(CURDIR)/dv/tb -I$(CURDIR)/$(QR_DIR)" \
+	$(VERILATOR) $(COV_UNIT_VFLAGS) $(COV_COLD_OPT) --x-assign unique --x-initial unique \
+	  -CFLAGS "-std=c++20 -I$(CURDIR)/dv/model -I$(CURDIR)/dv/tb -I$(CURDIR)/$(QR_DIR)" \
 	  --Mdir $(COV_UNIT_DIR)/qr/obj --top-module hx_qr -o Vhx_qr $(CURDIR)/$(QR_DIR)/lint.vlt \
 	  $(QR_RTL) $(QR_CPP) > $(COV_UNIT_DIR)/qr/build.log 2>&1
 	cd $(COV_UNIT_DIR)/qr && for seed in $(QR_SEEDS); do mkdir -p $$seed && (cd $$seed && \
