@@ -42,14 +42,7 @@ $(addprefix test-lvl-engine-,$(LVL_POSITIONS)): test-lvl-engine-%: $(LVL_BUILD)/
 	@for seed in $(LVL_SEEDS); do $(LVL_BUILD)/engine$*/Vhx_lvl +seed=$$seed +phases=12 || exit 1; done
 	$(LVL_BUILD)/engine$*/Vhx_lvl +seed=4 +phases=12 +reset
 
-# Each bench build compiles on $(JOBS) jobs of its own, and two run side by side to overlap
-# their serial steps (Verilator's conversion, the precompiled headers and the link).
-LVL_BENCHES := $(LVL_BUILD)/chain/Vhx_tree \
-  $(foreach position,$(LVL_POSITIONS),$(LVL_BUILD)/engine$(position)/Vhx_lvl)
-
-test-lvl:
-	@$(MAKE) -j 2 $(LVL_BENCHES)
-	@$(MAKE) $(addprefix test-lvl-engine-,$(LVL_POSITIONS)) test-lvl-chain
+test-lvl: $(addprefix test-lvl-engine-,$(LVL_POSITIONS)) test-lvl-chain
 
 # MACRO BUILD
 # The parent and passenger arrays as register-file macros, whose models return random bits
@@ -84,8 +77,4 @@ test-lvl-macro-chain: $(LVL_MACRO_BUILD)/chain/Vhx_tree
 test-lvl-macro-engine: $(LVL_MACRO_BUILD)/engine/Vhx_lvl
 	$(LVL_MACRO_BUILD)/engine/Vhx_lvl +seed=1 +phases=12
 
-LVL_MACRO_BENCHES := $(LVL_MACRO_BUILD)/chain/Vhx_tree $(LVL_MACRO_BUILD)/engine/Vhx_lvl
-
-test-lvl-macro:
-	@$(MAKE) -j 2 $(LVL_MACRO_BENCHES)
-	@$(MAKE) test-lvl-macro-engine test-lvl-macro-chain
+test-lvl-macro: test-lvl-macro-engine test-lvl-macro-chain
