@@ -20,6 +20,9 @@ VLT_WAIVERS := dv/lint/verilator.vlt
 # A unit bench is compiled in small files, so that the build runs in parallel and no single
 # generated function (the coverage table above all) holds the compiler for minutes.
 VLT_SPLIT := --output-split 1000 --output-split-cfuncs 1000
+# make test builds up to JOBS unit benches side by side with the top-level testbench, so the
+# small benches compile two files at a time to keep the compilers within the machine's memory.
+UNIT_JOBS := 2
 SLANG_WAIVERS := dv/lint/slang.flags
 KNOWN_ISSUES := dv/tests/known_issues.txt
 
