@@ -101,6 +101,7 @@ module hx_rot
     end
   end
 
+  logic qh_re;
   logic [QhAddrWidth-1:0] qh_raddr;
   logic [RowWidth-1:0] qh_rdata;
 
@@ -205,6 +206,8 @@ module hx_rot
   end
 
   // Only held slots are read. With no row pending the held job's top row is read for a pop.
+  assign qh_re = rows_left_d != '0 || take || (job_valid_q && !pop_end);
+
   always_comb begin
     if (rows_left_d != '0) begin
       qh_raddr = {issue_slot_d, RowIndexWidth'(rows_left_d - 1'b1)};
@@ -221,7 +224,7 @@ module hx_rot
       .we   (qh_beat),
       .waddr({bcast_i.slot, bcast_i.index}),
       .wdata(qh_wdata),
-      .re   (rows_left_d != '0 || take || (job_valid_q && !pop_end)),  // held slots only
+      .re   (qh_re),
       .raddr(qh_raddr),
       .rdata(qh_rdata)
   );
@@ -352,9 +355,7 @@ module hx_rot
 
   // the issue stage multiplies the word read in the cycle before, so that read must have been made
   a_issue_read :
-  assert property (@(posedge clk) disable iff (!rst_ni) issue_valid |-> $past(
-      rows_left_d != '0 || take || (job_valid_q && !pop_end)
-  ))
+  assert property (@(posedge clk) disable iff (!rst_ni) issue_valid |-> $past(qh_re))
   else $error("hx_rot: row issued with no Q1^H read in the cycle before");
 
   a_root_stable :
