@@ -14,19 +14,10 @@ module fakeram7_core #(
 
   logic [Bits-1:0] mem[Depth];
 
-  // UNDEFINED READ DATA
-  // as in the register-file model: random bits in a two-state simulator, X elsewhere
-  function automatic logic [Bits-1:0] undefined_word();
-`ifdef VERILATOR
-    logic [Bits-1:0] word = '0;
-    for (int chunk = 0; chunk < Bits; chunk += 32) begin
-      word = (word << 32) | Bits'($urandom());
-    end
-    return word;
-`else
-    return 'x;
-`endif
-  endfunction
+  // WORD WIDTH CHECK
+  if (Bits > macro_model_pkg::MaxWordBits) begin : g_too_wide
+    $error("%m: %0d-bit word is wider than the undefined read data", Bits);
+  end
 
   // The read data is defined only after a read, a cycle with ce_in high and we_in low.
   always_ff @(posedge clk) begin
@@ -36,7 +27,7 @@ module fakeram7_core #(
     if (ce_in && !we_in) begin
       rd_out <= mem[addr_in];
     end else begin
-      rd_out <= undefined_word();
+      rd_out <= Bits'(macro_model_pkg::undefined_word(Bits));
     end
   end
 

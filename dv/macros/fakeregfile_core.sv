@@ -17,20 +17,10 @@ module fakeregfile_core #(
 
   logic [Bits-1:0] mem[Depth];
 
-  // UNDEFINED READ DATA
-  // A two-state simulator has no X, so a read that the macro leaves undefined returns
-  // random bits there. A caller that uses such data then fails its checks.
-  function automatic logic [Bits-1:0] undefined_word();
-`ifdef VERILATOR
-    logic [Bits-1:0] word = '0;
-    for (int chunk = 0; chunk < Bits; chunk += 32) begin
-      word = (word << 32) | Bits'($urandom());
-    end
-    return word;
-`else
-    return 'x;
-`endif
-  endfunction
+  // WORD WIDTH CHECK
+  if (Bits > macro_model_pkg::MaxWordBits) begin : g_too_wide
+    $error("%m: %0d-bit word is wider than the undefined read data", Bits);
+  end
 
   // WRITE PORT
   always_ff @(posedge wclk) begin
@@ -46,7 +36,7 @@ module fakeregfile_core #(
     if (ren_in && !(wen_in && waddr_in == raddr_in)) begin
       rdata_out <= mem[raddr_in];
     end else begin
-      rdata_out <= undefined_word();
+      rdata_out <= Bits'(macro_model_pkg::undefined_word(Bits));
     end
   end
 

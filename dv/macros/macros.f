@@ -1,3 +1,4 @@
+dv/macros/macro_model_pkg.sv
 dv/macros/fakeram7_core.sv
 dv/macros/fakeram7_256x256.sv
 dv/macros/fakeram7_64x256.sv
