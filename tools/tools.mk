@@ -6,8 +6,8 @@ ASAP7 := $(FLOW_HOME)/platforms/asap7
 # ASAP7 macros the RAM wrappers map to; our own simulation models stand as black boxes
 ASAP7_MACROS := fakeram7_256x256 fakeram7_64x256 fakeregfile_32x46 fakeregfile_64x64 \
   fakeregfile_128x64
-ASAP7_MACRO_MODELS := $(addprefix dv/macros/,fakeram7_core.sv fakeregfile_core.sv \
-  $(addsuffix .sv,$(ASAP7_MACROS)))
+ASAP7_MACRO_MODELS := $(addprefix dv/macros/,macro_model_pkg.sv fakeram7_core.sv \
+  fakeregfile_core.sv $(addsuffix .sv,$(ASAP7_MACROS)))
 ASAP7_MACRO_LIBS := $(addprefix $(ASAP7)/lib/NLDM/,$(addsuffix .lib,$(ASAP7_MACROS)))
 ASAP7_SLOW_LIBS := $(addprefix $(ASAP7)/lib/NLDM/, \
   asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
