@@ -104,9 +104,10 @@ check compares them at their pins.
 The RTL changed while these runs were made. The rows of ``hx_kctl`` and
 ``hx_llr`` were measured on commit 1cd3617, the row of ``hx_cond`` on
 773992b, the row of ``hx_lvl`` on e16e230, the row of ``hx_rot`` on
-046d021 and the row of ``hx_front`` on 0859f2a. The rows of ``hx_regs``,
-``hx_cfg``, ``hx_out`` and ``hx_ctx``
-were measured on earlier commits, and the files these units are built from
+02769e0 and the row of ``hx_front`` on 0859f2a. The run of ``hx_rot`` on
+02769e0 gave the same figures as the one before it on 046d021, because the
+RTL between them only gives the read enable of the Q1^H table a name. The
+rows of ``hx_regs``, ``hx_cfg``, ``hx_out`` and ``hx_ctx`` were measured on earlier commits, and the files these units are built from
 are the same at 1cd3617 but for a type added to ``hx_pkg`` that they do not
 use. The ``hx_qr`` layout has not been run to the end on the current QR
 design, and the cell count of its row is that of the synthesis of
@@ -385,6 +386,29 @@ seeds 1 and 2 and ``kfixed`` seed 1 passed. ``shapes`` seed 1 ran past the
 runner's limit of 600 s twice, on a machine shared with layouts and a CI run,
 where ``kfixed`` took 464 s against well under a minute before, so it has not
 passed on this netlist. ``pnr-gls`` was not run.
+
+Commit 02769e0 gives the read enable of the Q1^H table in ``hx_rot`` a name
+and moves the undefined read data of the macro models into one package, with
+no change of logic. ``make synth`` on it gave the same figures as on 046d021:
+
+==========================  ==================================================
+figure                      ``make synth`` on 02769e0
+==========================  ==================================================
+cells                       2,395,935 (452,293 registers)
+cell area, macros included  354,373 µm²
+macros                      six fakeram7_256x256, 197 fakeregfile_32x46 and
+                            four fakeregfile_64x64
+worst setup slack           −15 ps by the synthesis estimate of the layout,
+                            from ``u_tree.g_engine[0].u_lvl.u_fc.square_q``
+                            to ``g_bank[0].u_bank.down_q`` of the same engine
+==========================  ==================================================
+
+``make pnr-gls-top`` passed on that netlist.
+``make gls-top-test`` was started twice on it and ran no test. Both times the
+machine ran out of memory while the simulator built the testbench on the
+netlist, with a layout's equivalence check of about 8 to 10 GB beside it, and
+the build was ended. The tests of ``pnr/gls/suite.txt`` have therefore not
+run on this netlist. ``pnr-gls`` was not run.
 
 Not run
 -------
