@@ -59,7 +59,7 @@ Flow settings
   from the ideal clock at its port while the flops sit behind about 140 ps of
   clock tree, so nearly every input path needs hold buffers, and the flow's
   own pass stops at its buffer limit on the units with many inputs.
-- ``hx_kctl`` is synthesized for speed (``--goal speed --effort 3``).
+- ``hx_kctl`` is synthesized for speed (the options are in ``tools/tools.mk``).
 - ``hx_qr`` is placed at 30% core utilization and a placement density of
   0.50.
 - ``hx_cond`` is synthesized in four parts, its three estimate units alone
@@ -150,7 +150,7 @@ below with their best figures.
   rows packed where its buffers had to go, and was stopped. At 30% and 0.50
   (commit 7a04268) the layout routed with no DRC and missed setup by 5.2 ps
   on the same path (hold 35.7 ps, 300.0 and 11.8 ps at the fast corner),
-  and the equivalence check gave no answer (exit 2). Synthesis had removed a
+  and the equivalence check gave no answer. Synthesis had removed a
   passenger macro whose bits position 0 never reads, and the reference kept
   it. Commit e16e230 sizes the passenger array by position, so no macro is
   left unread. A later run of the same RTL at 35% and 0.55 (commit d34c8c5)
@@ -221,7 +221,7 @@ corner by 5.8 ps, from ``chan_valid_i`` to the enables of the channel
 register ``u_gram.h_q``, which loaded all of H at once, and by 2.4 ps from
 ``chan_i`` to the same register. Hold slack was 72.9 ps at the slow corner
 and 11.8 ps at the fast one, setup slack at the fast corner 824.0 ps. Its
-equivalence check was refused (exit 3) because the sources changed between
+equivalence check was refused because the sources changed between
 its synthesis and its reference, which then had a port (``order_valid_o``)
 that the netlist lacked. ``pnr_unit.sh`` now copies the sources once at the
 start of a unit and writes their commit into the unit's summary.
@@ -381,8 +381,8 @@ gls-top-test     ``hx_detector``  every output beat, LLR, status beat, register 
 Start from X
 ~~~~~~~~~~~~
 
-``pnr-gls`` and ``pnr-gls-top`` run in four states with ``-nospecify`` and
-seed 1. Each testbench clocks the netlist for two cycles before reset and
+``pnr-gls`` and ``pnr-gls-top`` run in four states with the cells' timing
+checks off and seed 1. Each testbench clocks the netlist for two cycles before reset and
 checks that its control outputs are still unknown, so the run really starts
 from X. It then asserts ``rst_ni`` for four cycles, releases it and checks the
 control outputs in reset and in every cycle after it, and ends with register
