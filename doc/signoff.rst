@@ -84,9 +84,9 @@ groups, asynchronous recovery and removal included.
 unit      cells    instances  routed  DRC  setup WC  hold WC  setup BC  hold BC  equivalence
 ========  =======  =========  ======  ===  ========  =======  ========  =======  ===========
 hx_kctl   776      4,884      all     0    -62.6     52.7     141.5     7.0      pass
-hx_regs   2,937    9,654      all     0    78.1      71.3     272.9     19.6     pass
+hx_regs   2,886    9,661      all     0    98.5      69.5     283.2     19.7     pass
 hx_cfg    5,018    18,942     all     0    49.4      82.6     247.8     15.8     pass
-hx_out    10,385   34,341     all     0    53.0      82.6     261.4     19.2     pass
+hx_out    10,386   34,519     all     0    79.4      80.9     272.4     18.2     pass
 hx_ctx    5,672    74,565     all     0    187.2     36.7     321.1     17.0     pass
 hx_front  45,430   169,577    all     0    47.6      56.1     252.2     17.3     pass
 hx_rot    23,961   73,032     all     0    49.9      44.5     271.1     15.7     pass
@@ -104,12 +104,13 @@ check compares them at their pins.
 The RTL changed while these runs were made. The rows of ``hx_kctl`` and
 ``hx_llr`` were measured on commit 1cd3617, the row of ``hx_cond`` on
 773992b, the row of ``hx_lvl`` on e16e230, the row of ``hx_rot`` on
-02769e0 and the row of ``hx_front`` on 0859f2a. The run of ``hx_rot`` on
-02769e0 gave the same figures as the one before it on 046d021, because the
-RTL between them only gives the read enable of the Q1^H table a name. The
-rows of ``hx_regs``, ``hx_cfg``, ``hx_out`` and ``hx_ctx`` were measured on earlier commits, and the files these units are built from
-are the same at 1cd3617 but for a type added to ``hx_pkg`` that they do not
-use. The ``hx_qr`` layout has not been run to the end on the current QR
+02769e0, the rows of ``hx_regs`` and ``hx_out`` on 63bdcca and the row of
+``hx_front`` on 0859f2a. The run of ``hx_rot`` on 02769e0 gave the same
+figures as the one before it on 046d021, because the RTL between them only
+gives the read enable of the Q1^H table a name. The rows of ``hx_cfg`` and
+``hx_ctx`` were measured on earlier commits, and the files these units are
+built from are the same at 1cd3617 but for a type added to ``hx_pkg`` that
+they do not use. The ``hx_qr`` layout has not been run to the end on the current QR
 design, and the cell count of its row is that of the synthesis of
 ``make pnr-hx_qr`` on commit 00d2ede (see QR unit below).
 
