@@ -93,7 +93,7 @@ hx_rot    23,961   73,032     all     0    49.9      44.5     271.1     15.7    
 hx_llr    82,432   219,712    all     0    113.4     90.1     290.9     14.8     pass
 hx_lvl    102,571  375,838    all     0    -50.6     27.5     260.1     12.0     pass
 hx_cond   221,688  623,684    all     0    7.9       72.7     348.8     13.9     pass
-hx_qr     884,510  n/a        no      n/a  n/a       n/a      n/a       n/a      not run
+hx_qr     884,510  2,985,213  all     0    151.6     63.8     863.6     9.4      no answer
 ========  =======  =========  ======  ===  ========  =======  ========  =======  ===========
 
 ``hx_ctx`` holds four fakeram7_256x256 macros, ``hx_front`` two,
@@ -108,9 +108,8 @@ The RTL changed while these runs were made. The rows of ``hx_kctl`` and
 ``hx_cfg``, ``hx_out`` and ``hx_ctx``
 were measured on earlier commits, and the files these units are built from
 are the same at 1cd3617 but for a type added to ``hx_pkg`` that they do not
-use. The ``hx_qr`` layout has not been run to the end on the current QR
-design, and the cell count of its row is that of the synthesis of
-``make pnr-hx_qr`` on commit 00d2ede (see QR unit below).
+use. The row of ``hx_qr`` was measured on commit e8c2df4, whose ``rtl/`` is
+that of release 1.0 (046d021).
 
 K controller
 ~~~~~~~~~~~~
@@ -156,11 +155,10 @@ below with their best figures.
   routed with no DRC and missed setup by 54.0 ps at the same register, from
   ``in_rec_i``, so the settings stay at 30% and 0.50. Its equivalence check
   was stopped before it ended.
-- ``hx_qr`` has no finished layout of the current design. The first of its
-  last two layouts was stopped after the clock tree. The second met setup
-  and hold at both corners after global routing and finished detailed
-  routing with no DRC violation, but ended before its final report, so it
-  has no sign-off figures and no equivalence check (see QR unit below).
+- ``hx_qr`` routes every net with no DRC violation and meets setup and
+  hold at both corners, but the equivalence check of its routed netlist
+  against the RTL gave no answer within its budget of 1,800 s (exit 2), so
+  the unit is not signed off (see QR unit below).
 
 Equivalence of hx_cond
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -213,54 +211,54 @@ hx_cond         layout     the four netlists / 623,684 instances      3        2
 QR unit
 ~~~~~~~
 
-The earlier ``hx_qr`` layout (435,005 cells, 1,431,270 instances) was made on
-the QR design before commit 8dd58f3, which replaced it with the Givens array.
-Every net was routed with no DRC violation. It missed setup at the slow
-corner by 5.8 ps, from ``chan_valid_i`` to the enables of the channel
-register ``u_gram.h_q``, which loaded all of H at once, and by 2.4 ps from
-``chan_i`` to the same register. Hold slack was 72.9 ps at the slow corner
-and 11.8 ps at the fast one, setup slack at the fast corner 824.0 ps. Its
-equivalence check was refused (exit 3) because the sources changed between
-its synthesis and its reference, which then had a port (``order_valid_o``)
-that the netlist lacked. ``pnr_unit.sh`` now copies the sources once at the
-start of a unit and writes their commit into the unit's summary.
+The channel enters a port register in ``hx_qr``, so the inputs drive only
+register inputs (``doc/qr.rst``). The unit has no macros. Synthesis gives
+884,510 cells, 109,049 of them flops. The row in the table above is from
+``make pnr-hx_qr PNR_CORES=4`` on commit e8c2df4. Global routing gave all
+1,350,818 nets a route, with an overflow of 145 tracks on 137 gcell edges,
+and detailed routing then cleared every DRC and antenna violation. The layout
+took 64 minutes on a machine shared with CI, and detailed routing peaked at
+13.2 GB. The flow keeps the database of every stage, and for this unit the
+results folder holds 27 GB, so a run needs that much free disk.
 
-The channel now enters a port register in ``hx_qr``, so the inputs drive
-only register inputs (``doc/qr.rst``). The Givens design synthesizes to about
-884,500 cells, twice the earlier count. We ran ``make pnr-hx_qr
-PNR_CORES=3`` twice on it, and neither run reached the final report. The figures below are the flow's own after the clock tree and its
-timing repair, with placement parasitics, so they are not sign-off figures.
+The equivalence check of the routed netlist against the RTL, which
+``make pnr-hx_qr`` runs after the layout on four threads, gave no answer
+within its budget of 1,800 s (exit 2), so the unit is not signed off. We have
+not yet proved it in parts as we prove ``hx_cond``.
 
-=======  =======  =========  ========  =======  ============================================
-commit   cells    instances  setup WC  hold BC  worst setup path
-=======  =======  =========  ========  =======  ============================================
-fe5d12d  884,029  n/a        -147.9    n/a      from the ready logic of the Gram stage and
-                                                the Givens array to ``chan_ready_o``
-00d2ede  884,510  1,224,282  11.9      5.6      ``rst_ni`` to the reset of a valid flop of
-                                                the ordering engine (recovery)
-=======  =======  =========  ========  =======  ============================================
+The worst paths below come from the path report that the same run writes
+after the flow's final report.
 
-The run on fe5d12d ended its setup repair after the clock tree with five
-endpoints failing at the slow corner (a total negative slack of 218.9 ps),
-the worst of them ``chan_ready_o``, and was stopped in the hold repair that
-follows. ``chan_ready_o`` was then formed from the state of the Gram stage
-and the Givens array, and the output delay leaves such a path 1,450 ps less
-the clock tree. It now comes straight from a flop. In the run on 00d2ede every
-path met setup and hold after the clock tree, the worst path between
-registers with 24.3 ps to spare (``ready_q`` to the enables of the port
-register). After global routing, with all of its 1,350,818 nets given
-global routes and an overflow of 145 tracks on 137 gcell edges that the router
-reported as having free tracks, it had 166.9 ps of setup slack at the slow
-corner and 20.0 ps of hold slack at the fast one, with 1,268,576 instances.
-Detailed routing then ended after 500 s with no violation and no antenna
-violation, but the routed database could not be written because the disk
-was full, and the run ended there. Its count of unrouted nets from the
-final report, its routed slack and its equivalence are therefore not
-known. A third run on the same RTL (commit 30ced35, ``PNR_CORES=5``) was
-ended in global placement, after 4.5 minutes of it, when the machine ran
-out of memory while a gate-level run of the whole detector was going on
-beside it. The unit is listed as not signed off, and its best figures are
-those of the run on 00d2ede above.
+=========  ======  =====  ======================================================
+check      corner  slack  path
+=========  ======  =====  ======================================================
+setup      WC      151.6  ``res_ready_i`` to the enable of the result register
+                          ``res_q``
+recovery   WC      163.6  ``rst_ni`` to a valid flop of a multiplier in
+                          ``u_givens.u_grot``
+hold       WC      63.8   ``valid_q`` to ``prod_o`` in a multiplier of
+                          ``u_factor.u_schur``
+recovery   BC      863.6  ``rst_ni`` to a valid flop of a multiplier in
+                          ``u_givens.u_grot``
+hold       BC      9.4    ``leaf_p_q`` to ``tree_p_q`` in ``u_givens.u_grot``
+=========  ======  =====  ======================================================
+
+The setup path from ``res_ready_i`` passes 24 hold buffers (839 ps),
+because the ready input is timed from the ideal clock at the port while
+the result register sits behind the clock tree.
+
+Three earlier runs of the Givens design ended before their final report.
+On commit fe5d12d the layout missed setup after the clock tree at
+``chan_ready_o``, which was then formed from the state of the Gram stage
+and the Givens array and now comes straight from a flop. On 00d2ede, whose
+QR sources are those of e8c2df4, detailed routing ended with no violation,
+and the disk filled while the routed database was written. Up to global
+routing that run gave the same figures as the one above. On 30ced35 the run was
+ended in global placement when the machine ran out of memory beside a
+gate-level run of the whole detector. The layout of the QR design before
+commit 8dd58f3 (435,005 cells) routed with no DRC and missed setup at the
+slow corner by 5.8 ps from ``chan_valid_i`` into the channel register, which
+then loaded all of H at once.
 
 First attempt
 ~~~~~~~~~~~~~
