@@ -55,8 +55,10 @@ and the versions, are in `tools/README.rst`. `make test` ends with a line
 
 ## Measured results
 
-Every figure below was measured on the RTL of this release, which `rtl/`
-holds unchanged from commit 046d021 on, by the make target named beside it. The rate, latency,
+Every figure below was measured on the RTL of this release by the make
+target named beside it. After commit 046d021 `rtl/` changed only in commit
+b498407, which names one read enable of the rotation unit and leaves its logic
+as it was. `make synth` gave the same figures on both. The rate, latency,
 switch and backlog figures come from port activity only. The BER and κ
 figures of the model were measured on the model of this release. Coverage and
 proof results are in `doc/coverage.rst` and `doc/formal.rst`, and the layout
@@ -84,11 +86,13 @@ of each unit in `doc/signoff.rst`.
 | mutants killed, proved equivalent, waived, listed | 30 rows, at most 2 waived | 20 killed, 7 proved equivalent, 2 waived, 1 listed (row 5) | `make mutants` |
 | cells after synthesis, ASAP7 RVT slow corner | | 2,395,935 (452,293 registers), before the register-file macros 2,996,088 (655,774 registers) | `make synth` |
 | cell area after synthesis, macros included | | 354,373 µm², before the register-file macros 430,034 µm² | `make synth` |
-| register-file macros after synthesis | | 197 fakeregfile_32x46 and 4 fakeregfile_64x64 | `make synth` |
+| register-file macros after synthesis | | 197 fakeregfile_32x46 and 4 fakeregfile_64x64 (the RTL instantiates 249 fakeregfile_32x46, and synthesis removes the parent-array tiles whose fields the later engine positions never read) | `make synth` |
 | worst setup slack at 2.5 ns, synthesis estimate of the layout | ≥ 0 | −15 ps (see known issues) | `make synth` |
 | cells of one level engine (position 0) / of the rotation unit | | 102,571 / 23,961, before the macros 172,185 / 82,663 | `make pnr-hx_lvl`, `make pnr-hx_rot` |
-| gate-level: the detector netlist through the top-level tests of `pnr/gls/suite.txt` | pass | smoke 1–2 and kfixed 1 pass, shapes 1 ran past the runner's 600 s limit on a loaded machine (see known issues) | `make gls-top-test` |
-| gate-level: the detector netlist from X through reset and register reads | pass | pass | `make pnr-gls-top` |
+| gate-level: the detector netlist through the top-level tests of `pnr/gls/suite.txt` | pass | on the netlist of 046d021 smoke 1–2 and kfixed 1 pass and shapes 1 ran past the runner's 600 s limit; on the netlist of 02769e0 no test ran (see known issues) | `make gls-top-test` |
+| gate-level: the detector netlist from X through reset and register reads | pass | pass (netlists of 046d021 and 02769e0) | `make pnr-gls-top` |
+| gate-level: the register block netlist from X through reset and APB accesses | pass | pass (63bdcca) | `make pnr-gls` |
+| every property of the proof harnesses as concurrent SVA in the simulator, 20,000 random cycles each | no failure | no failure in the four harnesses | `make formal` (formal-sim-4state) |
 | whole CI run from a fresh clone, 8 cores | well within 120 min | not measured end to end on this release: a run on the same RTL, sharing the machine with layouts and a netlist simulation, passed lint, test, elab and formal, and its coverage stage ran one unit build past the runner's 900 s limit | `.ci/run` |
 
 The "before" figures were measured by `make synth` at commit f86eac8 and by
@@ -114,13 +118,12 @@ None of these is a data corruption or a hang.
 - Place and route (`make pnr`, outside CI) was run unit by unit, each unit
   whole, as `doc/signoff.rst` records. Eight of the ten units of
   `PNR_UNITS` route with no DRC, no negative slack at either corner and a
-  proved equivalence. `hx_qr` has no finished layout of its current design.
-  Of three runs, one was stopped after the clock tree, one finished
-  detailed routing with no DRC violation (after global routing 166.9 ps of
-  setup slack at the slow corner and 20.0 ps of hold slack at the fast one)
-  but could not write its result on a full disk, and one was ended in global
-  placement when the machine ran out of memory. Its routed timing and equivalence are therefore not known.
-  `hx_kctl` is signed off inside the `hx_lvl` layout. `hx_lvl` misses setup
+  proved equivalence. `hx_qr` routes every net with no DRC violation and
+  meets setup and hold at both corners (151.6 ps of setup slack at the slow
+  corner, 9.4 ps of hold slack at the fast one), but the one equivalence
+  check run on that layout gave no answer within its 1,800 s budget, so the
+  unit is not signed off. Proving it in parts, as `hx_cond` is proved, has
+  not been tried. `hx_kctl` is signed off inside the `hx_lvl` layout. `hx_lvl` misses setup
   at the slow corner by 50.6 ps on its path from the input `in_bnd_i` to the
   slicer register, which in the detector starts at a register of the
   previous engine. Its paths between registers meet setup with 140.0 ps to
@@ -131,10 +134,15 @@ None of these is a data corruption or a hang.
   773992b, whose engines differ only in the width of the passenger array,
   and the estimate has moved by tens of ps between runs before. The engine laid out alone meets setup between its
   registers.
-- On the netlist of this release, `shapes` seed 1 of `make gls-top-test` ran
-  past the runner's 600 s limit twice on a machine shared with other runs,
-  so it has not passed; smoke and kfixed passed, and all four passed on the
-  netlist of commit 773992b (`doc/signoff.rst`).
+- `make gls-top-test` has not passed on the netlist of this release. On the
+  netlist of 046d021, `shapes` seed 1 ran past the runner's 600 s limit twice
+  on a machine shared with other runs, while smoke and kfixed passed. On the
+  netlist of 02769e0 the simulator's build of the testbench on the netlist
+  needed more than 15.4 GiB and was ended twice when the machine ran out of
+  memory beside a layout's equivalence check, so no test ran. All four
+  passed on the netlist of commit 773992b (`doc/signoff.rst`).
+- No DRC deck was run beyond the router's own checks, because the platform
+  has none for ASAP7.
 - The top-level tests on the detector netlist (`make gls-top-test`) run in a
   two-state build, from random register and macro contents, because the
   simulator's build of the C++ testbench has no X. The start from X is
