@@ -5,6 +5,8 @@ module hx_out_fv
     parameter int unsigned VecDepth = 4,  // the formatter's vector FIFO depth, for the helpers
     localparam int unsigned Jobs = 4,  // job pattern length
     localparam int unsigned CountWidth = 2,  // delivered counts 0 to 3
+    localparam int unsigned PtrWidth = (VecDepth > 1) ? $clog2(VecDepth) : 1,
+    localparam int unsigned FifoCountWidth = $clog2(VecDepth + 1),
     localparam int unsigned StimWidth = 11 + $bits(
         hx_eoj_t
     ) + CountWidth * Jobs + $bits(
@@ -23,9 +25,9 @@ module hx_out_fv
     input logic [2:0] dut_beat,
     input logic dut_closed,
     input hx_count_t dut_started,
-    input logic [$clog2(VecDepth+1)-1:0] dut_count,
-    input logic [((VecDepth > 1) ? $clog2(VecDepth) : 1)-1:0] dut_rd_ptr,
-    input logic [((VecDepth > 1) ? $clog2(VecDepth) : 1)-1:0] dut_wr_ptr,
+    input logic [FifoCountWidth-1:0] dut_count,
+    input logic [PtrWidth-1:0] dut_rd_ptr,
+    input logic [PtrWidth-1:0] dut_wr_ptr,
     input hx_llr_vec_t [VecDepth-1:0] dut_mem
 `endif
 );
@@ -258,9 +260,6 @@ module hx_out_fv
   // Invariants that tie the formatter's state to the sources and to the checker. They are
   // proved with the properties above and make the order properties inductive. The proof
   // script connects the probes to the formatter's state; the simulator run reads it here.
-  localparam int unsigned PtrWidth = (VecDepth > 1) ? $clog2(VecDepth) : 1;
-  localparam int unsigned FifoCountWidth = $clog2(VecDepth + 1);
-
   typedef logic [PtrWidth-1:0] ptr_t;
 
 `ifndef FORMAL
