@@ -103,15 +103,15 @@ check compares them at their pins.
 
 The RTL changed while these runs were made. The rows of ``hx_kctl`` and
 ``hx_llr`` were measured on commit 1cd3617, the row of ``hx_cond`` on
-773992b, the row of ``hx_lvl`` on e16e230, the row of ``hx_rot`` on
-02769e0, the rows of ``hx_regs`` and ``hx_out`` on 63bdcca and the row of
-``hx_front`` on 0859f2a. The run of ``hx_rot`` on 02769e0 gave the same
-figures as the one before it on 046d021, because the RTL between them only
-gives the read enable of the Q1^H table a name. The rows of ``hx_cfg`` and
-``hx_ctx`` were measured on earlier commits, and the files these units are
-built from are the same at 1cd3617 but for a type added to ``hx_pkg`` that
-they do not use. The row of ``hx_qr`` was measured on commit e8c2df4, whose
-QR sources are those of release 1.0.
+773992b, the row of ``hx_lvl`` on e16e230, the row of ``hx_front`` on
+0859f2a, the row of ``hx_qr`` on e8c2df4, the row of ``hx_rot`` on 02769e0
+and the rows of ``hx_regs``, ``hx_cfg``, ``hx_out`` and ``hx_ctx`` on
+63bdcca. The files each unit is built from are the same on its commit as in
+release 1.0, but for comments and formatting in the RAM wrappers since
+e16e230. The run of ``hx_rot`` on 02769e0 gave the same figures as the one
+before it on 046d021, because the RTL between them only gives the read
+enable of the Q1^H table a name, and the runs of ``hx_cfg`` and ``hx_ctx`` on
+63bdcca gave the same figures as their runs on earlier commits.
 
 K controller
 ~~~~~~~~~~~~
