@@ -40,18 +40,21 @@ The line figure counts source lines, and a line is covered when a block or
 branch arm that contains it ran. The branch figure counts the arms of every
 ``if``, ``case`` and ``?:`` that Verilator instruments.
 
-On 8 cores the whole target took between 6 and 10.5 minutes in three runs,
-most of it in the C++ compile of the instrumented top level (about 5 minutes alone).
+On 8 cores the whole target took between 6 and 10.5 minutes in three runs
+before the unit benches were compiled in small files, most of it in the C++
+compile of the instrumented top level (about 5 minutes alone).
 
 Results
 -------
 
 The figures below are from ``make coverage`` on the RTL of release 1.0 (commit
 30ced35), with the exclusions of the next section applied. Cover points: 54 of
-54 hit. The same figures came from the coverage stage of ``.ci/run`` on a
-fresh clone of commit fd86968. There the coverage build of the QR bench took
-740 s of the runner's 900 s limit for a unit target, and on a machine loaded
-with layouts it ran past that limit.
+54 hit. The same figures came from the coverage stage of ``.ci/run`` on
+fresh clones of commits fd86968 and b3bb7e4. On fd86968 the coverage build
+and run of the QR bench took 740 s of the runner's 900 s limit for a unit
+target, and on a machine loaded with layouts it ran past that limit. The
+unit benches are now compiled in small files, and on b3bb7e4 the same target
+took 147 s.
 
 ========================  ==============  =============
 file                      lines           branches
