@@ -93,7 +93,7 @@ of each unit in `doc/signoff.rst`.
 | gate-level: the detector netlist from X through reset and register reads | pass | pass (netlists of 046d021 and 02769e0) | `make pnr-gls-top` |
 | gate-level: the register block netlist from X through reset and APB accesses | pass | pass (63bdcca) | `make pnr-gls` |
 | every property of the proof harnesses as concurrent SVA in the simulator, 20,000 random cycles each | no failure | no failure in the four harnesses | `make formal` (formal-sim-4state) |
-| whole CI run from a fresh clone, 8 cores | well within 120 min | not measured end to end on this release: a run on the same RTL, sharing the machine with layouts and a netlist simulation, passed lint, test, elab and formal, and its coverage stage ran one unit build past the runner's 900 s limit | `.ci/run` |
+| whole CI run from a fresh clone, 8 cores | about 30 min (aim), 120 min (limit) | 41 min, every stage passed (commit 8adeeb4); the longest unit targets took 432 s (test-lvl) and 407 s (test-macro) of the runner's 900 s | `.ci/run` |
 
 The "before" figures were measured by `make synth` at commit f86eac8 and by
 `make pnr-UNIT` on earlier commits, with the register files in flops. The
