@@ -20,6 +20,7 @@ module hx_lvl
     input  hx_bnd_t         in_bnd_i,
     input  hx_resv_t        in_res_i,          // residuals of the record two cycles earlier
     input  logic            in_next_valid_i,   // a record arrives in the next cycle
+    input  hx_slot_t        in_next_slot_i,    // its slot
     output hx_free_t        in_free_o,
     // records to the next engine
     output logic            out_valid_o,
@@ -29,6 +30,7 @@ module hx_lvl
     output hx_bnd_t         out_bnd_o,
     output hx_resv_t        out_res_o,         // residuals of the record two cycles earlier
     output logic            out_next_valid_o,
+    output hx_slot_t        out_next_slot_o,
     input  hx_free_t        out_free_i,
     // statistics
     output logic      [1:0] stat_nodes_o,
@@ -48,6 +50,7 @@ module hx_lvl
   } bank_info_t;
 
   // SLOT PARAMETERS
+  hx_slot_t load_slot_q;
   hx_slot_t emit_slot;
   hx_slot_t update_slot;
   hx_lvl_slot_t load_param;
@@ -63,13 +66,23 @@ module hx_lvl
       .clk          (clk),
       .rst_ni       (rst_ni),
       .bcast_i      (bcast_i),
-      .load_slot_i  (in_bnd_i.slot),
+      .load_slot_i  (load_slot_q),
       .load_o       (load_param),
       .emit_slot_i  (emit_slot),
       .emit_o       (emit_param),
       .update_slot_i(update_slot),
       .update_o     (update_param)
   );
+
+  // The previous engine names a record's slot a cycle before the record, so the slicer
+  // reads the slot table from a register rather than from the input port.
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      load_slot_q <= '0;
+    end else if (in_next_valid_i) begin
+      load_slot_q <= in_next_slot_i;
+    end
+  end
 
   // ARRIVAL
   logic arrive_bank_q;
@@ -534,6 +547,7 @@ module hx_lvl
   assign out_last_o       = out_ctl_q.last;
   assign out_bnd_o        = out_ctl_q.bnd;
   assign out_next_valid_o = active;
+  assign out_next_slot_o  = emit_info.slot;
 
   // STATISTICS
   // Registered here, because the K decision sits behind the minimum finder.
@@ -622,6 +636,21 @@ module hx_lvl
   assert property (@(posedge clk) disable iff (!rst_ni)
       in_valid_i && !in_last_i |=> in_valid_i && !in_first_i)
   else $error("hx_lvl %0d: input bundle interrupted", Position);
+
+  a_in_announced :
+  assert property (@(posedge clk) disable iff (!rst_ni) in_valid_i |-> $past(in_next_valid_i))
+  else $error("hx_lvl %0d: record arrived without its announcement", Position);
+
+  a_in_slot_early :
+  assert property (@(posedge clk) disable iff (!rst_ni) in_valid_i |-> in_bnd_i.slot == load_slot_q)
+  else $error("hx_lvl %0d: record of another slot than the one announced", Position);
+
+  a_out_slot_early :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      out_next_valid_o |=> out_valid_o && out_bnd_o.slot == $past(
+      out_next_slot_o
+  ))
+  else $error("hx_lvl %0d: announced slot differs from the record's", Position);
 
   // Under the macro guard the arrays return defined data only in the cycle after a read,
   // so every record field taken from them must have been read in the cycle before.

@@ -206,13 +206,31 @@ module hx_lvl_fc
     down_after = side_at(0, 1, next0 + (twice_r <<< 1));
   end
 
+  // The two heads share the parent PED, so the side that steps on is chosen by their
+  // increments, which keeps the PED adders off its select. The up head is lower when its own
+  // PED does not saturate and its increment is below the down head's.
+  logic [PedWidth:0] up_increment;
+  logic [PedWidth:0] down_increment;
+  logic up_saturates;
+  logic down_saturates;
+  logic take_up;
+
+  assign up_increment = (PedWidth + 1)'({1'b0, up_head.square} >> 8);
+  assign down_increment = (PedWidth + 1)'({1'b0, down_head.square} >> 8);
+  assign up_saturates = up_head.big || {1'b0, up_head.square} >= SqBig
+                        || up_increment >= {1'b0, ~ped_f2_q};
+  assign down_saturates = down_head.big || {1'b0, down_head.square} >= SqBig;
+  assign take_up = up_head.exists
+                   && (!down_head.exists
+                       || (!up_saturates && (down_saturates || up_increment < down_increment)));
+
   // the lookahead contender comes from the better side, which then steps on
   always_comb begin
     load_o.base = ped_f2_q;
     load_o.cur  = cur;
     load_o.up   = up_head;
     load_o.down = down_head;
-    if (pick_up(up_head, down_head)) begin
+    if (take_up) begin
       load_o.nxt = side_cand(up_head);
       load_o.up  = up_after;
     end else begin
@@ -222,5 +240,16 @@ module hx_lvl_fc
       end
     end
   end
+
+  // ASSERTIONS
+  logic take_up_by_ped;
+
+  assign take_up_by_ped = pick_up(up_head, down_head);
+
+  a_take_up :
+  assert property (@(posedge clk) disable iff (!rst_ni) $past(
+      f1_valid_q
+  ) |-> take_up == take_up_by_ped)
+  else $error("hx_lvl_fc: lookahead side differs from the PED comparison");
 
 endmodule

@@ -24,7 +24,7 @@ module hx_tree
 );
 
   localparam int unsigned Engines = MaxLevels;
-  localparam hx_free_t RootLead = 3'd2;  // a root reaches the bank two cycles after it is taken
+  localparam hx_free_t RootLead = 3'd3;  // a root reaches the bank three cycles after it is taken
 
   // CHAIN
   logic chain_valid[Engines+1];
@@ -35,31 +35,49 @@ module hx_tree
   hx_resv_t chain_res[Engines+1];
   hx_free_t chain_free[Engines+1];
   logic chain_next_valid[Engines+1];
+  hx_slot_t chain_next_slot[Engines+1];
   logic [1:0] nodes[Engines];
   logic decision[Engines];
   hx_cnt_t decision_k[Engines];
 
   // ROOT
-  // The root's residuals reach the first engine's bank two cycles after the
-  // record, as between engines.
+  // The root is registered, so that the first engine, like every other, is told
+  // the slot a cycle before the record. The root's residuals reach the first
+  // engine's bank two cycles after the record, as between engines.
   logic root_take;
+  logic root_valid_q;
+  hx_rec_t root_rec_q;
+  hx_bnd_t root_bnd_q;
   hx_resv_t root_res_q[2];
 
   assign root_ready_o = chain_free[0] <= RootLead;
   assign root_take = root_valid_i && root_ready_o;
 
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      root_valid_q <= 1'b0;
+    end else begin
+      root_valid_q <= root_take;
+    end
+  end
+
   always_ff @(posedge clk) begin
-    root_res_q[0] <= root_rec_i.res;
+    if (root_take) begin
+      root_rec_q <= root_rec_i;
+      root_bnd_q <= root_bnd_i;
+    end
+    root_res_q[0] <= root_rec_q.res;
     root_res_q[1] <= root_res_q[0];
   end
 
-  assign chain_valid[0] = root_take;
+  assign chain_valid[0] = root_valid_q;
   assign chain_first[0] = 1'b1;
   assign chain_last[0] = 1'b1;
-  assign chain_rec[0] = root_rec_i;
-  assign chain_bnd[0] = root_bnd_i;
+  assign chain_rec[0] = root_rec_q;
+  assign chain_bnd[0] = root_bnd_q;
   assign chain_res[0] = root_res_q[1];
-  assign chain_next_valid[0] = 1'b0;
+  assign chain_next_valid[0] = root_take;
+  assign chain_next_slot[0] = root_bnd_i.slot;
 
   // ENGINES
   for (genvar e = 0; e < Engines; e++) begin : g_engine
@@ -77,6 +95,7 @@ module hx_tree
         .in_bnd_i        (chain_bnd[e]),
         .in_res_i        (chain_res[e]),
         .in_next_valid_i (chain_next_valid[e]),
+        .in_next_slot_i  (chain_next_slot[e]),
         .in_free_o       (chain_free[e]),
         .out_valid_o     (chain_valid[e+1]),
         .out_first_o     (chain_first[e+1]),
@@ -85,6 +104,7 @@ module hx_tree
         .out_bnd_o       (chain_bnd[e+1]),
         .out_res_o       (chain_res[e+1]),
         .out_next_valid_o(chain_next_valid[e+1]),
+        .out_next_slot_o (chain_next_slot[e+1]),
         .out_free_i      (chain_free[e+1]),
         .stat_nodes_o    (nodes[e]),
         .stat_decision_o (decision[e]),

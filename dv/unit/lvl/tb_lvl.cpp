@@ -503,6 +503,10 @@ int main(int argc, char** argv) {
       top->in_first_i = in_valid && drive_index == 0;
       top->in_last_i = in_last;
       top->in_next_valid_i = carry_on || start;
+      // the slot of the next record, and a changing value in cycles that announce none
+      top->in_next_slot_i = start      ? next_bnd.slot
+                            : carry_on ? driving_bnd.slot
+                                       : static_cast<uint8_t>(bench.cycle % kSlots);
       hx::Record head = in_rec;
       head.res.fill(0);
       head.res[kPos] = in_rec.res[kPos];
@@ -744,8 +748,8 @@ int main(int argc, char** argv) {
   std::printf("  root to first leaf record across an idle tree, largest %llu cycles\n",
               static_cast<unsigned long long>(max_latency));
   if (perf_mode) {
-    // 4 cycles in the top engine and K + 3 for each of the 15 others
-    constexpr uint64_t kLatencyBound = 4 + 15 * (10 + 3);
+    // 5 cycles from the root register through the top engine and K + 3 for each of the 15 others
+    constexpr uint64_t kLatencyBound = 5 + 15 * (10 + 3);
     std::printf("  bundles not 10 cycles after the previous one: %llu\n",
                 static_cast<unsigned long long>(gaps));
     if (max_latency > kLatencyBound || gaps > 0) {
