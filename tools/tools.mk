@@ -59,8 +59,10 @@ synth:
 # TIMING REPORTS OF ONE UNIT (outside CI)
 # unit_paths.tcl synthesizes a unit with the settings of pnr_unit.sh and writes the estimate,
 # the latest endpoints and, for each pair of start and end patterns in UNIT_PATHS, the latest
-# path between them into build/paths/UNIT/.
+# path between them into build/paths/UNIT/. PATHS_SEED draws the cells in another order; 0 is
+# the draw of pnr_unit.sh.
 UNIT_PATHS ?=
+PATHS_SEED ?= 0
 PATHS_DIR := $(BUILD)/paths
 
 paths-hx_%:
@@ -68,8 +70,9 @@ paths-hx_%:
 	@rm -f $(PATHS_DIR)/hx_$*/hx_$*.run.json
 	@set -f; status=0; \
 	$(GATESYN) --run-record $(PATHS_DIR)/hx_$*/hx_$*.run.json tools/unit_paths.tcl hx_$* \
-	  $(PATHS_DIR)/hx_$* pnr/hx_unit.sdc $(TOP_FLIST) $(PNR_CORES) $(ASAP7_SLOW_LIBS) \
-	  $(ASAP7_MACRO_LIBS) -- $(UNIT_PATHS) > $(PATHS_DIR)/hx_$*/hx_$*.log 2>&1 || status=$$?; \
+	  $(PATHS_DIR)/hx_$* pnr/hx_unit.sdc $(TOP_FLIST) $(PNR_CORES) $(PATHS_SEED) \
+	  $(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS) -- $(UNIT_PATHS) > $(PATHS_DIR)/hx_$*/hx_$*.log 2>&1 \
+	  || status=$$?; \
 	grep -E 'FLOW-04[0-6]' $(PATHS_DIR)/hx_$*/hx_$*.log || true; \
 	$(PYTHON) tools/check_record.py $(PATHS_DIR)/hx_$*/hx_$*.run.json $$status
 

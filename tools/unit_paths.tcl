@@ -1,8 +1,8 @@
 # Synthesis of one unit as pnr_unit.sh builds it, with the timing reports behind its estimate.
-# gatesyn unit_paths.tcl TOP OUT_DIR SDC FILE_LIST THREADS LIBERTY.. [-- FROM TO ..]
+# gatesyn unit_paths.tcl TOP OUT_DIR SDC FILE_LIST THREADS SEED LIBERTY.. [-- FROM TO ..]
 
-lassign $argv top out_dir sdc file_list threads
-set rest [lrange $argv 5 end]
+lassign $argv top out_dir sdc file_list threads seed
+set rest [lrange $argv 6 end]
 set split [lsearch -exact $rest --]
 if {$split < 0} {
   set libs $rest
@@ -11,8 +11,8 @@ if {$split < 0} {
   set libs [lrange $rest 0 [expr {$split - 1}]]
   set pairs [lrange $rest [expr {$split + 1}] end]
 }
-if {$threads eq "" || [llength $libs] == 0 || [llength $pairs] % 2 != 0} {
-  error "usage: unit_paths.tcl TOP OUT_DIR SDC FILE_LIST THREADS LIBERTY.. \[-- FROM TO ..\]"
+if {$seed eq "" || [llength $libs] == 0 || [llength $pairs] % 2 != 0} {
+  error "usage: unit_paths.tcl TOP OUT_DIR SDC FILE_LIST THREADS SEED LIBERTY.. \[-- FROM TO ..\]"
 }
 file mkdir $out_dir
 
@@ -29,14 +29,14 @@ foreach line [split [read $list] "\n"] {
 close $list
 
 # SYNTHESIS
-# the settings of synthesize_part in pnr_unit.sh, which give the same netlist
+# the settings of synthesize_part in pnr_unit.sh; seed 0 is its draw
 read_liberty {*}$libs
 set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF*}
 read_rtl -top $top -define HX_ASAP7_MACROS=1 -define HX_ASAP7_CELLS=1 {*}$sources
 set_design_rules -same_polarity
 set_thread_count $threads
 read_sdc $sdc
-synthesize
+synthesize -seed $seed
 
 # REPORTS
 # The estimate is what FLOW-040 rests on. report_checks times with ideal clocks and wires by
