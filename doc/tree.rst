@@ -233,7 +233,7 @@ add parent PED, load bank and comparators  arrival + 2
 first win, last parent arrived at a        a + 3 at the earliest
 record of a win at w leaves                w + 1
 deeper residuals of that record            w + 3
-root accepted at r, first survivor leaves  r + 4
+root accepted at r, first survivor leaves  r + 5
 =========================================  ===============================
 
 At 8x8 this gives K + 3 cycles per level from one engine's first record to
@@ -246,9 +246,12 @@ the next engine is free by the time its first record is written there, three
 cycles after the start. The next engine reports that time as a count of
 cycles (0 to 7, where 7 also means unknown), and the engine starts when it is
 3 or less. A bundle then leaves without a stall. The last engine starts a
-bundle only in a cycle with ``leaf_room_i`` high. The root is accepted when
-the first engine's count is 2 or less. The count resets to 7, so the root port
-is closed during reset and in the first cycle after it.
+bundle only in a cycle with ``leaf_room_i`` high. ``hx_tree`` registers the
+root record before the first engine, so the root reaches that engine in the
+cycle after it is accepted, as a record reaches any engine in the cycle after
+the previous one started it. The root is therefore accepted when the first
+engine's count is 3 or less. The count resets to 7, so the root port is closed
+during reset and in the first cycle after it.
 
 The count is formed one cycle before it is read. It is 7 while the bank is
 loading, is full or emits a bundle whose K_out was not registered a cycle
@@ -262,16 +265,28 @@ other bank. A bundle of one record (every root, and any list cut to one
 survivor) then moves the next bundle to the other bank before the count is
 formed.
 
+The announcement also carries the record's slot (``out_next_slot_o``), which
+the previous engine holds with the bundle it emits. The receiving engine keeps
+it in a register and reads the first-child slicer's slot parameters (the
+multiples of rr, P and the member geometry) from that register in the arrival
+cycle, so no path from an input port passes the slot table. This holds at a
+bundle boundary too, where the first record of the next bundle, of another
+slot, arrives in the cycle after the last record of the one before. ``hx_tree``
+announces each root in the cycle it accepts it, with the slot from the root
+port.
+
 At 8x8 with fixed K = 10 the chain takes a root every 10 cycles and the first
-leaf record leaves 199 cycles after its root is taken (4 + 15 x 13). With 4x4
+leaf record leaves 200 cycles after its root is taken (5 + 15 x 13). With 4x4
 bundles of two members it delivers two vectors every 10 cycles.
 
 A slot's parameters are written into the slot table two cycles after its
 BcRcol beat (the real column is formed in one cycle and the multiples of rr in
 the next), so a root of the slot may be taken from the third cycle after the
-slot's last broadcast beat. The context store pushes the job into its dispatch
-FIFO in the cycle of that beat, and rotation then takes the job, pops its first
-vector and forms the root before offering it. In the top-level suite the
+slot's last broadcast beat. The first engine reads the table for a root in the
+cycle after the root is taken, so the rule leaves a cycle to spare. The context
+store pushes the job into its dispatch FIFO in the cycle of that beat, and
+rotation then takes the job, pops its first vector and forms the root before
+offering it. In the top-level suite the
 shortest distance from the last beat to the root being taken was 5 cycles.
 ``hx_tree`` asserts the rule on every root it takes.
 
@@ -287,6 +302,19 @@ multiplier. The third adds the parent PED and loads the slot's first child,
 its two side heads and its row of the comparison matrix. The squares of
 s0 ± 4 let the side that gives the lookahead contender step on in the same
 cycle without a second addition of squares.
+
+The two side heads share the parent PED, so the third stage chooses the side
+that gives the lookahead contender from their increments and not from their
+PEDs, which keeps the PED adders off that choice. The up head is taken when it
+exists and either
+
+* the down head does not exist, or
+* the up head's PED does not saturate (its distance is below 2^16 and its
+  increment below 2^24 - 1 minus the parent PED), and the down head's distance
+  has reached 2^16 or its increment is larger than the up head's.
+
+This is the same choice as the comparison of PEDs in Enumeration order, and
+``hx_lvl_fc`` asserts that the two agree.
 
 Each slot holds a current contender and the next one, so one slot can win in
 consecutive cycles. Each side holds its head's PED, symbol, next-level
@@ -369,6 +397,7 @@ in_rec_i          in    hx_rec_t    the record; ``res[Position]`` is read
 in_bnd_i          in    hx_bnd_t    bundle sideband
 in_res_i          in    hx_resv_t   ``res`` of the record two cycles earlier
 in_next_valid_i   in    logic       a record arrives in the next cycle
+in_next_slot_i    in    hx_slot_t   the slot of that record
 in_free_o         out   hx_free_t   cycles until the next bundle's bank is
                                     free, 7 when unknown
 out_*             out               the same signals toward the next engine
@@ -422,7 +451,7 @@ passenger-only records, pass-through levels, rr = 0 levels and saturated
 survivors it saw, and fails when one of them is zero. Further runs reset the
 chain and the engines in mid-traffic, check that nothing leaves during or
 after the reset and go on with new slots from the first cycle after it, and
-check the 199-cycle latency and the 10-cycle bundle interval at 8x8 and with
+check the 200-cycle latency and the 10-cycle bundle interval at 8x8 and with
 4x4 bundles at fixed K = 10. The chain runs add up ``stat_o`` over the run and
 compare the sums with the totals of the model's ``TreeStats``, and the single
 engines compare their statistics ports with ``tree_ref``. The engine at
@@ -451,8 +480,10 @@ along a path, that live records come first and number K_out, that a bundle
 has max(K_out, Q) records, that emission never stops inside a bundle, that a
 bank is never written while it is full or emitting, and that the first win
 comes three cycles after the last parent when the engine and the next one are
-free. The tree asserts that a root is never taken for a slot whose parameters
-are not ready (see Timing), which every unit and top-level test checks.
+free. They also assert that every record was announced in the cycle before it
+arrived, with its own slot. The tree asserts that a root is never taken for a
+slot whose parameters are not ready (see Timing), which every unit and
+top-level test checks.
 
 Synthesis
 ---------
@@ -466,7 +497,35 @@ estimate of the layout with 48 ps to spare, on a path from the bundle's slot
 at the input through the slot table to the slicer. The layout of the same run
 routed with no DRC and met hold at both corners, but missed setup at the slow
 corner by 50.6 ps on that path, behind the hold buffers of the unit's inputs.
-The sign-off notes give its figures.
+The sign-off notes give its figures. Full-size synthesis (``make synth``) of
+release 1.0 estimated -15 ps on a path in engine 0 from ``u_fc.square_q`` to a
+bank's ``down_q``, through the PED adders and the PED comparison that chose
+the lookahead side.
+
+The slicer now reads the slot table from the announced slot, and the lookahead
+side is chosen from the increments (see Timing and Engines). ``make
+paths-hx_lvl`` synthesizes the engine as ``make pnr-hx_lvl`` does and writes
+the paths behind the estimate into ``build/paths/hx_lvl/``. The order in which
+synthesis draws its cells moves the estimate's slack by some tens of
+picoseconds from one build to another, so the table gives the default build
+and two further draws (``PATHS_SEED`` 1 and 2) of each commit.
+
+=======  =======  ======  =================  ==================================
+commit   cells    µm²     slack (ps),        latest path of the default build
+                          default, 1, 2
+=======  =======  ======  =================  ==================================
+845eddf  102,571  15,883  48, 44, 8          ``in_bnd_i`` to ``u_fc.near_q``
+265331d  101,283  15,777  12, 47, 33         comparison matrix (``before_q``) to
+                                             a side register (``up_q``)
+=======  =======  ======  =================  ==================================
+
+On 265331d no path from ``in_bnd_i`` is among the latest, and the latest path
+from an input port runs from ``in_rec_i`` (the parent's level residual) to
+``u_fc.near_q``, with 28.6 ps to spare in the default build and as the latest
+path of all in the build of seed 2. The layout of e16e230 put about 230 ps of
+hold buffers at that register's inputs for the short paths from ``in_rec_i``,
+so a layout may still miss setup there. Neither the layout nor full-size
+synthesis has been run on 265331d.
 
 The macros' read data arrives about 170 ps later in the cycle than a flop's.
 It feeds only the record ports, through one select, and the base register of

@@ -98,10 +98,11 @@ Budgets
 
 The latency budget at 8x8, K = 10, with the job's context resident and no
 backpressure, is the architecture's: 4 cycles for the front end and raw
-vector buffer, 10 for rotation, 4 from ŷ to the top engine's first survivor,
-K + 3 per further level (195), 9 for the remaining leaves, 5 for the LLR
-generator (one more than the architecture's, for its input register) and 2
-for the output formatter, 229 in all against 240.
+vector buffer, 10 for rotation, 5 from ŷ to the top engine's first survivor
+(one more than the architecture's, for the tree's root register), K + 3 per
+further level (195), 9 for the remaining leaves, 5 for the LLR generator (one
+more than the architecture's, for its input register) and 2 for the output
+formatter, 230 in all against 240.
 
 ==========================  ===========================================================
 unit                        throughput
