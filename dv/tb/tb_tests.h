@@ -25,4 +25,9 @@ void test_case_zero_column(Bench& bench, bool full);
 void test_case_backlog(Bench& bench, bool full);
 void test_case_backlog_full(Bench& bench, bool full);
 
+// detection slot changes between adjacent bundles, in tb_slot_tests.cpp
+void test_slot_switch_dense(Bench& bench, bool full);
+void test_slot_reuse(Bench& bench, bool full);
+void test_reset_then_switch(Bench& bench, bool full);
+
 }  // namespace tb
