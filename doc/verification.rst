@@ -167,6 +167,30 @@ idle_gaps            jobs at 8x8 (fixed K = 10, and γ K with SIC), 4x8, 4x4, 2x
                      while jobs are in the engines and now and then a full
                      drain. The rotation unit and the level engines read their
                      register files after idle periods of every length
+slot_switch_dense    short jobs of 1 to 3 vectors on eight sets, one for each
+                     stream count (1x1 and 1x2 in turn), with every modulation,
+                     five sets at fixed K from a counter over 2 to 16 and three
+                     under the channel, γ and smaller-of-both policies, SIC on
+                     some. Each train is a long job on a set of five or more
+                     streams, which holds the engines while preprocessing loads
+                     the slots of the 7 to 10 short jobs queued behind it. Six
+                     phases of new sets, each with five trains and twelve short
+                     jobs alone, all queued back to back; the odd phases run with
+                     tready low in 10 to 50% of cycles and held low in bursts
+slot_reuse           rounds of 40 short jobs, each on a set whose shape differs
+                     from that of the previous job in its detection slot, with a
+                     few rejected jobs between them. One round in three holds
+                     m_axis_tready low until the input is in, so that more than
+                     eight jobs are in flight and every load then waits for a
+                     done pulse, and fails unless it saw them. The other rounds
+                     run with bursts of backpressure or with none
+reset_then_switch    ten resets a run, each while jobs are in flight, with an APB
+                     access in the first cycle after it. A one-vector job follows
+                     as soon as its set is committed again, on a shape other than
+                     that of the last job sent before the reset, then a job on
+                     another set and one on each further set as it is committed,
+                     then short jobs. It fails unless every reset met a job in
+                     flight
 case_bias            ``bias_1x1_16qam``: the LLR signs the case file states, so
                      that the amplitude LLR favours the outer level
 case_pass_through    ``pass_through_8x8_6x8``: one vector packet per job, the
@@ -309,7 +333,34 @@ the suite into ``build/tb/test/cover.txt`` and names every point of
   because the sink holds tready low in a burst;
 - ``m_axis_held_across_switch``: such a cycle while a later job on another
   set, or on another version of the same set, already has a vector beat
-  taken in.
+  taken in;
+- ``slot_switch_no_output_gap``: two consecutive detected jobs, and so two
+  detection slots, where the last beat of the earlier job's vectors, the
+  status beats between and the first beat of the later job's vectors were
+  taken in consecutive cycles;
+- ``slot_switch_pass_through``: a slot change to a job whose every bundle
+  leaves engines that pass it through, so 2n times the smaller of its
+  vector count and the bundle size is below 16;
+- ``slot_reuse_new_shape``: a slot loaded for a job whose stream or antenna
+  count differs from that of the slot's previous job since the same reset,
+  where the k-th accepted job takes slot k mod 8 (``context.rst``);
+- ``slot_switch_after_reset``: a reset that met jobs in flight, followed by
+  a first and a second job on different sets.
+
+The slot tests aim at bundles of two detection slots that enter the tree with
+no idle cycle between them, but no cover point counts that event, because the
+ports do not show it. They show when a vector was taken in and when its LLRs
+left. Between the two lie the QR queue, the load of the slot, the rotation
+buffers, the engines' own handshakes and the buffers of the LLR generator and
+the output formatter, and the specification bounds their times only from
+above, or exactly only at fixed K with nothing waiting. The next job's root
+can only come after its own QR, which starts once the earlier job's last
+vector has been taken in, while the root of that last vector may wait for any
+time behind the bundles ahead of it. So the cycle in which a root is taken
+cannot be placed from the ports to within the one cycle that matters. The
+points above count what the ports do show. Each slot test also prints a line
+beginning ``slots:`` with these counts, the slot changes between sets and
+those between two fixed values of K.
 
 Design review cases
 -------------------
