@@ -2,6 +2,7 @@
 module hx_rf_1r1w #(
     parameter int unsigned Words = 16,
     parameter int unsigned Width = 64,
+    parameter bit ForceMacro = 1'b0,  // macros under the guard at any size
     localparam int unsigned AddrWidth = (Words > 1) ? $clog2(Words) : 1
 ) (
     input  logic                 clk,
@@ -13,10 +14,11 @@ module hx_rf_1r1w #(
     output logic [    Width-1:0] rdata   // defined only in the cycle after a read
 );
 
-  // Arrays above this size go to macros under the macro guard. The same limit splits the
-  // flop build into tiles, because synthesis takes no larger array as one memory.
+  // Arrays above this size go to macros under the macro guard, and smaller ones where the
+  // caller forces it. The same limit splits the flop build into tiles, because synthesis
+  // takes no larger array as one memory.
   localparam int unsigned MaxFlopBits = 4096;
-  localparam bit MacroMapped = (Words * Width > MaxFlopBits);
+  localparam bit MacroMapped = ForceMacro || (Words * Width > MaxFlopBits);
 
 `ifdef HX_ASAP7_MACROS
   localparam bit UseMacro = MacroMapped;

@@ -5,7 +5,7 @@ module tb_rf;
 
   localparam int unsigned Cycles = 20000;
   localparam int unsigned TimeoutCycles = 2 * Cycles;
-  localparam int unsigned Shapes = 4;
+  localparam int unsigned Shapes = 5;
 
   // SHAPES
   // level engine parent and passenger arrays, rotation's Q1^H table, and the raw vector
@@ -18,6 +18,8 @@ module tb_rf;
   localparam int unsigned QhWidth = MaxAntennas * $bits(hx_cplx16_t);
   localparam int unsigned SideWords = RawDepth / 2;
   localparam int unsigned SideWidth = $bits(hx_tag_t) + 1;
+  // the last engine's parent array, forced onto macros below the flop limit
+  localparam int unsigned LastParentWidth = $bits(hx_parent_t) - MaxLevels * ResWidth;
 
   // CLOCK
   logic clk = 1'b0;
@@ -77,6 +79,17 @@ module tb_rf;
   ) u_side (
       .clk       (clk),
       .finished_o(finished[3])
+  );
+
+  tb_rf_port #(
+      .Name      ("last_parent"),
+      .Words     (ParentWords),
+      .Width     (LastParentWidth),
+      .Cycles    (Cycles),
+      .ForceMacro(1'b1)
+  ) u_last_parent (
+      .clk       (clk),
+      .finished_o(finished[4])
   );
 
 endmodule

@@ -5,6 +5,7 @@ module tb_rf_port #(
     parameter int unsigned Width = 64,
     parameter int unsigned Cycles = 20000,
     parameter bit CollidePort = 1'b0,  // the port that +collide plants its collision on
+    parameter bit ForceMacro = 1'b0,
     localparam int unsigned AddrWidth = (Words > 1) ? $clog2(Words) : 1
 ) (
     input  logic clk,
@@ -13,7 +14,7 @@ module tb_rf_port #(
 
   localparam int unsigned CollideCycle = 1000;
   localparam int unsigned MinCount = 200;  // least count of each read kind a run must reach
-  localparam bit MacroMapped = (Words * Width > 4096);
+  localparam bit MacroMapped = ForceMacro || (Words * Width > 4096);
 
   typedef logic [AddrWidth-1:0] addr_t;
   typedef logic [Width-1:0] word_t;
@@ -50,8 +51,9 @@ module tb_rf_port #(
   word_t rdata;
 
   hx_rf_1r1w #(
-      .Words(Words),
-      .Width(Width)
+      .Words     (Words),
+      .Width     (Width),
+      .ForceMacro(ForceMacro)
   ) u_rf (
       .clk  (clk),
       .we   (we),
