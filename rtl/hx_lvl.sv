@@ -18,7 +18,10 @@ module hx_lvl
     input  logic            in_last_i,
     input  hx_rec_t         in_rec_i,
     input  hx_bnd_t         in_bnd_i,
+    // The last position keeps no residual of the record.
+    // verilator lint_off UNUSEDSIGNAL
     input  hx_resv_t        in_res_i,          // residuals of the record two cycles earlier
+    // verilator lint_on UNUSEDSIGNAL
     input  logic            in_next_valid_i,   // a record arrives in the next cycle
     output hx_free_t        in_free_o,
     // records to the next engine
@@ -38,6 +41,8 @@ module hx_lvl
 
   localparam int unsigned NextPosition = Position + 1;
   localparam int unsigned PassWidth = $bits(hx_pass_t) - (MaxLevels - Position) * SymWidth;
+  localparam int unsigned DoneResWidth = NextPosition * ResWidth;  // this level and those above
+  localparam int unsigned ParentWidth = $bits(hx_parent_t) - DoneResWidth;
 
   typedef struct packed {  // bundle facts kept per bank from its first record
     hx_slot_t slot;
@@ -113,6 +118,24 @@ module hx_lvl
       .load_o (fc_load)
   );
 
+  typedef struct packed {  // the record without its residuals, which arrive on in_res_i
+    logic live;
+    hx_sym_t [MaxLevels-1:0] path;
+    hx_ped_t ped;
+    logic [MaxStreams-1:0] pass_live;
+    hx_ped_t [MaxStreams-1:0] pass_ped;
+  } arrival_rec_t;
+
+  arrival_rec_t arrival_rec;
+
+  always_comb begin
+    arrival_rec.live      = in_rec_i.live;
+    arrival_rec.path      = in_rec_i.path;
+    arrival_rec.ped       = in_rec_i.ped;
+    arrival_rec.pass_live = in_rec_i.pass_live;
+    arrival_rec.pass_ped  = in_rec_i.pass_ped;
+  end
+
   typedef struct packed {
     logic first;
     logic last;
@@ -125,18 +148,14 @@ module hx_lvl
     logic bank;
     hx_slot_t slot;
     hx_bnd_t bnd;
-    hx_rec_t rec;
+    arrival_rec_t rec;
   } stage_t;
 
   stage_t stage1_d;
   stage_t stage1_q;
-  // The last position ignores has_next, and the passenger array keeps part of its word.
-  // verilator lint_off UNUSEDSIGNAL
   stage_t stage2_q;
-  hx_pass_t pass_wdata;
-  // verilator lint_on UNUSEDSIGNAL
-  logic stage1_valid_q;
-  logic stage2_valid_q;
+  logic   stage1_valid_q;
+  logic   stage2_valid_q;
 
   always_comb begin
     stage1_d.first    = in_first_i;
@@ -150,7 +169,7 @@ module hx_lvl
     stage1_d.bank     = arrive_bank_q;
     stage1_d.slot     = in_bnd_i.slot;
     stage1_d.bnd      = in_bnd_i;
-    stage1_d.rec      = in_rec_i;
+    stage1_d.rec      = arrival_rec;
   end
 
   always_ff @(posedge clk or negedge rst_ni) begin
@@ -173,11 +192,15 @@ module hx_lvl
   end
 
   // the next-level residual arrives with the deeper ones
+  hx_res_t next_res;
+
   if (NextPosition < MaxLevels) begin : g_next
-    assign load_next = stage2_q.has_next ? in_res_i[NextPosition] : '0;
+    assign next_res = in_res_i[NextPosition];
   end else begin : g_no_next
-    assign load_next = '0;
+    assign next_res = '0;
   end
+
+  assign load_next = stage2_q.has_next ? next_res : '0;
 
   // BANK LOADING
   logic load_valid;
@@ -208,23 +231,37 @@ module hx_lvl
   end
 
   // parent and passenger arrays, both banks in one register file each
-  hx_parent_t parent_wdata;
+  // The parent array keeps the residuals of the later positions only, and the passenger
+  // array the path of the earlier ones only.
+  logic [ParentWidth-1:0] parent_wdata;
+  logic [PassWidth-1:0] pass_wdata;
+  logic [MaxStreams-1:0] pass_live;
+  hx_ped_t [MaxStreams-1:0] pass_ped;
   logic parent_we;
 
   assign parent_we = load_valid && (stage2_q.through || stage2_q.parent);
 
+  if (NextPosition < MaxLevels) begin : g_parent_res
+    assign parent_wdata = {
+      stage2_q.rec.live, stage2_q.rec.ped, stage2_q.rec.path, in_res_i[MaxLevels-1:NextPosition]
+    };
+  end else begin : g_no_parent_res
+    assign parent_wdata = {stage2_q.rec.live, stage2_q.rec.ped, stage2_q.rec.path};
+  end
+
   always_comb begin
-    parent_wdata.live    = stage2_q.rec.live;
-    parent_wdata.ped     = stage2_q.rec.ped;
-    parent_wdata.path    = stage2_q.rec.path;
-    parent_wdata.res     = in_res_i;
-    pass_wdata.pass_live = stage2_q.rec.pass_live;
-    pass_wdata.pass_ped  = stage2_q.rec.pass_ped;
-    pass_wdata.path      = stage2_q.rec.path;
+    pass_live = stage2_q.rec.pass_live;
+    pass_ped  = stage2_q.rec.pass_ped;
     if (stage2_q.fold) begin
-      pass_wdata.pass_live[stage2_q.member-1'b1] = stage2_q.rec.live;
-      pass_wdata.pass_ped[stage2_q.member-1'b1]  = stage2_q.rec.ped;
+      pass_live[stage2_q.member-1'b1] = stage2_q.rec.live;
+      pass_ped[stage2_q.member-1'b1]  = stage2_q.rec.ped;
     end
+  end
+
+  if (Position > 0) begin : g_pass_path
+    assign pass_wdata = {stage2_q.rec.path[Position-1:0], pass_ped, pass_live};
+  end else begin : g_no_pass_path
+    assign pass_wdata = {pass_ped, pass_live};
   end
 
   logic parent_re;
@@ -234,9 +271,12 @@ module hx_lvl
   hx_parent_t parent_rdata;
   hx_pass_t pass_rdata;
 
+  // The parent words of the last positions fall under the flop limit of the wrapper, and
+  // macros take less area than flops there.
   hx_rf_1r1w #(
-      .Words(2 * MaxK),
-      .Width($bits(hx_parent_t))
+      .Words     (2 * MaxK),
+      .Width     (ParentWidth),
+      .ForceMacro(1'b1)
   ) u_parent_rf (
       .clk  (clk),
       .we   (parent_we),
@@ -244,7 +284,7 @@ module hx_lvl
       .wdata(parent_wdata),
       .re   (parent_re),
       .raddr(parent_raddr),
-      .rdata(parent_rdata)
+      .rdata(parent_rdata[$bits(hx_parent_t)-1:DoneResWidth])
   );
 
   hx_rf_1r1w #(
@@ -254,7 +294,7 @@ module hx_lvl
       .clk  (clk),
       .we   (load_valid),
       .waddr({load_bank, stage2_q.index}),
-      .wdata(pass_wdata[PassWidth-1:0]),
+      .wdata(pass_wdata),
       .re   (pass_re),
       .raddr(pass_raddr),
       .rdata(pass_rdata[PassWidth-1:0])
@@ -483,8 +523,9 @@ module hx_lvl
   assign pass_re = active;
   assign pass_raddr = {emit_bank_q, emit_index};
 
-  // The passenger array keeps the path positions below this engine only, because a
-  // passenger's path is read below its member's first engine. The rest reads as zero.
+  // No later engine reads the residuals of this position or earlier ones, and a passenger's
+  // path is read only at positions before its member's first engine. Both read as zero.
+  assign parent_rdata[DoneResWidth-1:0] = '0;
   assign pass_rdata[$bits(hx_pass_t)-1:PassWidth] = '0;
 
   // OUTPUT STAGE

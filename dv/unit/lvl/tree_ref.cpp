@@ -27,6 +27,14 @@ bool key_less(const Child& a, const Child& b) {
   return std::tie(a.ped, a.slot, a.rank) < std::tie(b.ped, b.slot, b.rank);
 }
 
+// no later engine reads the residuals of this position or earlier ones, so they leave as zero
+std::vector<hx::Record> clear_done(int position, std::vector<hx::Record> records) {
+  for (hx::Record& rec : records) {
+    std::fill(rec.res.begin(), rec.res.begin() + position + 1, 0);
+  }
+  return records;
+}
+
 }  // namespace
 
 Geometry geometry(int position, int streams) {
@@ -71,7 +79,7 @@ std::vector<hx::Record> engine(int position, const hx::SlotDesc& desc,
   const Geometry g = geometry(position, desc.streams);
   if (g.member >= bundle.members) {
     if (stats != nullptr) stats->through_levels += 1;
-    return in;
+    return clear_done(position, in);
   }
   const int j = g.level;
   const int q = static_cast<int>(in.size());
@@ -227,7 +235,7 @@ std::vector<hx::Record> engine(int position, const hx::SlotDesc& desc,
       }
     }
   }
-  return out;
+  return clear_done(position, out);
 }
 
 std::vector<hx::Record> tree(const hx::SlotDesc& desc, const hx::RColumns& columns,
