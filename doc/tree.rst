@@ -126,10 +126,11 @@ level l < j of its member (position e + j - l):
 
     res'[e + j - l] = sat20(res[e + j - l] - R(l,j) * s)
 
-The product is exact and sat20 clips to -2^19 .. 2^19 - 1. Every other
-position of ``res`` is copied from the parent record. The position of the
-member's next level (e + 1) is the value that the enumerator carries, and the
-deeper ones follow two cycles later (see Timing).
+The product is exact and sat20 clips to -2^19 .. 2^19 - 1. Positions 0 to e
+of ``res`` are zero, because no later engine reads them, and every other
+position is copied from the parent record. The position of the member's next
+level (e + 1) is the value that the enumerator carries, and the deeper ones
+follow two cycles later (see Timing).
 
 K control
 ---------
@@ -189,8 +190,8 @@ passengers: bit m-1 of ``pass_live`` takes the record's ``live`` and
 ``pass_ped[m-1]`` its ``ped``. For m = 0 the passenger fields are taken as
 they arrive, and Q = 1 for the root record.
 
-A pass-through engine sends every incoming record on unchanged, in order, so
-N is the incoming count.
+A pass-through engine sends every incoming record on in order, unchanged but
+for ``res`` positions 0 to e, which are zero. N is the incoming count.
 
 Out of the last engine, record x holds candidate x of every member: the last
 member's candidate when ``live`` is set, and member m's when bit m of
@@ -326,14 +327,57 @@ behind the register-file wrapper (``hx_rf_1r1w``) with 32 words, the two banks
 of 16 entries side by side (address bit 4 is the bank). An incoming record is
 written at its record index in stage 2, into the passenger array always and
 into the parent array when it is a parent or belongs to a pass-through bundle.
-A passenger's path is read only below its member's first engine, so the
-passenger array keeps path positions 0 to e-1 alone, and its word has
-200 + 5e bits at position e. Under ``HX_ASAP7_MACROS`` both arrays map to
-fakeregfile_32x46 macros, 10 for the parents and 5 (positions 0 to 6) or 6
-(positions 7 to 15) for the passengers. The read data of these macros is
-defined only in the cycle after a read, and never for a read of the word
-being written in the same cycle. The engine keeps to both rules in either
-build:
+The two arrival stages carry the record without its residuals. The residual
+of position e goes to the slicer on arrival, and the deeper ones arrive on
+``in_res_i`` in stage 2.
+
+Each word holds only the fields that its engine position reads, and the rest
+reads as zero:
+
+* The parent word at position e holds ``live``, ``ped``, the whole ``path``
+  and the residuals of positions e+1 to 15, which is 405 - 20e bits. The
+  residual of position e comes with the record itself, and no later engine
+  reads those of earlier positions.
+* The passenger word holds ``pass_live``, ``pass_ped`` and path positions 0 to
+  e-1, which is 200 + 5e bits, because a passenger's path is read only below
+  its member's first engine.
+
+Under ``HX_ASAP7_MACROS`` both arrays map to fakeregfile_32x46 macros, tiled
+across the width in 46-bit columns. The parent arrays of positions 14 and 15
+(32 x 125 and 32 x 105) are below the wrapper's flop limit of 4,096 bits, so
+the engine sets the wrapper's ``ForceMacro`` to keep them on macros, which
+take less area than flops.
+
+========  ===========  ======  ==============  ======
+position  parent bits  macros  passenger bits  macros
+========  ===========  ======  ==============  ======
+0         405          9       200             5
+1         385          9       205             5
+2         365          8       210             5
+3         345          8       215             5
+4         325          8       220             5
+5         305          7       225             5
+6         285          7       230             5
+7         265          6       235             6
+8         245          6       240             6
+9         225          5       245             6
+10        205          5       250             6
+11        185          5       255             6
+12        165          4       260             6
+13        145          4       265             6
+14        125          3       270             6
+15        105          3       275             6
+total                  97                      89
+========  ===========  ======  ==============  ======
+
+The sixteen engines hold 186 fakeregfile_32x46 macros. With a 425-bit parent
+word at every position they held 249, of which ``make synth`` kept 197 on
+release 1.0. Synthesis can remove only a macro none of whose bits is read,
+and the sized words also pack the fields that are read into fewer macros.
+
+The read data of these macros is defined only in the cycle after a read, and
+never for a read of the word being written in the same cycle. The engine
+keeps to both rules in either build:
 
 * Every emission cycle reads the passenger array at the record index. The
   parent array is read at the winner's slot in a cycle with a win, and at the

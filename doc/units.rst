@@ -140,7 +140,8 @@ hx_rf_1r1w  one write port and one read port      above 4,096 bits, tiles of the
             (re, raddr), registered read data     fakeregfile of the smallest depth that
                                                   holds the array (32x46, 64x64 or 128x64),
                                                   side by side across the width; smaller
-                                                  arrays stay in flops
+                                                  arrays stay in flops unless the
+                                                  parameter ForceMacro is set
 ==========  ====================================  ==========================================
 
 The read data of both wrappers is defined only in the cycle after a read:
@@ -156,23 +157,26 @@ needs the word for longer it registers it. A caller never reads and writes
 one address of a macro-mapped hx_rf_1r1w in the same cycle, and the wrapper
 asserts this in both builds (``a_no_read_write_collision``).
 
-=====================  ========================  ===========  ===================================
-unit                   array                     shape        macro build
-=====================  ========================  ===========  ===================================
-hx_ctx                 context ring, 4 banks     256 x 256    fakeram7_256x256 each
-hx_front (raw buffer)  vector samples, 2 banks   256 x 256    fakeram7_256x256 each
-hx_front (raw buffer)  tag and job end, 2 banks  256 x 9      flops
-hx_rot                 Q1^H table                64 x 256     4 fakeregfile_64x64
-hx_lvl                 parent array              32 x 425     10 fakeregfile_32x46
-hx_lvl                 passenger array           32 x 200+5e  5 or 6 fakeregfile_32x46 by
-                                                              position e (``tree.rst``)
-=====================  ========================  ===========  ===================================
+=====================  ========================  ============  ===================================
+unit                   array                     shape         macro build
+=====================  ========================  ============  ===================================
+hx_ctx                 context ring, 4 banks     256 x 256     fakeram7_256x256 each
+hx_front (raw buffer)  vector samples, 2 banks   256 x 256     fakeram7_256x256 each
+hx_front (raw buffer)  tag and job end, 2 banks  256 x 9       flops
+hx_rot                 Q1^H table                64 x 256      4 fakeregfile_64x64
+hx_lvl                 parent array              32 x 405-20e  3 to 9 fakeregfile_32x46 by
+                                                               position e, forced onto macros
+                                                               (``tree.rst``)
+hx_lvl                 passenger array           32 x 200+5e   5 or 6 fakeregfile_32x46 by
+                                                               position e (``tree.rst``)
+=====================  ========================  ============  ===================================
 
 How each unit keeps to the contract is in its own document. ``make test-rf``
 runs the wrapper against a plain array at the four hx_rf_1r1w arrays above,
-the passenger array at its full width of 280 bits, in both builds, with
-random traffic that mixes idle cycles, back-to-back reads and reads of the
-word written one cycle before. It checks rdata only in
+the parent and passenger arrays at their full widths of 425 and 280 bits,
+and at the parent array of position 15 (32 x 105 with ForceMacro), in both
+builds, with random traffic that mixes idle cycles, back-to-back reads and
+reads of the word written one cycle before. It checks rdata only in
 the cycles where the contract defines it, and checks that a planted
 collision stops the run with the wrapper's assertion. ``make test-macro``
 builds the top-level testbench with the macro guard and the models of
