@@ -1,7 +1,8 @@
 #!/usr/bin/env bash
 # Usage: prove.sh ID TOP DEPTH FILE...
 # Proves that mutant ID leaves every output of TOP unchanged from reset: the assertions of the
-# row's file by k-induction to DEPTH, then one cycle from every state that meets them.
+# row's file by k-induction to DEPTH, then one cycle from every state that meets them. A row whose
+# file assumes rules on the inputs of TOP also proves those rules on the unit that drives TOP.
 set -euo pipefail
 
 cd "$(dirname "${BASH_SOURCE[0]}")/../../.."
@@ -9,19 +10,38 @@ root=$(pwd)
 id=$1 top=$2 depth=$3
 shift 3
 [[ "${depth}" =~ ^[0-9]+$ ]] || { echo "prove: depth ${depth} is not a number"; exit 1; }
-work="${root}/${MUTANT_WORK:-build/mutants}/equiv/${id}"
-spec="dv/mutants/equiv/row${id}.sv"
+rules=${MUTANT_RULES:-}
+work="${root}/${MUTANT_WORK:-build/mutants}/equiv/${id}${rules:+_rules}"
+spec="dv/mutants/equiv/row${id}${rules:+_rules}.sv"
 [[ -f "${spec}" ]] || spec=-
 rm -rf "${work}"
 mkdir -p "${work}/tree"
-tar --exclude=./build --exclude=./.git -cf - rtl dv/mutants | tar -C "${work}/tree" -xf -
-python3 dv/mutants/mutate.py apply dv/mutants/table.csv "${id}" "${work}/tree" >"${work}/mutate.log"
+if [[ -z ${rules} ]]; then
+  tar --exclude=./build --exclude=./.git -cf - rtl dv/mutants | tar -C "${work}/tree" -xf -
+  python3 dv/mutants/mutate.py apply dv/mutants/table.csv "${id}" "${work}/tree" >"${work}/mutate.log"
+fi
+
+# INPUT RULES
+# The rules sit in rowID_rules.sv as assertions, and its first line names the driving unit, the
+# induction depth and the files ("// unit: TOP DEPTH FILE..."). They are proved on the product's
+# sources in both copies, alongside the proof of the row.
+rules_job=
+if [[ -z ${rules} && -f "dv/mutants/equiv/row${id}_rules.sv" ]]; then
+  read -r -a unit < <(sed -n '1s|^ *// unit: *||p' "dv/mutants/equiv/row${id}_rules.sv")
+  [[ ${#unit[@]} -ge 3 ]] || { echo "prove: row${id}_rules.sv does not name its unit"; exit 1; }
+  MUTANT_RULES=1 bash "${root}/dv/mutants/equiv/prove.sh" "${id}" "${unit[@]}" >"${work}/rules.log" 2>&1 &
+  rules_job=$!
+fi
 
 # EACH COPY WITH ITS REGISTERS CUT OUT
 front() {
   local side=$1 files=() file
   for file in "${@:2}"; do
-    if [[ ${side} == gold ]]; then files+=("${root}/${file}"); else files+=("${work}/tree/${file}"); fi
+    if [[ ${side} == gold || -n ${rules} ]]; then
+      files+=("${root}/${file}")
+    else
+      files+=("${work}/tree/${file}")
+    fi
   done
   cat >"${work}/${side}.ys" <<YS
 read_slang --ignore-assertions --top ${top} ${files[*]}
@@ -48,7 +68,8 @@ wait "${gold_job}"
 # Logic that the fault does not reach is the same in both copies and is merged here.
 python3 dv/mutants/equiv/wrap.py "${work}/gold.json" "${work}/gold_registers.json" "${work}/gate.json" \
   "${work}/gate_registers.json" "${spec}" "${work}/equiv"
-parts=(inv step)
+parts=(inv)
+[[ -n ${rules} ]] || parts+=(step)
 [[ -f "${work}/equiv_merged.sv" ]] && parts+=(merged)
 [[ -f "${work}/equiv_ind.sv" ]] && parts+=(ind)
 
@@ -130,6 +151,14 @@ for ((value = 0; value < cases; value++)); do tasks+=("ind${value}"); done
 for task in "${tasks[@]}"; do
   grep -q "equiv_${task}\] DONE (PASS" "${work}/sby.log" || passed=0
 done
+if [[ -n ${rules_job} ]]; then
+  if wait "${rules_job}"; then
+    tail -n 1 "${work}/rules.log"
+  else
+    passed=0
+    tail -n 6 "${work}/rules.log"
+  fi
+fi
 if [[ ${passed} -eq 1 ]]; then
   echo "${id} ${top} proved, tasks ${tasks[*]}"
 else
