@@ -1,203 +1,90 @@
-  // relax: u_kappa\.(top_x1_q|top_y1_q|e_base[2-5]_q|nx4_q|ny4_q|mx5_q|my5_q|enx5_q|eny5_q)
-  // relax: u_kappa\.(degenerate[5-7]_q|p6_q|q6_q|e6_q|t7_q|p7_q|e7_q|root_y|root_q)
-  // relax: u_kappa\.(kappa12_q|shift12_q|degenerate12_q)
-  // relax: u_kappa\.(tx2_q|ty2_q|nx3_q|ny3_q)\[\d+:\d+\]
-  // relax: u_kappa\.u_rsqrt\.(norm1_q|seed1_q|square1_q|half1_q|t2_q|seed2_q|half2_q|t3_q|seed3_q|half3_q)
-  // relax: u_kappa\.(p_delay_q|degenerate_delay_q)\[0\]
+  // relax: (top_x1_q|top_y1_q|e_base[2-5]_q|nx4_q|ny4_q|mx5_q|my5_q|enx5_q|eny5_q)
+  // relax: (tx2_q|ty2_q|nx3_q|ny3_q)\[\d+:\d+\]
+  // relax: (degenerate[5-7]_q|p6_q|q6_q|e6_q|t7_q|p7_q|e7_q|root_y|root_q)
+  // relax: u_rsqrt\.(norm1_q|seed1_q|square1_q|half1_q|t2_q|seed2_q|half2_q|t3_q|seed3_q|half3_q)
+  // relax: (p_delay_q|degenerate_delay_q)\[0\]\[\d+:\d+\]
+  // relax: (kappa12_q|shift12_q|degenerate12_q)
+  // split: side_q\[0\] 1
+  // split: valid_q 1
+  // split: p_delay_q\[0\] 18
+  // split: degenerate_delay_q\[0\] 1
 
-  // SLOT AND UNIT CONTROL
-  // The Cholesky unit runs only for the job in the slot, so its outputs at the handoff belong to
-  // that job and its stream count.
-  wire [2:0] norm_stage = gold_norm_stage_q;
-  wire [3:0] slot_streams = gold_slot_q_5439_5436_;
-  wire [1:0] chol_state = gold_u_chol_state_q;
-  wire chol_idle = chol_state == 2'd0;
-  wire chol_run = chol_state == 2'd1;
-  wire chol_back = chol_state == 2'd2;
-  wire [2:0] phase = gold_u_chol_phase_q;
-  wire [2:0] step = gold_u_chol_step_q;
-  wire [3:0] streams = gold_u_chol_streams_q;
-  wire last_step = {1'b0, step} == streams - 4'd1;
-  wire live = gold_started_q && (streams != 4'd0) && (streams <= 4'd8);
-
-  always @* begin
-    assert ((norm_stage & (norm_stage - 3'd1)) == 3'd0);
-    if (norm_stage != 3'd0) assert (gold_slot_full_q && !gold_slot_skip_q && !gold_started_q);
-    if (!chol_idle) assert (gold_started_q && gold_slot_full_q && !gold_slot_skip_q);
-    if (gold_chol_done) assert (chol_idle);
-    if (gold_started_q) assert (streams == slot_streams);
-    assert (chol_state != 2'd3);
-    if (chol_back) assert (phase <= 3'd3);
-    if (live && !chol_idle) assert ({1'b0, step} < streams);
-  end
-
-  // PIVOT RECIPROCAL SQUARE ROOT
-  // The pivot lies in 3 to 2^17 - 1, so q lies in -7 to 1. Every seed is at least 2^17, and
-  // (index + 1) * square stays below 2^24 over the table, so t2 < 2^18, t3 > 2^17 and y >= 2^16.
-  wire [3:0] root_valid = gold_u_chol_u_rsqrt_valid_q;
-  wire signed [9:0] half1 = gold_u_chol_u_rsqrt_half1_q;
-  wire signed [9:0] half2 = gold_u_chol_u_rsqrt_half2_q;
-  wire signed [9:0] half3 = gold_u_chol_u_rsqrt_half3_q;
-  wire signed [9:0] root_half = gold_u_chol_rsqrt_q;
-  wire [17:0] norm1 = gold_u_chol_u_rsqrt_norm1_q;
-  wire [31:0] table_bound = ({26'd0, norm1[17:12]} + 32'd1) * {13'd0, gold_u_chol_u_rsqrt_square1_q};
+  // INPUT RULE
+  // hx_cond keeps this rule, and row5_rules.sv proves it there. At the start of a job that is not
+  // rejected, with 1 to 7 streams, the lane at the stream count is zero while lane 0 of ex and the
+  // last used lane of ey are not negative, so both copies take the same largest exponents.
+  wire [3:0] count = streams_i;
+  wire signed [9:0] ex_first = ex_i[9:0];
+  wire signed [9:0] ey_last = ey_i[(count-4'd1)*10+:10];
+  wire [9:0] ex_past = ex_i[count*10+:10];
+  wire [9:0] ey_past = ey_i[count*10+:10];
 
   always @* begin
-    assert (root_valid[0] == (chol_run && (phase == 3'd1)));
-    assert (root_valid[1] == (chol_run && (phase == 3'd2)));
-    assert (root_valid[2] == (chol_run && (phase == 3'd3)));
-    assert (root_valid[3] == (chol_run && (phase == 3'd4)));
-    if (root_valid[0]) begin
-      assert ((half1 >= -10'sd7) && (half1 <= 10'sd1));
-      assert (norm1[17:16] != 2'b00);
-      assert (gold_u_chol_u_rsqrt_seed1_q >= 18'd131072);
-      assert (table_bound < 32'd16777216);
-    end
-    if (root_valid[1]) begin
-      assert ((half2 >= -10'sd7) && (half2 <= 10'sd1));
-      assert (gold_u_chol_u_rsqrt_seed2_q >= 18'd131072);
-      assert (gold_u_chol_u_rsqrt_t2_q < 21'd262144);
-    end
-    if (root_valid[2]) begin
-      assert ((half3 >= -10'sd7) && (half3 <= 10'sd1));
-      assert (gold_u_chol_u_rsqrt_seed3_q >= 18'd131072);
-      assert (gold_u_chol_u_rsqrt_t3_q > 19'd131072);
-    end
-    if (root_valid[3]) begin
-      assert ((root_half >= -10'sd7) && (root_half <= 10'sd1));
-      assert (gold_u_chol_rsqrt_y >= 18'd65536);
+    if (start_i && !skip_i && (count != 4'd0) && (count < 4'd8)) begin
+      assume ((ex_past == 10'd0) && (ey_past == 10'd0) && (ex_first >= 10'sd0) && (ey_last >= 10'sd0));
     end
   end
 
-  // FORWARD SOLVE OF THE CURRENT PIVOT
-  // abs(w) >= 2^24 because b takes the sign opposite to s, so ex >= 8 and abs(x) >= 2^14 * 2^ex.
-  wire signed [47:0] w_re = gold_u_chol_w_q[47:0];
-  wire signed [17:0] mw_re = gold_u_chol_mw_q[17:0];
-  wire signed [17:0] mw_im = gold_u_chol_mw_q[35:18];
-  wire signed [9:0] ew = gold_u_chol_ew_q;
-  wire [17:0] p_step = gold_u_chol_p_q[step*18+:18];
-  wire signed [9:0] q_step = gold_u_chol_q_q[step*10+:10];
-  wire signed [17:0] mx_re = gold_u_chol_mx_q[step*36+:18];
-  wire signed [17:0] mx_im = gold_u_chol_mx_q[step*36+18+:18];
-  wire signed [9:0] ex_step = gold_u_chol_ex_q[step*10+:10];
-  wire signed [47:0] t_re = gold_u_chol_acc_q[step*96+:48];
-  wire signed [47:0] t_im = gold_u_chol_acc_q[step*96+48+:48];
-  wire signed [9:0] et = gold_u_chol_et_q;
-  wire signed [9:0] q_last = gold_u_chol_q_q[(streams-4'd1)*10+:10];
-
-  always @* begin
-    if (chol_run && (phase != 3'd0)) assert ((w_re >= 48'sd16777216) || (w_re < -48'sd16777216));
-    if (chol_run && (phase >= 3'd2)) begin
-      assert ((ew >= 10'sd8) && (ew <= 10'sd31));
-      assert ((mw_re >= 18'sd65536) || (mw_re < -18'sd65536) || (mw_im >= 18'sd65536) || (mw_im < -18'sd65536));
-    end
-    if (chol_run && (phase >= 3'd5)) begin
-      assert (p_step >= 18'd65536);
-      assert ((q_step >= -10'sd7) && (q_step <= 10'sd1));
-    end
-    if (chol_run && (phase >= 3'd6)) begin
-      assert ((ex_step >= 10'sd8) && (ex_step <= 10'sd39));
-      assert ((mx_re >= 18'sd16384) || (mx_re < -18'sd16384) || (mx_im >= 18'sd16384) || (mx_im < -18'sd16384));
-    end
-    if (gold_u_chol_sol_valid_q) begin
-      assert ((chol_run && (phase == 3'd7) && gold_u_chol_sol_forward_q && !gold_u_chol_sol_mask_q[step])
-              || (chol_back && (phase == 3'd3)));
-    end
-    assert (gold_u_chol_square_valid_q == gold_u_chol_sol_valid_q);
-    if (gold_u_chol_square_valid_q) assert (gold_u_chol_square_index_q == step);
-  end
-
-  // LAST ROW OF THE BACKWARD SOLVE
-  // t of the last row is x of the last pivot, so its exponent, and the last used ey, are not
-  // negative.
-  always @* begin
-    if (live && ((chol_run && (phase == 3'd7)) || (chol_back && (phase == 3'd0))) && last_step)
-      assert ((t_re >= 48'sd65536) || (t_re < -48'sd65536) || (t_im >= 48'sd65536) || (t_im < -48'sd65536));
-    if (live && chol_back && (phase == 3'd1) && last_step) assert ((et >= 10'sd0) && (et <= 10'sd31));
-    if (live && chol_back) assert ((q_last >= -10'sd7) && (q_last <= 10'sd1));
-  end
-
-  // EXPONENTS AT THE HANDOFF
-  // Lane 0 of ex and the last used lane of ey are not negative, and every lane at or past the
-  // stream count is zero, so that lane never raises the largest exponent.
-  integer lane;
-  always @* begin
-    if (live) begin
-      assert ($signed(gold_u_chol_ex_q[9:0]) >= 10'sd0);
-      assert ($signed(gold_chol_ex[9:0]) >= 10'sd0);
-      assert ($signed(gold_chol_ey[(streams-4'd1)*10+:10]) >= 10'sd0);
-    end
-    for (lane = 0; lane < 8; lane = lane + 1) begin
-      if (live && (lane >= streams)) begin
-        assert ((gold_chol_ex[lane*10+:10] == 10'd0) && (gold_chol_ey[lane*10+:10] == 10'd0));
-      end
-    end
-  end
-
-  // FINISHING PIPELINE
-  // A register kept apart differs only while the job it belongs to is rejected or singular, and
-  // such a job leaves with kappa and chan_k fixed.
-  wire [447:0] side = gold_u_kappa_side_q_0_;
-  wire [13:0] valid = gold_u_kappa_valid_q;
-
-  // one job at a time, because the handoff waits for the output register to be taken
-  always @* begin
-    assert ((valid & (valid - 14'd1)) == 14'd0);
-    if (gold_out_valid_q) assert (gold_out_busy_q);
-    if (valid != 14'd0) assert (gold_out_busy_q && !gold_out_valid_q);
-  end
-
-  wire [13:0] bad;
+  // STAGES
+  // A register kept apart differs only while the job of its stage is rejected, and such a job
+  // leaves with kappa, chan_k and singular cleared. The root stages load every cycle, so they are
+  // compared only while their stage holds a job.
+  wire [447:0] side = gold_side_q_0_;
+  wire [13:0] valid = gold_valid_q;
+  wire [13:0] skip;
   genvar slot;
-  for (slot = 0; slot < 14; slot = slot + 1) begin : g_bad
-    assign bad[slot] = side[28*slot+27] || side[28*slot+26];
+  for (slot = 0; slot < 14; slot = slot + 1) begin : g_skip
+    assign skip[slot] = side[28*slot+27];
   end
+
+  // The induction is split by whether the stages ahead of the five multipliers hold a job that is
+  // not rejected, so that each task has the operands of both copies equal as a fixed fact. Those
+  // bits are registers of their own because the solver substitutes only whole registers.
+  // induction-case: case_key 32
+  wire [4:0] case_key = {
+    gold_side_q_0__139_139_,
+    gold_side_q_0__167_167_,
+    gold_valid_q_7_7_ && !gold_side_q_0__223_223_,
+    gold_valid_q_9_9_ && !gold_side_q_0__279_279_,
+    gold_valid_q_10_10_ && !gold_side_q_0__307_307_
+  };
 
   integer delay;
   always @* begin
-    if ((gold_u_kappa_top_x1_q != gate_u_kappa_top_x1_q) || (gold_u_kappa_top_y1_q != gate_u_kappa_top_y1_q))
-      assert (bad[0]);
-    if ((gold_u_kappa_tx2_q != gate_u_kappa_tx2_q) || (gold_u_kappa_ty2_q != gate_u_kappa_ty2_q)
-        || (gold_u_kappa_e_base2_q != gate_u_kappa_e_base2_q))
-      assert (bad[1]);
-    if ((gold_u_kappa_nx3_q != gate_u_kappa_nx3_q) || (gold_u_kappa_ny3_q != gate_u_kappa_ny3_q)
-        || (gold_u_kappa_e_base3_q != gate_u_kappa_e_base3_q))
-      assert (bad[2]);
-    if ((gold_u_kappa_nx4_q != gate_u_kappa_nx4_q) || (gold_u_kappa_ny4_q != gate_u_kappa_ny4_q)
-        || (gold_u_kappa_e_base4_q != gate_u_kappa_e_base4_q))
-      assert (bad[3]);
-    if ((gold_u_kappa_mx5_q != gate_u_kappa_mx5_q) || (gold_u_kappa_my5_q != gate_u_kappa_my5_q)
-        || (gold_u_kappa_enx5_q != gate_u_kappa_enx5_q) || (gold_u_kappa_eny5_q != gate_u_kappa_eny5_q)
-        || (gold_u_kappa_e_base5_q != gate_u_kappa_e_base5_q)
-        || (gold_u_kappa_degenerate5_q != gate_u_kappa_degenerate5_q))
-      assert (bad[4]);
-    if ((gold_u_kappa_p6_q != gate_u_kappa_p6_q) || (gold_u_kappa_q6_q != gate_u_kappa_q6_q)
-        || (gold_u_kappa_e6_q != gate_u_kappa_e6_q) || (gold_u_kappa_degenerate6_q != gate_u_kappa_degenerate6_q))
-      assert (bad[5]);
-    if ((gold_u_kappa_t7_q != gate_u_kappa_t7_q) || (gold_u_kappa_p7_q != gate_u_kappa_p7_q)
-        || (gold_u_kappa_e7_q != gate_u_kappa_e7_q) || (gold_u_kappa_degenerate7_q != gate_u_kappa_degenerate7_q))
-      assert (bad[6]);
-    if ((gold_u_kappa_u_rsqrt_norm1_q != gate_u_kappa_u_rsqrt_norm1_q)
-        || (gold_u_kappa_u_rsqrt_seed1_q != gate_u_kappa_u_rsqrt_seed1_q)
-        || (gold_u_kappa_u_rsqrt_square1_q != gate_u_kappa_u_rsqrt_square1_q)
-        || (gold_u_kappa_u_rsqrt_half1_q != gate_u_kappa_u_rsqrt_half1_q))
-      assert (!valid[7] || bad[7]);
-    if ((gold_u_kappa_u_rsqrt_t2_q != gate_u_kappa_u_rsqrt_t2_q)
-        || (gold_u_kappa_u_rsqrt_seed2_q != gate_u_kappa_u_rsqrt_seed2_q)
-        || (gold_u_kappa_u_rsqrt_half2_q != gate_u_kappa_u_rsqrt_half2_q))
-      assert (!valid[8] || bad[8]);
-    if ((gold_u_kappa_u_rsqrt_t3_q != gate_u_kappa_u_rsqrt_t3_q)
-        || (gold_u_kappa_u_rsqrt_seed3_q != gate_u_kappa_u_rsqrt_seed3_q)
-        || (gold_u_kappa_u_rsqrt_half3_q != gate_u_kappa_u_rsqrt_half3_q))
-      assert (!valid[9] || bad[9]);
-    if ((gold_u_kappa_root_y != gate_u_kappa_root_y) || (gold_u_kappa_root_q != gate_u_kappa_root_q))
-      assert (!valid[10] || bad[10]);
+    if ((gold_top_x1_q != gate_top_x1_q) || (gold_top_y1_q != gate_top_y1_q)) assert (skip[0]);
+    if ((gold_tx2_q != gate_tx2_q) || (gold_ty2_q != gate_ty2_q) || (gold_e_base2_q != gate_e_base2_q))
+      assert (skip[1]);
+    if ((gold_nx3_q != gate_nx3_q) || (gold_ny3_q != gate_ny3_q) || (gold_e_base3_q != gate_e_base3_q))
+      assert (skip[2]);
+    if ((gold_nx4_q != gate_nx4_q) || (gold_ny4_q != gate_ny4_q) || (gold_e_base4_q != gate_e_base4_q))
+      assert (skip[3]);
+    if ((gold_mx5_q != gate_mx5_q) || (gold_my5_q != gate_my5_q) || (gold_enx5_q != gate_enx5_q)
+        || (gold_eny5_q != gate_eny5_q) || (gold_e_base5_q != gate_e_base5_q)
+        || (gold_degenerate5_q != gate_degenerate5_q))
+      assert (skip[4]);
+    if ((gold_p6_q != gate_p6_q) || (gold_q6_q != gate_q6_q) || (gold_e6_q != gate_e6_q)
+        || (gold_degenerate6_q != gate_degenerate6_q))
+      assert (skip[5]);
+    if ((gold_t7_q != gate_t7_q) || (gold_p7_q != gate_p7_q) || (gold_e7_q != gate_e7_q)
+        || (gold_degenerate7_q != gate_degenerate7_q))
+      assert (skip[6]);
+    if (valid[7] && ((gold_u_rsqrt_norm1_q != gate_u_rsqrt_norm1_q)
+        || (gold_u_rsqrt_seed1_q != gate_u_rsqrt_seed1_q) || (gold_u_rsqrt_square1_q != gate_u_rsqrt_square1_q)
+        || (gold_u_rsqrt_half1_q != gate_u_rsqrt_half1_q)))
+      assert (skip[7]);
+    if (valid[8] && ((gold_u_rsqrt_t2_q != gate_u_rsqrt_t2_q) || (gold_u_rsqrt_seed2_q != gate_u_rsqrt_seed2_q)
+        || (gold_u_rsqrt_half2_q != gate_u_rsqrt_half2_q)))
+      assert (skip[8]);
+    if (valid[9] && ((gold_u_rsqrt_t3_q != gate_u_rsqrt_t3_q) || (gold_u_rsqrt_seed3_q != gate_u_rsqrt_seed3_q)
+        || (gold_u_rsqrt_half3_q != gate_u_rsqrt_half3_q)))
+      assert (skip[9]);
+    if (valid[10] && ((gold_root_y != gate_root_y) || (gold_root_q != gate_root_q))) assert (skip[10]);
     for (delay = 0; delay < 4; delay = delay + 1) begin
-      if ((gold_u_kappa_p_delay_q_0_[delay*18+:18] != gate_u_kappa_p_delay_q_0_[delay*18+:18])
-          || (gold_u_kappa_degenerate_delay_q_0_[delay] != gate_u_kappa_degenerate_delay_q_0_[delay]))
-        assert (bad[7+delay]);
+      if ((gold_p_delay_q_0_[delay*18+:18] != gate_p_delay_q_0_[delay*18+:18])
+          || (gold_degenerate_delay_q_0_[delay] != gate_degenerate_delay_q_0_[delay]))
+        assert (skip[7+delay]);
     end
-    if ((gold_u_kappa_kappa12_q != gate_u_kappa_kappa12_q) || (gold_u_kappa_shift12_q != gate_u_kappa_shift12_q)
-        || (gold_u_kappa_degenerate12_q != gate_u_kappa_degenerate12_q))
-      assert (bad[11]);
+    if ((gold_kappa12_q != gate_kappa12_q) || (gold_shift12_q != gate_shift12_q)
+        || (gold_degenerate12_q != gate_degenerate12_q))
+      assert (skip[11]);
   end
