@@ -420,6 +420,12 @@ once the tests of the table have run.
 - A row with registers kept apart has a file ``dv/mutants/equiv/rowID.sv``.
   It names those registers and asserts when they may differ, with any ghost
   registers the assertions need.
+- A row whose file assumes a rule on the inputs of ``TOP`` proves that rule
+  on the unit that drives ``TOP``. ``dv/mutants/equiv/rowID_rules.sv`` holds
+  the rule as assertions and names the unit, its depth and its files on its
+  first line. ``prove.sh`` runs this proof beside the row's own, with the
+  product's sources in both copies, as an ``inv`` and a ``cover`` task, and
+  the row passes only when both proofs pass.
 
 SymbiYosys then runs smtbmc with Bitwuzla on these tasks:
 
@@ -458,7 +464,7 @@ id    file                    fault                                 outcome
 ====  ======================  ====================================  ==================================================
 1     hx_qr_gram.sv           reset value of mult_valid_q 0 to 1    proved on ``hx_qr``
 4     hx_qr_factor.sv         saturation bound ``>`` to ``>=``      proved on ``hx_qr_factor``
-5     hx_cond_kappa.sv        stream bound ``<`` to ``<=``          open, proof of the finishing pipeline unfinished
+5     hx_cond_kappa.sv        stream bound ``<`` to ``<=``          proved on ``hx_cond_kappa``, its input rule on ``hx_cond``
 6     hx_cond_power.sv        reset value of s2_last_q 0 to 1       proved on ``hx_cond_power``
 13    hx_cond.sv              ``&&`` to ``||`` in the diagonal      killed by ``test-cond`` (words in unused lanes)
 16    hx_qr_gram.sv           a zero Gram output to all ones        proved on ``hx_qr``
@@ -537,20 +543,83 @@ What each proof shows:
 and both mutants survived them as before. The proof of row 24 then passed in
 3 min 15 s of wall time on the shared machine under a load average of about
 20, 1 min 25 s of it in the Yosys front end and 1 min 50 s in SymbiYosys.
-Row 5 stays a known issue.
+Row 5 then stayed a known issue.
 
-Mutant 5 is still open. The fault widens the largest exponent of the
-finishing pipeline to the lane at the stream count. A Cholesky start clears
-every lane of ex and ey, and a lane at or past the stream count is never
-written, so that lane holds zero at the handoff. Lane 0 of ex is at least 8,
-because the forward solve makes abs(w) at least 2^24. The last used lane of
-ey is not negative, because t of the last row is x of the last pivot, whose
-mantissa is at least 2^14 and whose exponent is at least 8. This rests on a
-lemma on the seed table, which is a constant: every seed is at least 2^17
-and (index + 1) times its square stays below 2^24, so the reciprocal square
-root of a pivot in 3 to 2^17 - 1 is at least 2^16. The largest exponents
-therefore differ only for a rejected job, whose kappa and chan_k are forced
-to zero. ``dv/mutants/equiv/row5.sv`` holds the proof on ``hx_cond``.
+Mutant 5 is proved equivalent. The fault widens the largest exponent of the
+finishing pipeline to the lane at the stream count. We looked for an input
+that shows it before trying another proof, and found none:
+
+- With 0 or 8 to 15 streams both comparisons pick the same lanes.
+- A rejected job finds the Cholesky outputs of an earlier job, so its largest
+  exponents can differ, but it leaves with kappa, chan_k and singular
+  cleared and with the same timing.
+- Every other job is handed off only after the Cholesky unit has started for
+  it. A start clears every lane of ex and ey, and a lane at or past the
+  stream count is never written, so that lane holds zero at the handoff.
+  Lane 0 of ex is at least 8, because the forward solve makes abs(w) at least
+  2^24. The last used lane of ey is not negative, because t of the last row
+  is x of the last pivot, whose mantissa is at least 2^14 and whose exponent
+  is at least 8. This rests on a lemma on the seed table, which is a
+  constant: every seed is at least 2^17 and (index + 1) times its square
+  stays below 2^24, so the reciprocal square root of a pivot in 3 to
+  2^17 - 1 is at least 2^16. A singular job stops early and leaves ey at
+  zero, which keeps the same bounds. The zero lane therefore never raises
+  the largest exponent.
+- A reset clears the slot, the started flag and the pipeline's valid bits,
+  so a job after it starts the Cholesky unit again, and a job caught in the
+  pipeline is never delivered.
+
+The proof is split at the inputs of ``hx_cond_kappa``:
+
+- ``dv/mutants/equiv/row5.sv`` proves the unit equivalent on its own under
+  an input rule: at the start of a job that is not rejected, with 1 to 7
+  streams, the lane at the stream count of ex and ey is zero, lane 0 of ex
+  is not negative and the last used lane of ey is not negative. Under the
+  rule both copies pick the same largest exponents. The registers from the
+  largest exponents to kappa12 are kept apart (64 of them after the split
+  below), and each is asserted to differ only while the job of its stage is
+  rejected. The root stages load every cycle, so they are compared only
+  while their stage holds a job.
+- ``dv/mutants/equiv/row5_rules.sv`` proves the rule on ``hx_cond``, the only
+  unit that instantiates ``hx_cond_kappa``, as an assertion at every start
+  of the pipeline. It carries the invariants of the slot, the Cholesky unit,
+  the seed table and the handoff from the earlier attempts below, and proves
+  them by induction with the rule.
+- Together they cover the whole design. The unit's inputs are the same in
+  both copies of ``hx_cond`` as long as its outputs have agreed, they meet
+  the rule, so its outputs agree on the next cycle too. Both proofs hold for
+  any input sequence of ``hx_cond`` and any reset sequence, from reset, with
+  registers that have no reset powered up equal in both copies, like every
+  other proof here. Both have an induction depth of one.
+- The induction on the unit is split into 32 tasks by five bits, one for each
+  multiplier whose operands come from registers kept apart (p and q of the
+  ratio, their product t, the two products of the root's Newton step, and
+  kappa12). Each bit says that the stage ahead of the multiplier holds a job
+  that is not rejected, so in each task the operands of both copies are
+  either equal as a fixed fact or belong to a rejected job. The pipeline's
+  skip and valid bits and the delay line are split into registers of their
+  own for this, because the solver substitutes only whole registers.
+
+``run.sh 5`` ran ``test-cond`` on the mutated copy, which the mutant survived,
+and then both proofs side by side, which passed. The whole run took 13 min
+48 s of wall time on the shared machine under a load average of about 33,
+the proof 11 min 35 s of it. The 35 tasks on the unit took 9 min 46 s in
+SymbiYosys after a 34 s front end. The rule on ``hx_cond`` took 9 min in the
+Yosys front end and the merge, slowed by the tasks on the unit beside it, and
+2 min 38 s in SymbiYosys. Run one at a time, under a load average of 15 to
+30, the two proofs took 6 min 10 s and 3 min 41 s. Two checks showed that the proofs depend on what they claim. Without
+the zero lane of ex in the rule, the induction on the unit fails at the
+largest exponents with a counterexample. With the rule's zero lane of ex
+negated, the induction on ``hx_cond`` fails with a counterexample. The
+rule's condition is met in simulation, since ``test-cond`` hands off jobs
+that are not rejected with every stream count from 1 to 7.
+
+The proof does not cover a register that powers up different in the two
+copies, which no proof here covers, or a start of ``hx_cond_kappa`` from
+another unit, of which there is none.
+
+Two earlier attempts tried to prove the whole row on ``hx_cond`` in one
+induction and ran out of time:
 
 - The first run found two invariants missing (the exponent of the last row
   wrapped in 10 bits without an upper bound, and the pivot root's valid bits
@@ -566,8 +635,14 @@ to zero. ``dv/mutants/equiv/row5.sv`` holds the proof on ``hx_cond``.
   not finish that. Yices and Boolector in place of Bitwuzla were stopped after
   10 minutes without a result. The second attempt added that the pipeline
   holds one job at a time, and it also ran out of time.
-- A split by the pipeline position and the job's status would give fixed
-  equalities, but it needs 30 induction tasks, which we have not run.
+
+On the way to the split above, the induction on ``hx_cond_kappa`` alone did
+not finish in 10 minutes without a case split. Split by the same five bits
+read out of the whole side, valid and delay registers, no task finished in
+10 minutes. With the side and valid bits as registers of their own but the
+delay line whole, the tasks that fix the operands of kappa12 still ran past
+5 minutes. This is why those bits and the delay line became registers of
+their own.
 
 The two waivers:
 
@@ -579,7 +654,7 @@ The two waivers:
 Every survivor that is neither proved nor waived is listed by its id in
 ``dv/tests/known_issues.txt`` with the reason we believe it is equivalent.
 ``make mutants`` reports such a row as a known issue and fails on any other
-survivor. Row 5 is the only open row.
+survivor. No row is open.
 
 Earlier attempts ran a plain miter of each whole unit (bounded smtbmc to depth
 9 on ``hx_cond_power``, and ``abc pdr``) and eqy on ``hx_qr_factor`` and

@@ -110,11 +110,6 @@ None of these is a data corruption or a hang.
 - At fixed K = 16 one 2x2 16-QAM decision of the model at 14 dB differs from
   exhaustive ML by more than 0.25 σ² (make model-check-k16). The
   double-precision K-best makes the same decision.
-- Mutant row 5 survives `test-cond` and is neither proved equivalent nor
-  waived. It is listed in `dv/tests/known_issues.txt` with the reason we
-  believe it is equivalent. Its induction proof passes without the
-  estimator's finishing pipeline, and the full proof ran out of its time in
-  two attempts (`doc/verification.rst`).
 - Place and route (`make pnr`, outside CI) was run unit by unit, each unit
   whole, as `doc/signoff.rst` records. Eight of the ten units of
   `PNR_UNITS` route with no DRC, no negative slack at either corner and a
