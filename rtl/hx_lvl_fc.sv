@@ -24,11 +24,16 @@ module hx_lvl_fc
 
   // SLICER
   logic [Midpoints-1:0] above;
-  logic [5:0] thermo;
-  logic [5:0] offset;
-  logic [5:0] index_wide;
-  hx_sym_t sym0;
+  logic [5:0] offset;  // grid index of the constellation's lowest point
+  logic [5:0] top;  // index of its highest midpoint
+  logic [SymWidth-1:0] sym_flip;
+  logic [SymWidth-1:0] sym_mask;
+  logic [Midpoints-1:0] force_above;
+  logic [Midpoints-1:0] force_below;
+  logic [Midpoints-1:0] clamped;
+  logic [GridSize-1:0] grid_hot;
   logic [4:0] grid0;
+  hx_sym_t sym0;
   dist_t distance[GridSize];
 
   // midpoint g sits at rr * (2g - 30)
@@ -46,28 +51,41 @@ module hx_lvl_fc
     end
   end
 
-  // the comparisons form a thermometer code; its edge gives the grid index
+  // slot constants of the PAM size
+  assign offset   = 6'd16 - (param_i.pam >> 1);
+  assign top      = 6'd15 + (param_i.pam >> 1);
+  assign sym_flip = SymWidth'(6'd16 ^ (param_i.pam >> 1));
+  assign sym_mask = SymWidth'(param_i.pam - 6'd1);
+
   always_comb begin
-    thermo = '0;
     for (int g = 0; g < int'(Midpoints); g++) begin
-      if (above[g] && (g == int'(Midpoints) - 1 || !above[g+1])) begin
-        thermo = thermo | 6'(g + 1);
+      force_above[g] = 6'(g) < offset;
+      force_below[g] = 6'(g) >= top;
+    end
+  end
+
+  // The midpoints outside the constellation are forced, so that the edge of the
+  // thermometer code is already the clamped grid index of s0.
+  assign clamped = force_above | (above & ~force_below);
+
+  always_comb begin
+    for (int k = 0; k < int'(GridSize); k++) begin
+      grid_hot[k] = (k == 0 || clamped[k-1]) && (k == int'(Midpoints) || !clamped[k]);
+    end
+  end
+
+  always_comb begin
+    grid0 = '0;
+    for (int k = 0; k < int'(GridSize); k++) begin
+      if (grid_hot[k]) begin
+        grid0 = grid0 | 5'(k);
       end
     end
   end
 
-  assign offset = 6'd16 - (param_i.pam >> 1);
-  always_comb begin
-    if (thermo <= offset) begin
-      index_wide = '0;
-    end else if (thermo - offset > param_i.pam - 6'd1) begin
-      index_wide = param_i.pam - 6'd1;
-    end else begin
-      index_wide = thermo - offset;
-    end
-  end
-  assign sym0  = index_wide[SymWidth-1:0];
-  assign grid0 = 5'(index_wide + offset);
+  // s0 is grid0 - offset, and the constellation is centred on a grid of 32, so the
+  // subtraction modulo P is an inversion of two bits.
+  assign sym0 = (grid0 ^ sym_flip) & sym_mask;
 
   // subtractor bank over the 32 odd values, grid index k holds 2k - 31
   always_comb begin
@@ -84,16 +102,36 @@ module hx_lvl_fc
   dist_t near[Reach];
   logic [Reach-1:0] near_exists;
 
-  // The grid index is carried two above its value, so that it never goes
-  // negative and its low five bits always address the subtractor bank.
+  // selected by the one-hot grid index, zero beyond the grid
   always_comb begin
     for (int n = 0; n < int'(Reach); n++) begin
-      logic [5:0] grid_up;
-      int sym;
-      grid_up = {1'b0, grid0} + 6'(n);
-      sym = int'(sym0) + n - 2;
-      near_exists[n] = sym >= 0 && sym < int'(param_i.pam);
-      near[n] = (grid_up >= 6'd2 && grid_up < 6'(GridSize + 2)) ? distance[5'(grid_up-6'd2)] : '0;
+      near[n] = '0;
+      for (int k = 0; k < int'(GridSize); k++) begin
+        if (k + n >= 2 && k + n < int'(GridSize) + 2) begin
+          near[n] = near[n] | ({DistWidth{grid_hot[k]}} & distance[k+n-2]);
+        end
+      end
+    end
+  end
+
+  // s0 - 2 and s0 - 1 exist above the first two midpoints of the constellation,
+  // s0 + 1 and s0 + 2 below its last two
+  always_comb begin
+    near_exists = '0;
+    near_exists[2] = 1'b1;
+    for (int g = 0; g < int'(Midpoints); g++) begin
+      if (6'(g) == offset + 6'd1) begin
+        near_exists[0] = clamped[g];
+      end
+      if (6'(g) == offset) begin
+        near_exists[1] = clamped[g];
+      end
+      if (6'(g) == top - 6'd1) begin
+        near_exists[3] = !clamped[g];
+      end
+      if (6'(g) == top - 6'd2) begin
+        near_exists[4] = !clamped[g];
+      end
     end
   end
 
@@ -242,6 +280,17 @@ module hx_lvl_fc
   end
 
   // ASSERTIONS
+  // The forced midpoints rely on a PAM size of 2 to 32 and on midpoints that rise with g.
+  a_pam_size :
+  assert property (@(posedge clk) disable iff (!rst_ni) valid_i |-> $onehot(
+      param_i.pam[5:1]
+  ) && !param_i.pam[0])
+  else $error("hx_lvl_fc: a parent arrived with no PAM size of 2 to 32");
+
+  a_grid_hot :
+  assert property (@(posedge clk) disable iff (!rst_ni) valid_i |-> $onehot(grid_hot))
+  else $error("hx_lvl_fc: the slicer's grid index is not one-hot");
+
   logic take_up_by_ped;
 
   assign take_up_by_ped = pick_up(up_head, down_head);
