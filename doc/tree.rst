@@ -294,10 +294,21 @@ shortest distance from the last beat to the root being taken was 5 cycles.
 Engines
 -------
 
-The first-child pipeline slices every live parent in one cycle against the
-P - 1 midpoints and, in parallel, subtracts every odd multiple of rr, so the
-slicer's count selects d(s0) and d(s0 ± 2), d(s0 ± 4) from the subtractor
-bank. The multiples of rr are kept per slot. The next stage squares the five
+The first-child pipeline slices every live parent in one cycle and, in
+parallel, subtracts every odd multiple of rr, giving the distance to each of
+the 32 points of the grid of odd values. The multiples of rr are kept per
+slot. The slicer compares the residual with the 31 midpoints of that grid and
+forces the midpoints below the constellation true and those above it false,
+from the slot's P. The edge of the resulting thermometer code is then the
+grid index of s0, already clamped to the constellation, as a one-hot vector.
+That vector selects d(s0), d(s0 ± 2) and d(s0 ± 4) from the subtractor bank,
+shifted by one grid point for each, and a distance beyond the grid is zero.
+The existence of the four side symbols is read from the forced comparisons at
+the constellation's first two and last two midpoints. Because the
+constellation is centred on the grid, s0 (the grid index less 16 - P/2,
+modulo P) takes only an inversion of bits and a mask, so no adder follows
+the comparisons. ``hx_lvl_fc`` asserts that P is a PAM size of 2 to 32 and that
+the grid index is one-hot for every parent. The next stage squares the five
 distances in 16 bits, each with the rounding bias 2^7 added in the
 multiplier. The third adds the parent PED and loads the slot's first child,
 its two side heads and its row of the comparison matrix. The squares of
@@ -561,6 +572,7 @@ commit   cells    µm²     slack (ps),        latest path of the default build
 845eddf  102,571  15,883  48, 44, 8          ``in_bnd_i`` to ``u_fc.near_q``
 265331d  101,283  15,777  12, 47, 33         comparison matrix (``before_q``) to
                                              a side register (``up_q``)
+a994c17  97,689   15,661  12, 26, 10         ``in_rec_i`` to ``u_fc.near_q``
 =======  =======  ======  =================  ==================================
 
 On 265331d no path from ``in_bnd_i`` is among the latest, and the latest path
@@ -570,6 +582,16 @@ path of all in the build of seed 2. The layout of e16e230 put about 230 ps of
 hold buffers at that register's inputs for the short paths from ``in_rec_i``,
 so a layout may still miss setup there. Neither the layout nor full-size
 synthesis has been run on 265331d.
+
+On a994c17 the slicer clamps in its comparisons and selects the distances by
+the one-hot grid index, so that path holds one subtractor of the bank and a
+select of 32 behind the port. Synthesis keeps no margin of its own and spends
+the time that this frees on smaller cells (3,500 to 3,900 fewer than on 610d90d,
+whose builds of seeds 1 and 2 gave 101,234 and 101,107 cells). The estimate's
+slack from ``in_rec_i`` to ``u_fc.near_q`` was therefore 12, 26 and 27 ps in
+the three builds against 36 and 7 ps in seeds 1 and 2 of 610d90d, and the
+path is still the latest of the default build. Room for the hold buffers of
+the layout must come from a constraint on that path.
 
 The macros' read data arrives about 170 ps later in the cycle than a flop's.
 It feeds only the record ports, through one select, and the base register of
