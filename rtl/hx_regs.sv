@@ -236,9 +236,16 @@ module hx_regs
       ksum_hi_q <= '0;
       kdec_q <= '0;
     end else begin
-      jobs_q <= jobs_q + 32'(done_i.valid);
-      vectors_q <= vectors_q + 32'(vec_evt_i);
-      errors_q <= errors_q + 32'(job_error);
+      // the events only enable the counters, so that no carry chain starts at an output handshake
+      if (done_i.valid) begin
+        jobs_q <= jobs_q + 1'b1;
+      end
+      if (vec_evt_i) begin
+        vectors_q <= vectors_q + 1'b1;
+      end
+      if (job_error) begin
+        errors_q <= errors_q + 1'b1;
+      end
       if (stat_i.valid) begin
         nodes_q <= nodes_q + 64'(stat_i.nodes);
         ksum_q  <= ksum_q + 64'(stat_i.k_sum);
