@@ -86,12 +86,12 @@ def unit_job(make, target, out):
     return target, code, seconds, log
 
 
-def test_job(binary, test, seed, extra, out):
+def test_job(binary, test, seed, extra, out, timeout):
     name = f"{test}/{seed}"
     log = os.path.join(out, "top", f"{test}.{seed}.log")
     command = [binary, f"+test={test}", f"+seed={seed}",
                "+verilator+rand+reset+2", f"+verilator+seed+{seed}"] + extra
-    code, seconds = run_command(command, log, TEST_TIMEOUT_S)
+    code, seconds = run_command(command, log, timeout)
     return name, code, seconds, log
 
 
@@ -139,6 +139,7 @@ def main():
     parser.add_argument("--bin", default="")
     parser.add_argument("--suite", default="")
     parser.add_argument("--cover", default="")
+    parser.add_argument("--test-timeout", type=int, default=TEST_TIMEOUT_S)
     args = parser.parse_args()
 
     known = read_known(args.known)
@@ -162,7 +163,8 @@ def main():
             built = False
 
         if built:
-            pending += [pool.submit(test_job, args.bin, test, seed, extra, args.out)
+            pending += [pool.submit(test_job, args.bin, test, seed, extra, args.out,
+                                    args.test_timeout)
                         for test, seed, extra in runs]
         else:
             for test, seed, _ in runs:
