@@ -226,6 +226,8 @@ GLS_TEST_SUITE := pnr/gls/suite.txt
 # A run of the netlist holds 8 to 11 GB, so the runs go one at a time; three side by side
 # ran the machine out of memory.
 GLS_TEST_JOBS ?= 1
+# A test on the netlist runs far slower than on the RTL, so it gets its own wall-clock limit.
+GLS_TEST_TIMEOUT ?= 600
 GLS_TEST_VFLAGS = --cc --exe --build --x-assign unique --x-initial unique \
   --top-module $(TOP) -CFLAGS "$(TB_CFLAGS)"
 
@@ -243,4 +245,4 @@ gls-top-test:
 	  $(addprefix $(CURDIR)/,$(TB_SRCS) $(MODEL_SRCS)) > $(GLS_TEST_DIR)/build.log 2>&1 \
 	  || { tail -n 60 $(GLS_TEST_DIR)/build.log; exit 1; }
 	$(PYTHON) dv/tb/run_tests.py --jobs $(GLS_TEST_JOBS) --out $(GLS_TEST_DIR)/run \
-	  --bin $(GLS_TEST_OBJ)/V$(TOP) --suite $(GLS_TEST_SUITE)
+	  --bin $(GLS_TEST_OBJ)/V$(TOP) --suite $(GLS_TEST_SUITE) --test-timeout $(GLS_TEST_TIMEOUT)
