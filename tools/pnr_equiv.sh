@@ -6,9 +6,10 @@ set -euo pipefail
 #   direct: the RTL of the whole unit against the routed netlist, guided by its stages, on
 #           CORES threads
 #   synth:  the RTL of each part against its synthesized netlist, guided by its stages. Each
-#           kept module is a part, and the unit with the modules as black boxes on both sides
-#           is the last, so that every pin of a module is compared where it meets the rest.
-#           Up to CORES of these run at once, on one thread each.
+#           kept module is a part, and the unit is the last. Every part has the other kept
+#           modules as black boxes on both sides, so that every pin of a module is compared
+#           where it meets the rest, also where kept modules hold one another. Up to CORES
+#           of these run at once, on PNR_EQUIV_THREADS threads each (1 by default).
 #   layout: the synthesized netlists of the unit and its modules, read as one design, against
 #           the whole routed netlist, on CORES threads. Layout may give the modules new ports,
 #           so it is not proved module by module.
@@ -33,7 +34,7 @@ main() {
     echo "usage: pnr_equiv.sh direct|synth|layout OUT UNIT CORES [MODULES..]"
     exit 2
   fi
-  threads=1
+  threads=${PNR_EQUIV_THREADS:-1}
   kept=$modules
   if [[ $step != synth ]]; then
     modules=""
@@ -60,11 +61,7 @@ main() {
       wait -n || true
       running=$((running - 1))
     fi
-    if [[ $part == "$unit" ]]; then
-      prove_part "$part" "$modules" &
-    else
-      prove_part "$part" "" &
-    fi
+    prove_part "$part" "$modules" &
     running=$((running + 1))
   done
   wait || true
@@ -87,7 +84,7 @@ part_netlist() {
 }
 
 # prove_part TOP BOXES: proves module TOP, with the modules BOXES as black boxes, and writes
-# its result into the part's folder.
+# its result into the part's folder. A box of the name TOP is passed over.
 prove_part() {
   local top=$1 boxes=$2
   local dir=$out/equiv/$step/$top

@@ -11,8 +11,8 @@ main() {
   out=$repo/build/pnr/$unit
   if [[ $stop == synth ]]; then
     out=$repo/build/pnr/synth/$unit
-  elif [[ -n $stop && $stop != equiv ]]; then
-    echo "usage: pnr_unit.sh UNIT [synth|equiv]"
+  elif [[ -n $stop && $stop != equiv && $stop != layout ]]; then
+    echo "usage: pnr_unit.sh UNIT [synth|layout|equiv]"
     exit 2
   fi
   cores=${PNR_CORES:-4}
@@ -83,11 +83,13 @@ main() {
 
   # SYNTHESIS
   # A kept module is synthesized alone, with stages of its own for its own proof, and the
-  # unit around it with the module as a black box. The flow reads the netlists as one.
+  # unit around it with the module as a black box. The flow reads the netlists as one. Kept
+  # modules may hold one another, so each is synthesized with the others as black boxes
+  # (the box of its own name is passed over, because it is the top).
   netlists=()
   cells=0
   for module in $modules; do
-    synthesize_part "$module" "$out/synth/$module" ""
+    synthesize_part "$module" "$out/synth/$module" "$modules"
     netlists+=("$out/synth/$module/$module.v")
     cells=$((cells + $(unit_cells "$out/synth/$module/$module.stat.txt")))
   done
@@ -102,8 +104,9 @@ main() {
 
   # EQUIVALENCE OF THE SYNTHESIZED NETLISTS
   # Where modules are kept, each part's netlist is proved against its RTL before layout, and
-  # the routed netlist is later proved against these netlists.
-  if [[ -n $modules ]]; then
+  # the routed netlist is later proved against these netlists. A run that stops at layout
+  # leaves both steps to the equivalence run, so that slow proofs can run beside the layout.
+  if [[ -n $modules && $stop != layout ]]; then
     equivalence synth
   fi
 
@@ -119,6 +122,11 @@ main() {
     echo "$unit cells=$cells routed=no" > "$out/summary.txt"
     echo "pnr: $unit did not finish the flow"
     exit 1
+  fi
+  if [[ $stop == layout ]]; then
+    echo "$unit rtl=$source_state cells=$cells layout_only" | tee "$out/summary.txt"
+    echo "pnr: $unit laid out, the equivalence run (pnr_unit.sh $unit equiv) proves it"
+    exit 0
   fi
 
   signoff_and_equivalence

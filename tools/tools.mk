@@ -108,9 +108,11 @@ EQCHECK ?= eqcheck
 PNR_SYNTH_FLAGS :=
 PNR_MODULES :=
 PNR_EQUIV_BUDGET := 1800
+PNR_EQUIV_THREADS ?= 1
 PNR_ENV = PNR_CORES=$(PNR_CORES) FLOW_HOME=$(FLOW_HOME) GATESYN=$(GATESYN) \
   LAYPNR=$(LAYPNR) EQCHECK=$(EQCHECK) PYTHON=$(PYTHON) PNR_SYNTH_FLAGS="$(PNR_SYNTH_FLAGS)" \
-  PNR_MODULES="$(PNR_MODULES)" PNR_EQUIV_BUDGET=$(PNR_EQUIV_BUDGET)
+  PNR_MODULES="$(PNR_MODULES)" PNR_EQUIV_BUDGET=$(PNR_EQUIV_BUDGET) \
+  PNR_EQUIV_THREADS=$(PNR_EQUIV_THREADS)
 
 # The K controller laid out alone missed setup from its inputs to its outputs with the
 # default build, so it is built for speed when it is run on its own.
@@ -125,6 +127,17 @@ pnr-hx_kctl: PNR_SYNTH_FLAGS := --goal speed --effort 3
 pnr-hx_cond pnr-equiv-hx_cond: PNR_MODULES := hx_cond_power hx_cond_chol hx_cond_kappa
 pnr-hx_cond pnr-equiv-hx_cond: PNR_EQUIV_BUDGET := 3600
 pnr-hx_cond: PNR_SYNTH_FLAGS := --block
+
+# The routed netlist of the QR unit, flat, gave no answer within the budget either, so it is
+# proved in parts in the same way. The parts are the Gram stage, the ordering engine and its
+# Schur complement unit, the Givens array and its parameter and rotation units, each with
+# the others as black boxes, and the rest of hx_qr. Every part is a module instantiated once
+# and without parameters: a box with parameters is written with them, which the layout may
+# refuse, and the multipliers and reciprocal square roots come with several sets of them.
+# The result assembly has no clock, so it stays with the rest.
+QR_PARTS := hx_qr_gram hx_qr_factor hx_qr_schur hx_qr_givens hx_qr_gparam hx_qr_grot
+pnr-hx_qr pnr-layout-hx_qr pnr-equiv-hx_qr: PNR_MODULES := $(QR_PARTS)
+pnr-hx_qr pnr-layout-hx_qr pnr-equiv-hx_qr: PNR_EQUIV_BUDGET := 3600
 
 .PHONY: pnr pnr-gls
 
@@ -147,6 +160,11 @@ pnr-hx_%:
 # the equivalence check again, on the synthesis and layout that pnr-UNIT left in its folder
 pnr-equiv-hx_%:
 	@$(PNR_ENV) bash tools/pnr_unit.sh hx_$* equiv
+
+# synthesis and layout alone, so that slow proofs of the parts can run beside the layout;
+# pnr-equiv-UNIT then runs both steps of the equivalence check
+pnr-layout-hx_%:
+	@$(PNR_ENV) bash tools/pnr_unit.sh hx_$* layout
 
 # GATE-LEVEL TEST OF THE REGISTER BLOCK NETLIST (outside CI)
 # The synthesized netlist runs with the kit's cell models, timing off, from unknown
