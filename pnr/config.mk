@@ -44,10 +44,13 @@ export CORE_UTILIZATION = 10
 endif
 
 # The QR unit left global routing congested at the default settings, so it is spread
-# over a larger core.
+# over a larger core. It is synthesized in parts, and the layout keeps that hierarchy so
+# that the routed netlist can be proved against the netlists of the parts.
 ifeq ($(DESIGN_NAME),hx_qr)
 export CORE_UTILIZATION = 30
 export PLACE_DENSITY = 0.50
+export SYNTH_HIERARCHICAL = 1
+export OPENROAD_HIERARCHICAL = 1
 endif
 
 # The level engine keeps its arrays in register-file macros, so it has half the cells of
