@@ -60,7 +60,9 @@ Flow settings
   clock tree, so nearly every input path needs hold buffers, and the flow's
   own pass stops at its buffer limit on the units with many inputs.
 - ``hx_kctl`` is synthesized for speed (the options are in ``tools/tools.mk``).
-- ``hx_qr`` is placed at 30% core utilization and a placement density of
+- ``hx_qr`` is synthesized in seven parts, six of its modules alone and the
+  rest with them as black boxes, and laid out with that hierarchy (see QR
+  unit). It is placed at 30% core utilization and a placement density of
   0.50.
 - ``hx_cond`` is synthesized in four parts, its three estimate units alone
   and the rest with them as black boxes, and laid out with that hierarchy
@@ -75,10 +77,11 @@ Flow settings
 Results
 ~~~~~~~
 
-Each row was measured by ``make pnr-UNIT`` for its unit, and ``make pnr`` runs
-them all. Cells are after synthesis, instances after layout (buffers, clock
-tree, tap and fill cells included). Slack is in ps, the worst over all path
-groups, asynchronous recovery and removal included.
+Each row was measured by ``make pnr-UNIT`` for its unit (``hx_qr`` by
+``make pnr-layout-hx_qr`` and ``make pnr-equiv-hx_qr``, see QR unit), and
+``make pnr`` runs them all. Cells are after synthesis, instances after layout
+(buffers, clock tree, tap and fill cells included). Slack is in ps, the worst
+over all path groups, asynchronous recovery and removal included.
 
 ========  =======  =========  ======  ===  ========  =======  ========  =======  ===========
 unit      cells    instances  routed  DRC  setup WC  hold WC  setup BC  hold BC  equivalence
@@ -93,7 +96,7 @@ hx_rot    23,961   73,032     all     0    49.9      44.5     271.1     15.7    
 hx_llr    82,432   219,712    all     0    113.4     90.1     290.9     14.8     pass
 hx_lvl    102,571  375,838    all     0    -50.6     27.5     260.1     12.0     pass
 hx_cond   221,688  623,684    all     0    7.9       72.7     348.8     13.9     pass
-hx_qr     884,510  2,985,213  all     0    151.6     63.8     863.6     9.4      no answer
+hx_qr     921,038  3,069,684  all     0    25.8      58.6     832.6     10.7     pass
 ========  =======  =========  ======  ===  ========  =======  ========  =======  ===========
 
 ``hx_ctx`` holds four fakeram7_256x256 macros, ``hx_front`` two,
@@ -102,14 +105,14 @@ fakeregfile_32x46 macros. The equivalence
 check compares them at their pins.
 
 The RTL changed while these runs were made. The rows of ``hx_kctl`` and
-``hx_llr`` were measured on commit 1cd3617, the row of ``hx_cond`` on
-773992b, the row of ``hx_lvl`` on e16e230, the row of ``hx_front`` on
-0859f2a, the row of ``hx_qr`` on e8c2df4, the row of ``hx_rot`` on 02769e0
-and the rows of ``hx_regs``, ``hx_cfg``, ``hx_out`` and ``hx_ctx`` on
-63bdcca. The files each unit is built from are the same on its commit as in
-release 1.0, but for comments and formatting in the RAM wrappers since
-e16e230. The run of ``hx_rot`` on 02769e0 gave the same figures as the one
-before it on 046d021, because the RTL between them only gives the read
+``hx_llr`` were measured on commit 1cd3617, the row of ``hx_cond`` on 773992b,
+the row of ``hx_lvl`` on e16e230, the row of ``hx_front`` on 0859f2a, the row
+of ``hx_qr`` on fff521f (whose QR sources are those of e8c2df4), the row of
+``hx_rot`` on 02769e0 and the rows of ``hx_regs``, ``hx_cfg``, ``hx_out`` and
+``hx_ctx`` on 63bdcca. The files each unit is built from are the same on its
+commit as in release 1.0, but for comments and formatting in the RAM wrappers
+since e16e230. The run of ``hx_rot`` on 02769e0 gave the same figures as the
+one before it on 046d021, because the RTL between them only gives the read
 enable of the Q1^H table a name, and the runs of ``hx_cfg`` and ``hx_ctx`` on
 63bdcca gave the same figures as their runs on earlier commits.
 
@@ -129,8 +132,8 @@ table, which holds it, the latest path between registers runs from the
 minimum finder's comparison registers to ``emit_bank_q`` with 140.0 ps to
 spare.
 
-Eight of the ten units of ``PNR_UNITS`` pass. The two that miss are listed
-below with their best figures.
+Nine of the ten units of ``PNR_UNITS`` pass. The one that misses is listed
+below with its best figures.
 
 - ``hx_lvl`` misses setup at the slow corner by 50.6 ps, from ``in_bnd_i``
   through the slot table to the slicer register ``u_fc.near_q``. The slot
@@ -157,10 +160,6 @@ below with their best figures.
   routed with no DRC and missed setup by 54.0 ps at the same register, from
   ``in_rec_i``, so the settings stay at 30% and 0.50. Its equivalence check
   was stopped before it ended.
-- ``hx_qr`` routes every net with no DRC violation and meets setup and
-  hold at both corners, but the equivalence check of its routed netlist
-  against the RTL gave no answer within its budget of 1,800 s, so
-  the unit is not signed off (see QR unit below).
 
 Equivalence of hx_cond
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -214,19 +213,77 @@ QR unit
 ~~~~~~~
 
 The channel enters a port register in ``hx_qr``, so the inputs drive only
-register inputs (``doc/qr.rst``). The unit has no macros. Synthesis gives
-884,510 cells, 109,049 of them flops. The row in the table above is from
-``make pnr-hx_qr PNR_CORES=4`` on commit e8c2df4. Global routing gave all
-1,350,818 nets a route, with an overflow of 145 tracks on 137 gcell edges,
-and detailed routing then cleared every DRC and antenna violation. The layout
-took 64 minutes on a machine shared with CI, and detailed routing peaked at
-13.2 GB. The flow keeps the database of every stage, and for this unit the
-results folder holds 27 GB, so a run needs that much free disk.
+register inputs (``doc/qr.rst``). The unit has no macros. Synthesized whole
+it gives 884,510 cells, 109,049 of them flops, and the equivalence check of
+that layout against the RTL gave no answer within its budget of 1,800 s (see
+below). We therefore prove it in parts and in two steps, as ``hx_cond``.
 
-The equivalence check of the routed netlist against the RTL, which
-``make pnr-hx_qr`` runs after the layout on four threads, gave no answer
-within its budget of 1,800 s, so the unit is not signed off. We have
-not yet proved it in parts as we prove ``hx_cond``.
+The parts are modules that the unit instantiates once and without
+parameters. Synthesis writes a black box with the parameters of its instance,
+which the layout may refuse, and the multipliers, reciprocal square roots and
+scaling units come with several sets of them. The result assembly
+(``hx_qr_out``) has no clock, so the unit's constraints cannot be applied to
+it alone, and it stays with the rest. Each part is synthesized with the other
+parts as black boxes, so the ordering engine is proved without its Schur
+complement unit and the Givens array without its parameter and rotation
+units. Cells are as synthesis counts them, the instances of other parts
+included.
+
+================  ====================  =======  ======
+part              module                cells    flops
+================  ====================  =======  ======
+Gram stage        ``hx_qr_gram``        88,892   9,260
+ordering engine   ``hx_qr_factor``      93,729   13,409
+Schur complement  ``hx_qr_schur``       104,999  10,059
+Givens array      ``hx_qr_givens``      76,790   20,643
+parameter unit    ``hx_qr_gparam``      124,466  13,454
+rotation unit     ``hx_qr_grot``        349,738  35,366
+rest              ``hx_qr``             82,424   9,921
+================  ====================  =======  ======
+
+The rest holds the port register, the result assembly and the order and
+result registers.
+
+The parts add up to 921,038 cells and 112,112 flops, 36,528 cells more than
+the unit synthesized whole, because synthesis does not optimize across their
+borders. The rotation unit is three times the size of ``hx_cond_chol``. Most
+of it is its 128 multipliers, which share one module with parameters, so it
+is proved whole, on two threads.
+
+``make pnr-layout-hx_qr PNR_CORES=4`` synthesized and laid out the unit on
+commit fff521f. The runs of the first step were made with
+``tools/pnr_equiv.sh`` while the layout ran, on the two cores beside it, and
+``make pnr-equiv-hx_qr`` then ran the second step on the layout, took the
+results of the first and wrote the unit's summary. The runs of
+``hx_qr_schur`` and ``hx_qr_gparam`` read the netlists of a synthesis run of
+the same sources a few minutes before, which are the same byte for byte as
+those of the layout. Runs that were stopped to keep memory for the layout or
+cores for the rotation unit started again from the beginning, and the table
+gives the runs that ended. The layout step ran twice, because the layout run
+wrote its own summary after the first, and passed both times (100 s and
+107 s). Times are wall clock on a machine shared with other layouts and
+builds, where each run of the first step got a quarter to a third of a core
+(the rotation unit 0.43 of a core on its two threads).
+
+================  =========  ===============================================  =======  ========  ======
+run               step       golden / candidate                               threads  time      result
+================  =========  ===============================================  =======  ========  ======
+hx_qr_gram        synthesis  RTL / 88,892 cells                               1        789 s     pass
+hx_qr_factor      synthesis  RTL, Schur unit as black box / 93,729 cells      1        1,056 s   pass
+hx_qr_schur       synthesis  RTL / 104,999 cells                              1        1,260 s   pass
+hx_qr_givens      synthesis  RTL, two units as black boxes / 76,790 cells     1        320 s     pass
+hx_qr_gparam      synthesis  RTL / 124,466 cells                              1        1,606 s   pass
+hx_qr_grot        synthesis  RTL / 349,738 cells                              2        2,199 s   pass
+hx_qr             synthesis  RTL, six parts as black boxes / 82,424 cells     1        552 s     pass
+hx_qr             layout     the seven netlists / 3,069,684 instances         4        107 s     pass
+================  =========  ===============================================  =======  ========  ======
+
+Global routing gave all 1,406,309 nets a route, and after the timing repair
+three gcell edges stayed three tracks over their adjusted capacity. Detailed
+routing then cleared every DRC and antenna violation. The flow took 110
+minutes on the shared machine, against 64 for the whole unit, and detailed
+routing peaked at 13.2 GB. The flow keeps the database of every stage, and
+its results folder held 28 GB, so a run needs that much free disk.
 
 The worst paths below come from the path report that the same run writes
 after the flow's final report.
@@ -234,20 +291,28 @@ after the flow's final report.
 =========  ======  =====  ======================================================
 check      corner  slack  path
 =========  ======  =====  ======================================================
-setup      WC      151.6  ``res_ready_i`` to the enable of the result register
-                          ``res_q``
-recovery   WC      163.6  ``rst_ni`` to a valid flop of a multiplier in
-                          ``u_givens.u_grot``
-hold       WC      63.8   ``valid_q`` to ``prod_o`` in a multiplier of
-                          ``u_factor.u_schur``
-recovery   BC      863.6  ``rst_ni`` to a valid flop of a multiplier in
-                          ``u_givens.u_grot``
-hold       BC      9.4    ``leaf_p_q`` to ``tree_p_q`` in ``u_givens.u_grot``
+recovery   WC      25.8   ``rst_ni`` to the valid flop of the Newton multiplier
+                          in the reciprocal square root of node 1 of
+                          ``u_givens.u_gparam``
+setup      WC      44.3   ``order_ready_i`` to the enable of the order register
+                          ``order_q``
+hold       WC      58.6   ``diff_re_q`` to ``a_re_q`` in ``u_factor``
+recovery   BC      832.6  ``rst_ni`` to the same flop as at WC
+hold       BC      10.7   ``diff_re_q`` to ``a_re_q`` in ``u_factor``
 =========  ======  =====  ======================================================
 
-The setup path from ``res_ready_i`` passes 24 hold buffers (839 ps),
-because the ready input is timed from the ideal clock at the port while
-the result register sits behind the clock tree.
+The reset reaches that flop through 84 buffers (1,983 ps after its input
+delay), because it is timed from the ideal clock at the port and is only
+buffered in the layout.
+
+The layout of the unit synthesized whole (``make pnr-hx_qr PNR_CORES=4`` on
+commit e8c2df4, before the unit was proved in parts) routed every net with no
+DRC violation and gave 2,985,213 instances, 151.6 ps of setup and 63.8 ps of
+hold slack at WC and 863.6 and 9.4 ps at BC. Its worst setup path ran from
+``res_ready_i`` through 24 hold buffers (839 ps) to the enable of ``res_q``.
+The layout took 64 minutes and detailed routing peaked at 13.2 GB. The
+equivalence check of that routed netlist against the RTL, on four threads,
+gave no answer within its budget of 1,800 s.
 
 Three earlier runs of the Givens design ended before their final report.
 On commit fe5d12d the layout missed setup after the clock tree at
