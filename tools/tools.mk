@@ -245,7 +245,9 @@ GLS_TEST_SUITE := pnr/gls/suite.txt
 # ran the machine out of memory.
 GLS_TEST_JOBS ?= 1
 # A test on the netlist runs far slower than on the RTL, so it gets its own wall-clock limit.
-GLS_TEST_TIMEOUT ?= 600
+# shapes seed 1 took 595 s on the netlist of 6640b23 and ran past 600 s twice on 046d021, each
+# on a machine shared with other runs, so the limit is twice what it took.
+GLS_TEST_TIMEOUT ?= 1200
 GLS_TEST_VFLAGS = --cc --exe --build --x-assign unique --x-initial unique \
   --top-module $(TOP) -CFLAGS "$(TB_CFLAGS)"
 
