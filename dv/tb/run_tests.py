@@ -45,6 +45,16 @@ def read_suite(path):
     return runs
 
 
+def shard_of(runs, text):
+    if not text:
+        return runs
+    index, _, count = text.partition("/")
+    index, count = int(index), int(count)
+    if not 1 <= index <= count:
+        raise SystemExit(f"--shard {text}: expected K/N with 1 <= K <= N")
+    return runs[index - 1::count]
+
+
 def expand_seeds(text):
     seeds = []
     for part in text.split(","):
@@ -84,6 +94,24 @@ def unit_job(make, target, out):
     log = os.path.join(out, "units", f"{target}.log")
     code, seconds = run_command(f"{make} {shlex.quote(target)}", log, UNIT_TIMEOUT_S)
     return target, code, seconds, log
+
+
+def build_job(command, number, out):
+    name = "build" if number == 0 else f"build-{number + 1}"
+    log = os.path.join(out, f"{name}.log")
+    code, seconds = run_command(command, log, BUILD_TIMEOUT_S)
+    return name, code, seconds, log
+
+
+def submit_runs(pool, pending, results, args, runs, built):
+    if runs and not os.path.isfile(args.bin):
+        built = False
+    if built:
+        pending += [pool.submit(test_job, args.bin, test, seed, extra, args.out)
+                    for test, seed, extra in runs]
+    else:
+        for test, seed, _ in runs:
+            results.append((f"{test}/{seed}", "no-build", 0.0, os.path.join(args.out, "build.log")))
 
 
 def test_job(binary, test, seed, extra, out):
@@ -130,43 +158,50 @@ def read_points(path):
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
     parser.add_argument("--known", default="")
     parser.add_argument("--out", required=True)
     parser.add_argument("--units", default="")
     parser.add_argument("--make", default="make")
-    parser.add_argument("--build", default="")
+    parser.add_argument("--build", action="append", default=[])
+    parser.add_argument("--after-build", default="")
     parser.add_argument("--bin", default="")
     parser.add_argument("--suite", default="")
     parser.add_argument("--cover", default="")
+    parser.add_argument("--shard", default="")
     args = parser.parse_args()
 
     known = read_known(args.known)
-    runs = read_suite(args.suite) if args.suite else []
+    runs = shard_of(read_suite(args.suite), args.shard) if args.suite else []
     os.makedirs(os.path.join(args.out, "units"), exist_ok=True)
     os.makedirs(os.path.join(args.out, "top"), exist_ok=True)
     results = []
 
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        # unit targets and the top-level build side by side
+    builders = concurrent.futures.ThreadPoolExecutor(max_workers=max(1, len(args.build)))
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool, builders:
+        # unit targets and the builds side by side
         pending = [pool.submit(unit_job, args.make, target, args.out)
                    for target in args.units.split()]
-        built = True
-        if args.build:
-            log = os.path.join(args.out, "build.log")
-            code, seconds = run_command(args.build, log, BUILD_TIMEOUT_S)
+        builds = [builders.submit(build_job, command, number, args.out)
+                  for number, command in enumerate(args.build)]
+        failed_build = None
+        for number, future in enumerate(builds):
+            name, code, seconds, log = future.result()
             if code != 0:
-                built = False
-                results.append(("build", code, seconds, log))
-        if runs and not os.path.isfile(args.bin):
-            built = False
+                failed_build = failed_build or log
+                results.append((name, code, seconds, log))
+            # the suite runs on the first build as soon as it is ready
+            if number == 0:
+                submit_runs(pool, pending, results, args, runs, code == 0)
+        if not builds:
+            submit_runs(pool, pending, results, args, runs, True)
 
-        if built:
-            pending += [pool.submit(test_job, args.bin, test, seed, extra, args.out)
-                        for test, seed, extra in runs]
-        else:
-            for test, seed, _ in runs:
-                results.append((f"{test}/{seed}", "no-build", 0.0, os.path.join(args.out, "build.log")))
+        # units that run on the other builds wait for all of them
+        for target in args.after_build.split():
+            if failed_build:
+                results.append((target, "no-build", 0.0, failed_build))
+            else:
+                pending.append(pool.submit(unit_job, args.make, target, args.out))
 
         for future in concurrent.futures.as_completed(pending):
             results.append(future.result())
