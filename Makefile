@@ -20,6 +20,11 @@ VLT_WAIVERS := dv/lint/verilator.vlt
 # A unit bench is compiled in small files, so that the build runs in parallel and no single
 # generated function (the coverage table above all) holds the compiler for minutes.
 VLT_SPLIT := --output-split 1000 --output-split-cfuncs 1000
+# Hot code is compiled at -O2 and cold code (constructors, initial blocks, the coverage set-up)
+# at -O0, which gave the same logs and coverage data as -O2 and -O1 and no slower runs.
+# Verilator's makefile puts -CFLAGS last on the compiler's line, where an -O would override
+# these, so a bench built with them keeps -O out of its -CFLAGS.
+VLT_OPT := -MAKEFLAGS OPT_FAST=-O2 -MAKEFLAGS OPT_GLOBAL=-O2 -MAKEFLAGS OPT_SLOW=-O0
 # make test builds up to JOBS unit benches side by side with the top-level testbench, so the
 # small benches compile two files at a time to keep the compilers within the machine's memory.
 UNIT_JOBS := 2
@@ -99,7 +104,8 @@ TB_BIN := $(TB_OBJ)/V$(TOP)
 TB_SRCS := $(sort $(wildcard dv/tb/*.cpp))
 MODEL_SRCS ?= $(filter-out %_main.cpp %_test.cpp,$(sort $(wildcard dv/model/*.cpp)))
 TB_INCLUDES := -I$(CURDIR)/dv/tb -I$(CURDIR)/dv/model -I$(CURDIR)/sw
-TB_CFLAGS := -O2 -std=c++17 $(TB_INCLUDES)
+TB_CXXFLAGS := -std=c++17 $(TB_INCLUDES)
+TB_CFLAGS := -O2 $(TB_CXXFLAGS)
 
 # options shared by every simulator build of the top-level testbench; the output is split
 # finely so that the C++ compile of the design spreads over every core
@@ -108,10 +114,12 @@ TB_VFLAGS := --cc --exe --build --assert -Wall -O2 \
   --output-split 3000 --output-split-cfuncs 3000 \
   --top-module $(TOP) -CFLAGS "$(TB_CFLAGS)" \
   $(VLT_WAIVERS) -f $(TOP_FLIST)
+# Verilator's own builds take their -O levels from VLT_OPT rather than from -CFLAGS
+TB_VLT_FLAGS := $(subst -CFLAGS "$(TB_CFLAGS)",-CFLAGS "$(TB_CXXFLAGS)",$(TB_VFLAGS)) $(VLT_OPT)
 
 tb-build:
 	@mkdir -p $(TB_DIR)
-	$(VERILATOR) $(TB_VFLAGS) --Mdir $(TB_OBJ) -j $(JOBS) \
+	$(VERILATOR) $(TB_VLT_FLAGS) --Mdir $(TB_OBJ) -j $(JOBS) \
 	  $(addprefix $(CURDIR)/,$(TB_SRCS) $(MODEL_SRCS)) > $(TB_DIR)/build.log 2>&1 \
 	  || { tail -n 60 $(TB_DIR)/build.log; exit 1; }
 
@@ -142,7 +150,7 @@ UNIT_TESTS := test-macro $(UNIT_TESTS)
 
 tb-macro-build:
 	@mkdir -p $(TB_MACRO_DIR)
-	$(VERILATOR) $(TB_VFLAGS) -DHX_ASAP7_MACROS -f $(MACRO_FLIST) --Mdir $(TB_MACRO_OBJ) -j $(JOBS) \
+	$(VERILATOR) $(TB_VLT_FLAGS) -DHX_ASAP7_MACROS -f $(MACRO_FLIST) --Mdir $(TB_MACRO_OBJ) -j $(JOBS) \
 	  $(addprefix $(CURDIR)/,$(TB_SRCS) $(MODEL_SRCS)) > $(TB_MACRO_DIR)/build.log 2>&1 \
 	  || { tail -n 60 $(TB_MACRO_DIR)/build.log; exit 1; }
 

@@ -18,7 +18,7 @@ COV_UNITS := cov-unit-qr cov-unit-cond cov-unit-llr cov-unit-ctx
 # which held the compiler for minutes, so this build takes the finer split of the unit benches.
 coverage-build:
 	@mkdir -p $(COV_DIR)
-	$(VERILATOR) $(TB_VFLAGS) $(COV_FLAGS) $(VLT_SPLIT) --Mdir $(COV_OBJ) -j $(JOBS) \
+	$(VERILATOR) $(TB_VLT_FLAGS) $(COV_FLAGS) $(VLT_SPLIT) --Mdir $(COV_OBJ) -j $(JOBS) \
 	  $(addprefix $(CURDIR)/,$(TB_SRCS) $(MODEL_SRCS)) > $(COV_DIR)/build.log 2>&1 \
 	  || { tail -n 60 $(COV_DIR)/build.log; exit 1; }
 
@@ -26,14 +26,11 @@ coverage-build:
 # Each bench is rebuilt with the coverage options from the sources and C++ files its own
 # fragment lists, and runs in its own folder, where it writes coverage.dat.
 COV_UNIT_DIR := $(COV_DIR)/unit
-COV_UNIT_VFLAGS = --cc --exe --build --assert -Wall -O2 $(COV_FLAGS) $(VLT_SPLIT) -j $(JOBS)
-# Cold code, the coverage set-up above all, is compiled at -O1 and the rest at -O2. A bench's own
-# -O2 is then kept out of -CFLAGS, which come last on the compiler's line and would override it.
-COV_COLD_OPT := -MAKEFLAGS OPT_FAST=-O2 -MAKEFLAGS OPT_GLOBAL=-O2 -MAKEFLAGS OPT_SLOW=-O1
+COV_UNIT_VFLAGS = --cc --exe --build --assert -Wall -O2 $(COV_FLAGS) $(VLT_SPLIT) $(VLT_OPT) -j $(JOBS)
 
 cov-unit-qr:
 	@rm -rf $(COV_UNIT_DIR)/qr && mkdir -p $(COV_UNIT_DIR)/qr
-	$(VERILATOR) $(COV_UNIT_VFLAGS) $(COV_COLD_OPT) --x-assign unique --x-initial unique \
+	$(VERILATOR) $(COV_UNIT_VFLAGS) --x-assign unique --x-initial unique \
 	  -CFLAGS "-std=c++20 -I$(CURDIR)/dv/model -I$(CURDIR)/dv/tb -I$(CURDIR)/$(QR_DIR)" \
 	  --Mdir $(COV_UNIT_DIR)/qr/obj --top-module hx_qr -o Vhx_qr $(CURDIR)/$(QR_DIR)/lint.vlt \
 	  $(QR_RTL) $(QR_CPP) > $(COV_UNIT_DIR)/qr/build.log 2>&1
@@ -57,7 +54,7 @@ cov-unit-llr:
 
 cov-unit-ctx:
 	@rm -rf $(COV_UNIT_DIR)/ctx && mkdir -p $(COV_UNIT_DIR)/ctx
-	$(VERILATOR) $(COV_UNIT_VFLAGS) -CFLAGS "-O2 -std=c++17 -I$(CURDIR)/dv/model" \
+	$(VERILATOR) $(COV_UNIT_VFLAGS) -CFLAGS "-std=c++17 -I$(CURDIR)/dv/model" \
 	  --x-assign unique --x-initial unique --top-module tb_ctx_rot --Mdir $(COV_UNIT_DIR)/ctx/obj \
 	  -o Vtb_ctx_rot $(VLT_WAIVERS) $(addprefix $(CURDIR)/,$(CTX_UNIT_RTL)) $(CTX_UNIT_CPP) \
 	  > $(COV_UNIT_DIR)/ctx/build.log 2>&1

@@ -8,7 +8,7 @@ GPARAM_SEEDS ?= 1 2 3
 # the bench checks the latencies of the package, so it takes them from there
 GPARAM_NODE_LATENCY := $(shell sed -n 's/.*NodeLatency = \([0-9][0-9]*\);.*/\1/p' rtl/hx_qr_pkg.sv)
 GPARAM_COEF_LATENCY := $(shell sed -n 's/.*CoefLatency = \([0-9][0-9]*\);.*/\1/p' rtl/hx_qr_pkg.sv)
-GPARAM_CFLAGS := -O2 -std=c++20 -I$(CURDIR)/dv/tb \
+GPARAM_CFLAGS := -std=c++20 -I$(CURDIR)/dv/tb \
   -DNODE_LATENCY=$(GPARAM_NODE_LATENCY) -DCOEF_LATENCY=$(GPARAM_COEF_LATENCY)
 
 .PHONY: test-qr-gparam lint-qr-gparam
@@ -19,7 +19,7 @@ $(GPARAM_BIN): $(GPARAM_RTL) $(GPARAM_DIR)/tb_gparam.cpp $(GPARAM_DIR)/lint.vlt 
 	@test -n "$(GPARAM_NODE_LATENCY)" -a -n "$(GPARAM_COEF_LATENCY)" \
 	  || { echo "test-qr-gparam: latencies not found in rtl/hx_qr_pkg.sv"; exit 1; }
 	@mkdir -p $(GPARAM_BUILD)
-	$(VERILATOR) --cc --exe --build --assert -Wall -O2 --x-assign unique --x-initial unique \
+	$(VERILATOR) --cc --exe --build --assert -Wall -O2 $(VLT_OPT) --x-assign unique --x-initial unique \
 	  -CFLAGS "$(GPARAM_CFLAGS)" --Mdir $(GPARAM_BUILD)/obj --top-module hx_qr_gparam \
 	  -j $(or $(JOBS),2) $(GPARAM_DIR)/lint.vlt $(GPARAM_RTL) $(CURDIR)/$(GPARAM_DIR)/tb_gparam.cpp \
 	  > $(GPARAM_BUILD)/build.log 2>&1 || { tail -n 40 $(GPARAM_BUILD)/build.log; exit 1; }
