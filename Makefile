@@ -20,6 +20,9 @@ VLT_WAIVERS := dv/lint/verilator.vlt
 # A unit bench is compiled in small files, so that the build runs in parallel and no single
 # generated function (the coverage table above all) holds the compiler for minutes.
 VLT_SPLIT := --output-split 1000 --output-split-cfuncs 1000
+# The benches of the mutant run group their files in the same way whatever JOBS is, so that a
+# mutant's copy, built with JOBS=1, takes every group its fault left alone from the cache.
+VLT_UNIT_SPLIT := $(VLT_SPLIT) --output-groups 2
 # Hot code is compiled at -O2 and cold code (constructors, initial blocks, the coverage set-up)
 # at -O0, which gave the same logs and coverage data as -O2 and -O1 and no slower runs.
 # Verilator's makefile puts -CFLAGS last on the compiler's line, where an -O would override
@@ -30,6 +33,16 @@ VLT_OPT := -MAKEFLAGS OPT_FAST=-O2 -MAKEFLAGS OPT_GLOBAL=-O2 -MAKEFLAGS OPT_SLOW
 UNIT_JOBS := 2
 SLANG_WAIVERS := dv/lint/slang.flags
 KNOWN_ISSUES := dv/tests/known_issues.txt
+
+# COMPILER CACHE
+# Verilator's makefiles put OBJCACHE in front of every compile. Paths below the checkout are
+# hashed relative to it, so the copies of the mutant run share the cache of the checkout.
+CCACHE ?= $(shell command -v ccache 2>/dev/null)
+ifneq ($(CCACHE),)
+export OBJCACHE := $(CCACHE)
+export CCACHE_DIR ?= $(CURDIR)/$(BUILD)/ccache
+export CCACHE_BASEDIR := $(CURDIR)
+endif
 
 # MODEL AND UNIT FRAGMENTS
 # the model comes first because unit fragments name its library in their prerequisites

@@ -16,7 +16,7 @@ UNIT_TESTS += test-cond
 $(COND_BIN): $(COND_RTL) $(COND_DIR)/tb_cond.cpp $(COND_DIR)/cond_ref.cpp $(COND_DIR)/cond_ref.h \
     $(COND_MODEL) dv/model/hx_model.h dv/model/hx_arith.h
 	@mkdir -p $(COND_BUILD)
-	$(VERILATOR) --cc --exe --build --assert -Wall -O2 $(VLT_SPLIT) $(VLT_OPT) --x-assign unique --x-initial unique \
+	$(VERILATOR) --cc --exe --build --assert -Wall -O2 $(VLT_UNIT_SPLIT) $(VLT_OPT) --x-assign unique --x-initial unique \
 	  -CFLAGS "$(COND_CFLAGS)" --Mdir $(COND_BUILD)/obj --top-module hx_cond -j $(or $(JOBS),2) \
 	  dv/lint/verilator.vlt $(COND_RTL) $(COND_CPP) > $(COND_BUILD)/build.log 2>&1 \
 	  || { tail -n 40 $(COND_BUILD)/build.log; exit 1; }

@@ -13,7 +13,7 @@ UNIT_TESTS += test-ctx
 $(CTX_UNIT_BUILD)/Vtb_ctx_rot: $(CTX_UNIT_RTL) $(CTX_UNIT_DIR)/ctx_rot_main.cpp $(CTX_UNIT_MODEL) \
     dv/model/hx_model.h dv/model/hx_arith.h
 	@mkdir -p $(CTX_UNIT_BUILD)
-	$(VERILATOR) --cc --exe --build --assert -Wall -O2 $(VLT_SPLIT) $(VLT_OPT) -j $(UNIT_JOBS) \
+	$(VERILATOR) --cc --exe --build --assert -Wall -O2 $(VLT_UNIT_SPLIT) $(VLT_OPT) -j $(UNIT_JOBS) \
 	  -CFLAGS "-std=c++17 -I$(CURDIR)/dv/model" \
 	  --x-assign unique --x-initial unique \
 	  --Mdir $(CTX_UNIT_BUILD) --top-module tb_ctx_rot -o Vtb_ctx_rot $(VLT_WAIVERS) \

@@ -11,7 +11,7 @@ UNIT_TESTS += test-front
 
 test-front:
 	@mkdir -p $(FRONT_DIR)
-	$(VERILATOR) --binary --timing --assert -O2 $(VLT_SPLIT) $(VLT_OPT) -CFLAGS "-std=c++17 -I$(CURDIR)/dv/model" \
+	$(VERILATOR) --binary --timing --assert -O2 $(VLT_UNIT_SPLIT) $(VLT_OPT) -CFLAGS "-std=c++17 -I$(CURDIR)/dv/model" \
 	  --top-module tb_front $(CURDIR)/dv/lint/verilator.vlt --Mdir $(FRONT_DIR)/obj -j $(JOBS) \
 	  $(addprefix $(CURDIR)/,$(FRONT_SRCS) $(FRONT_CPP)) > $(FRONT_DIR)/build.log 2>&1 \
 	  || { tail -n 40 $(FRONT_DIR)/build.log; exit 1; }

@@ -11,7 +11,7 @@ UNIT_TESTS += test-llr
 
 $(LLR_UNIT_BUILD)/Vtb_llr_top: $(LLR_UNIT_RTL) $(LLR_UNIT_CPP) dv/model/hx_model.h dv/lint/verilator.vlt
 	@mkdir -p $(LLR_UNIT_BUILD)
-	verilator --cc --exe --build --assert -Wall -O2 $(VLT_SPLIT) $(VLT_OPT) -j $(UNIT_JOBS) -CFLAGS "$(LLR_UNIT_CFLAGS)" \
+	verilator --cc --exe --build --assert -Wall -O2 $(VLT_UNIT_SPLIT) $(VLT_OPT) -j $(UNIT_JOBS) -CFLAGS "$(LLR_UNIT_CFLAGS)" \
 	  --top-module tb_llr_top --Mdir $(LLR_UNIT_BUILD) -o Vtb_llr_top \
 	  dv/lint/verilator.vlt $(LLR_UNIT_RTL) $(addprefix $(CURDIR)/,$(LLR_UNIT_CPP)) \
 	  > $(LLR_UNIT_BUILD)/build.log 2>&1 || { tail -n 40 $(LLR_UNIT_BUILD)/build.log; exit 1; }

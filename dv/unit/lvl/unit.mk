@@ -7,7 +7,7 @@ LVL_CPP := $(CURDIR)/$(LVL_DIR)/tb_lvl.cpp $(CURDIR)/$(LVL_DIR)/tree_ref.cpp
 LVL_MODEL := $(CURDIR)/$(MODEL_BUILD)/libhx_model.a
 LVL_CFLAGS := -std=c++20 -I$(CURDIR)/$(LVL_DIR) -I$(CURDIR)/dv/model
 # The testbench drives the clock-gate latch model, which Verilator reports as a latch.
-LVL_VFLAGS := --cc --exe --build --assert -Wall -Wno-LATCH -O2 $(VLT_SPLIT) $(VLT_OPT) -j $(JOBS) $(VLT_WAIVERS) \
+LVL_VFLAGS := --cc --exe --build --assert -Wall -Wno-LATCH -O2 $(VLT_UNIT_SPLIT) $(VLT_OPT) -j $(JOBS) $(VLT_WAIVERS) \
   -LDFLAGS $(LVL_MODEL)
 # engine positions with a bench of their own: a member's second level, a mid-chain position, the leaf
 LVL_POSITIONS := 1 6 15

@@ -14,7 +14,7 @@ UNIT_TESTS += test-qr
 $(QR_BUILD)/Vhx_qr: $(QR_RTL) $(QR_CPP) $(QR_DIR)/qr_ref.h $(QR_DIR)/lint.vlt $(wildcard dv/model/hx_*.h) \
     dv/tb/tb_rng.h
 	@mkdir -p $(QR_BUILD)
-	$(VERILATOR) --cc --exe --build --assert -Wall -O2 $(VLT_SPLIT) $(VLT_OPT) -j $(UNIT_JOBS) \
+	$(VERILATOR) --cc --exe --build --assert -Wall -O2 $(VLT_UNIT_SPLIT) $(VLT_OPT) -j $(UNIT_JOBS) \
 	  --x-assign unique --x-initial unique -CFLAGS "-std=c++20 \
 	  -I$(CURDIR)/dv/model -I$(CURDIR)/dv/tb -I$(CURDIR)/$(QR_DIR)" \
 	  --Mdir $(QR_BUILD) --top-module hx_qr -o Vhx_qr $(CURDIR)/$(QR_DIR)/lint.vlt $(QR_RTL) $(QR_CPP)
