@@ -50,6 +50,10 @@ UNIT_TESTS :=
 -include dv/model/model.mk
 -include $(sort $(wildcard dv/unit/*/unit.mk))
 -include $(sort $(wildcard dv/unit/*/*/unit.mk))
+# the longest unit targets start first, so that the runner does not end on one of them
+UNIT_FIRST := test-lvl-chain test-lvl-macro-chain test-front test-cond model-check test-qr
+UNIT_TESTS := $(foreach target,$(UNIT_FIRST),$(filter $(target),$(UNIT_TESTS))) \
+  $(filter-out $(UNIT_FIRST),$(UNIT_TESTS))
 
 # TOOL-SPECIFIC TARGETS
 include tools/tools.mk
@@ -138,10 +142,14 @@ tb-build:
 
 RUNNER := $(PYTHON) dv/tb/run_tests.py --jobs $(JOBS) --known $(KNOWN_ISSUES)
 
+# The runner builds both testbenches beside the unit targets, runs the suite as soon as the
+# first is built, and starts the shards of the macro selection once both are.
 test:
 	$(RUNNER) --out $(TB_DIR)/test \
 	  --units "$(UNIT_TESTS)" --make "$(MAKE)" \
-	  --build "$(MAKE) tb-build" --bin $(TB_BIN) --suite dv/tb/suite.txt \
+	  --build "$(MAKE) tb-build" --build "$(MAKE) tb-macro-build" \
+	  --after-build "$(TB_MACRO_SHARDS)" \
+	  --bin $(TB_BIN) --suite dv/tb/suite.txt \
 	  --cover dv/tb/cover_points.txt
 
 perf:
@@ -151,15 +159,16 @@ perf:
 # TOP-LEVEL TESTBENCH ON THE MACRO MODELS
 # The same harness built with the macro guard, so the RAM wrappers instantiate our models of
 # the PDK macros, which return random bits wherever a macro leaves its read data undefined.
-# make test runs it as one of its unit targets, on a selection of the suite.
+# make test runs a selection of the suite on it, in shards.
 TB_MACRO_DIR := $(BUILD)/tb-macro
 TB_MACRO_OBJ := $(TB_MACRO_DIR)/obj
 TB_MACRO_BIN := $(TB_MACRO_OBJ)/V$(TOP)
 MACRO_FLIST := dv/macros/macros.f
 MACRO_SUITE := dv/tb/suite_macro.txt
+MACRO_SHARDS := 3
+TB_MACRO_SHARDS := $(addprefix test-macro-,$(shell seq $(MACRO_SHARDS)))
 
-# first in the list, so that its build runs beside the normal one
-UNIT_TESTS := test-macro $(UNIT_TESTS)
+.PHONY: $(TB_MACRO_SHARDS)
 
 tb-macro-build:
 	@mkdir -p $(TB_MACRO_DIR)
@@ -170,6 +179,15 @@ tb-macro-build:
 test-macro:
 	$(RUNNER) --out $(TB_MACRO_DIR)/test \
 	  --build "$(MAKE) tb-macro-build" --bin $(TB_MACRO_BIN) --suite $(MACRO_SUITE)
+
+# Shard K runs every MACRO_SHARDS-th run of the expanded selection from the K-th, one at a
+# time, on the build that is there (it is built only if missing).
+$(TB_MACRO_BIN):
+	$(MAKE) tb-macro-build
+
+$(TB_MACRO_SHARDS): test-macro-%: $(TB_MACRO_BIN)
+	$(PYTHON) dv/tb/run_tests.py --jobs 1 --known $(KNOWN_ISSUES) --out $(TB_MACRO_DIR)/test-$* \
+	  --bin $(TB_MACRO_BIN) --suite $(MACRO_SUITE) --shard $*/$(MACRO_SHARDS)
 
 # COVERAGE AND PROOFS
 # both fragments read the testbench settings above

@@ -15,7 +15,9 @@ LVL_SEEDS := 1 2 3
 
 .PHONY: test-lvl test-lvl-chain $(addprefix test-lvl-engine-,$(LVL_POSITIONS))
 
-UNIT_TESTS += test-lvl test-lvl-macro
+# make test runs each bench as a target of its own, so that the runner spreads them
+UNIT_TESTS += $(addprefix test-lvl-engine-,$(LVL_POSITIONS)) test-lvl-chain \
+  test-lvl-macro-engine test-lvl-macro-chain
 
 $(LVL_BUILD)/chain/Vhx_tree: $(LVL_RTL) $(LVL_DIR)/tb_lvl.cpp $(LVL_DIR)/tree_ref.cpp $(LVL_DIR)/tree_ref.h \
     $(MODEL_BUILD)/libhx_model.a
