@@ -196,7 +196,7 @@ $(TB_MACRO_SHARDS): test-macro-%: $(TB_MACRO_BIN)
 
 # MUTANTS
 mutants:
-	bash dv/mutants/run.sh
+	JOBS=$(JOBS) bash dv/mutants/run.sh
 
 mutants-draw:
 	bash dv/mutants/draw.sh

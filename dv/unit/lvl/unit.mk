@@ -44,7 +44,9 @@ $(addprefix test-lvl-engine-,$(LVL_POSITIONS)): test-lvl-engine-%: $(LVL_BUILD)/
 	@for seed in $(LVL_SEEDS); do $(LVL_BUILD)/engine$*/Vhx_lvl +seed=$$seed +phases=12 || exit 1; done
 	$(LVL_BUILD)/engine$*/Vhx_lvl +seed=4 +phases=12 +reset
 
-test-lvl: $(addprefix test-lvl-engine-,$(LVL_POSITIONS)) test-lvl-chain
+# The chain goes first. It holds every engine position, so a fault in the mutant run usually
+# fails it, and make stops there rather than after the engine benches.
+test-lvl: test-lvl-chain $(addprefix test-lvl-engine-,$(LVL_POSITIONS))
 
 # MACRO BUILD
 # The parent and passenger arrays as register-file macros, whose models return random bits
