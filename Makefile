@@ -20,11 +20,29 @@ VLT_WAIVERS := dv/lint/verilator.vlt
 # A unit bench is compiled in small files, so that the build runs in parallel and no single
 # generated function (the coverage table above all) holds the compiler for minutes.
 VLT_SPLIT := --output-split 1000 --output-split-cfuncs 1000
+# The benches of the mutant run group their files in the same way whatever JOBS is, so that a
+# mutant's copy, built with JOBS=1, takes every group its fault left alone from the cache.
+VLT_UNIT_SPLIT := $(VLT_SPLIT) --output-groups 2
+# Hot code is compiled at -O2 and cold code (constructors, initial blocks, the coverage set-up)
+# at -O0, which gave the same logs and coverage data as -O2 and -O1 and no slower runs.
+# Verilator's makefile puts -CFLAGS last on the compiler's line, where an -O would override
+# these, so a bench built with them keeps -O out of its -CFLAGS.
+VLT_OPT := -MAKEFLAGS OPT_FAST=-O2 -MAKEFLAGS OPT_GLOBAL=-O2 -MAKEFLAGS OPT_SLOW=-O0
 # make test builds up to JOBS unit benches side by side with the top-level testbench, so the
 # small benches compile two files at a time to keep the compilers within the machine's memory.
 UNIT_JOBS := 2
 SLANG_WAIVERS := dv/lint/slang.flags
 KNOWN_ISSUES := dv/tests/known_issues.txt
+
+# COMPILER CACHE
+# Verilator's makefiles put OBJCACHE in front of every compile. Paths below the checkout are
+# hashed relative to it, so the copies of the mutant run share the cache of the checkout.
+CCACHE ?= $(shell command -v ccache 2>/dev/null)
+ifneq ($(CCACHE),)
+export OBJCACHE := $(CCACHE)
+export CCACHE_DIR ?= $(CURDIR)/$(BUILD)/ccache
+export CCACHE_BASEDIR := $(CURDIR)
+endif
 
 # MODEL AND UNIT FRAGMENTS
 # the model comes first because unit fragments name its library in their prerequisites
@@ -32,6 +50,10 @@ UNIT_TESTS :=
 -include dv/model/model.mk
 -include $(sort $(wildcard dv/unit/*/unit.mk))
 -include $(sort $(wildcard dv/unit/*/*/unit.mk))
+# the longest unit targets start first, so that the runner does not end on one of them
+UNIT_FIRST := test-lvl-chain test-lvl-macro-chain test-front test-cond model-check test-qr
+UNIT_TESTS := $(foreach target,$(UNIT_FIRST),$(filter $(target),$(UNIT_TESTS))) \
+  $(filter-out $(UNIT_FIRST),$(UNIT_TESTS))
 
 # TOOL-SPECIFIC TARGETS
 include tools/tools.mk
@@ -99,7 +121,8 @@ TB_BIN := $(TB_OBJ)/V$(TOP)
 TB_SRCS := $(sort $(wildcard dv/tb/*.cpp))
 MODEL_SRCS ?= $(filter-out %_main.cpp %_test.cpp,$(sort $(wildcard dv/model/*.cpp)))
 TB_INCLUDES := -I$(CURDIR)/dv/tb -I$(CURDIR)/dv/model -I$(CURDIR)/sw
-TB_CFLAGS := -O2 -std=c++17 $(TB_INCLUDES)
+TB_CXXFLAGS := -std=c++17 $(TB_INCLUDES)
+TB_CFLAGS := -O2 $(TB_CXXFLAGS)
 
 # options shared by every simulator build of the top-level testbench; the output is split
 # finely so that the C++ compile of the design spreads over every core
@@ -108,19 +131,25 @@ TB_VFLAGS := --cc --exe --build --assert -Wall -O2 \
   --output-split 3000 --output-split-cfuncs 3000 \
   --top-module $(TOP) -CFLAGS "$(TB_CFLAGS)" \
   $(VLT_WAIVERS) -f $(TOP_FLIST)
+# Verilator's own builds take their -O levels from VLT_OPT rather than from -CFLAGS
+TB_VLT_FLAGS := $(subst -CFLAGS "$(TB_CFLAGS)",-CFLAGS "$(TB_CXXFLAGS)",$(TB_VFLAGS)) $(VLT_OPT)
 
 tb-build:
 	@mkdir -p $(TB_DIR)
-	$(VERILATOR) $(TB_VFLAGS) --Mdir $(TB_OBJ) -j $(JOBS) \
+	$(VERILATOR) $(TB_VLT_FLAGS) --Mdir $(TB_OBJ) -j $(JOBS) \
 	  $(addprefix $(CURDIR)/,$(TB_SRCS) $(MODEL_SRCS)) > $(TB_DIR)/build.log 2>&1 \
 	  || { tail -n 60 $(TB_DIR)/build.log; exit 1; }
 
 RUNNER := $(PYTHON) dv/tb/run_tests.py --jobs $(JOBS) --known $(KNOWN_ISSUES)
 
+# The runner builds both testbenches beside the unit targets, runs the suite as soon as the
+# first is built, and starts the shards of the macro selection once both are.
 test:
 	$(RUNNER) --out $(TB_DIR)/test \
 	  --units "$(UNIT_TESTS)" --make "$(MAKE)" \
-	  --build "$(MAKE) tb-build" --bin $(TB_BIN) --suite dv/tb/suite.txt \
+	  --build "$(MAKE) tb-build" --build "$(MAKE) tb-macro-build" \
+	  --after-build "$(TB_MACRO_SHARDS)" \
+	  --bin $(TB_BIN) --suite dv/tb/suite.txt \
 	  --cover dv/tb/cover_points.txt
 
 perf:
@@ -130,25 +159,35 @@ perf:
 # TOP-LEVEL TESTBENCH ON THE MACRO MODELS
 # The same harness built with the macro guard, so the RAM wrappers instantiate our models of
 # the PDK macros, which return random bits wherever a macro leaves its read data undefined.
-# make test runs it as one of its unit targets, on a selection of the suite.
+# make test runs a selection of the suite on it, in shards.
 TB_MACRO_DIR := $(BUILD)/tb-macro
 TB_MACRO_OBJ := $(TB_MACRO_DIR)/obj
 TB_MACRO_BIN := $(TB_MACRO_OBJ)/V$(TOP)
 MACRO_FLIST := dv/macros/macros.f
 MACRO_SUITE := dv/tb/suite_macro.txt
+MACRO_SHARDS := 3
+TB_MACRO_SHARDS := $(addprefix test-macro-,$(shell seq $(MACRO_SHARDS)))
 
-# first in the list, so that its build runs beside the normal one
-UNIT_TESTS := test-macro $(UNIT_TESTS)
+.PHONY: $(TB_MACRO_SHARDS)
 
 tb-macro-build:
 	@mkdir -p $(TB_MACRO_DIR)
-	$(VERILATOR) $(TB_VFLAGS) -DHX_ASAP7_MACROS -f $(MACRO_FLIST) --Mdir $(TB_MACRO_OBJ) -j $(JOBS) \
+	$(VERILATOR) $(TB_VLT_FLAGS) -DHX_ASAP7_MACROS -f $(MACRO_FLIST) --Mdir $(TB_MACRO_OBJ) -j $(JOBS) \
 	  $(addprefix $(CURDIR)/,$(TB_SRCS) $(MODEL_SRCS)) > $(TB_MACRO_DIR)/build.log 2>&1 \
 	  || { tail -n 60 $(TB_MACRO_DIR)/build.log; exit 1; }
 
 test-macro:
 	$(RUNNER) --out $(TB_MACRO_DIR)/test \
 	  --build "$(MAKE) tb-macro-build" --bin $(TB_MACRO_BIN) --suite $(MACRO_SUITE)
+
+# Shard K runs every MACRO_SHARDS-th run of the expanded selection from the K-th, one at a
+# time, on the build that is there (it is built only if missing).
+$(TB_MACRO_BIN):
+	$(MAKE) tb-macro-build
+
+$(TB_MACRO_SHARDS): test-macro-%: $(TB_MACRO_BIN)
+	$(PYTHON) dv/tb/run_tests.py --jobs 1 --known $(KNOWN_ISSUES) --out $(TB_MACRO_DIR)/test-$* \
+	  --bin $(TB_MACRO_BIN) --suite $(MACRO_SUITE) --shard $*/$(MACRO_SHARDS)
 
 # COVERAGE AND PROOFS
 # both fragments read the testbench settings above
@@ -157,7 +196,7 @@ test-macro:
 
 # MUTANTS
 mutants:
-	bash dv/mutants/run.sh
+	JOBS=$(JOBS) bash dv/mutants/run.sh
 
 mutants-draw:
 	bash dv/mutants/draw.sh

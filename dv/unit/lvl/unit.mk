@@ -5,9 +5,9 @@ LVL_RTL := rtl/hx_pkg.sv rtl/hx_lib/hx_clkgate.sv rtl/hx_lib/hx_rf_1r1w.sv rtl/h
   rtl/hx_tree.sv
 LVL_CPP := $(CURDIR)/$(LVL_DIR)/tb_lvl.cpp $(CURDIR)/$(LVL_DIR)/tree_ref.cpp
 LVL_MODEL := $(CURDIR)/$(MODEL_BUILD)/libhx_model.a
-LVL_CFLAGS := -O2 -std=c++20 -I$(CURDIR)/$(LVL_DIR) -I$(CURDIR)/dv/model
+LVL_CFLAGS := -std=c++20 -I$(CURDIR)/$(LVL_DIR) -I$(CURDIR)/dv/model
 # The testbench drives the clock-gate latch model, which Verilator reports as a latch.
-LVL_VFLAGS := --cc --exe --build --assert -Wall -Wno-LATCH -O2 $(VLT_SPLIT) -j $(JOBS) $(VLT_WAIVERS) \
+LVL_VFLAGS := --cc --exe --build --assert -Wall -Wno-LATCH -O2 $(VLT_UNIT_SPLIT) $(VLT_OPT) -j $(JOBS) $(VLT_WAIVERS) \
   -LDFLAGS $(LVL_MODEL)
 # engine positions with a bench of their own: a member's second level, a mid-chain position, the leaf
 LVL_POSITIONS := 1 6 15
@@ -15,7 +15,9 @@ LVL_SEEDS := 1 2 3
 
 .PHONY: test-lvl test-lvl-chain $(addprefix test-lvl-engine-,$(LVL_POSITIONS))
 
-UNIT_TESTS += test-lvl test-lvl-macro
+# make test runs each bench as a target of its own, so that the runner spreads them
+UNIT_TESTS += $(addprefix test-lvl-engine-,$(LVL_POSITIONS)) test-lvl-chain \
+  test-lvl-macro-engine test-lvl-macro-chain
 
 $(LVL_BUILD)/chain/Vhx_tree: $(LVL_RTL) $(LVL_DIR)/tb_lvl.cpp $(LVL_DIR)/tree_ref.cpp $(LVL_DIR)/tree_ref.h \
     $(MODEL_BUILD)/libhx_model.a
@@ -42,7 +44,9 @@ $(addprefix test-lvl-engine-,$(LVL_POSITIONS)): test-lvl-engine-%: $(LVL_BUILD)/
 	@for seed in $(LVL_SEEDS); do $(LVL_BUILD)/engine$*/Vhx_lvl +seed=$$seed +phases=12 || exit 1; done
 	$(LVL_BUILD)/engine$*/Vhx_lvl +seed=4 +phases=12 +reset
 
-test-lvl: $(addprefix test-lvl-engine-,$(LVL_POSITIONS)) test-lvl-chain
+# The chain goes first. It holds every engine position, so a fault in the mutant run usually
+# fails it, and make stops there rather than after the engine benches.
+test-lvl: test-lvl-chain $(addprefix test-lvl-engine-,$(LVL_POSITIONS))
 
 # MACRO BUILD
 # The parent and passenger arrays as register-file macros, whose models return random bits
