@@ -87,7 +87,7 @@ over all path groups, asynchronous recovery and removal included.
 unit      cells    instances  routed  DRC  setup WC  hold WC  setup BC  hold BC  equivalence
 ========  =======  =========  ======  ===  ========  =======  ========  =======  ===========
 hx_kctl   776      4,884      all     0    -62.6     52.7     141.5     7.0      pass
-hx_regs   2,886    9,661      all     0    98.5      69.5     283.2     19.7     pass
+hx_regs   2,859    9,357      all     0    36.9      73.6     251.8     18.9     pass
 hx_cfg    5,018    18,942     all     0    49.4      82.6     247.8     15.8     pass
 hx_out    10,386   34,519     all     0    79.4      80.9     272.4     18.2     pass
 hx_ctx    5,672    74,565     all     0    187.2     36.7     321.1     17.0     pass
@@ -399,15 +399,19 @@ in its place in the design:
   the Cholesky unit, and the imaginary diagonal of these, of the Gram stage
   and of the power method, which are loaded or summed as zero;
 - the residuals in the record of the two arrival stages of ``hx_lvl``
-  (``stage1_q`` and ``stage2_q``). The engine never reads them, because the
+  (``stage1_q`` and ``stage2_q``). The engine never read them, because the
   residuals travel on ``in_res_i``, and every engine after position 0
-  receives them as zero but for its own entry. These make up most of the
-  bits added in the top;
+  received them as zero but for its own entry. These made up most of the
+  bits added in the top, and the stages no longer carry them;
 - at position 0, the path, PED and passenger fields of the root record,
   which rotation sends as zero;
 - the imaginary part of the last row slot of the Givens array (576 bits of
   ``w_q``, and its copies in the rotation pipeline), which is loaded as zero.
   A rotation moves the column up by one slot and writes zero into the last.
+
+On the RTL of commit 6640b23, with the arrival stages' residuals removed and
+the parent arrays sized by position, ``make synth`` turned 27,872 register
+bits into constants. We have not traced that count group by group.
 
 None of the registers that we read is left unwritten. In RTL simulation
 such a register is unknown until its first load and holds its constant from
@@ -478,54 +482,60 @@ tests are:
   every stream count from 1 to 8, with input gaps and output backpressure
   (4,407 cycles).
 
-Beyond that list, every other test of ``dv/tb/suite.txt`` was run by hand on
-the same build at seed 1 alone, the short target measurements included, and
-every one passed. Further seeds and the ``+full`` runs of ``shapes`` have not
+On the netlist of commit 773992b, every other test of ``dv/tb/suite.txt``
+of that time was also run by hand at seed 1 alone, the short target
+measurements included, and every one passed. That was not repeated on the
+netlist of 6640b23. Further seeds and the ``+full`` runs of ``shapes`` have not
 been run on the netlist.
 
 Gate-level results
 ~~~~~~~~~~~~~~~~~~
 
-``make synth``, ``make pnr-gls-top`` and ``make gls-top-test`` were run on
-commit ac3469c, whose RTL is that of 773992b, and passed. The netlist has
-2,386,959 cells (447,119 registers), with six fakeram7_256x256, 219
-fakeregfile_32x46 and four fakeregfile_64x64 macros. ``pnr-gls`` was not run
-on this commit.
-
-On the RTL of release 1.0 (commit 046d021, which also sizes each engine's
-passenger array by its position) ``make synth`` gave 2,395,935 cells (452,293
-registers) with six fakeram7_256x256, 197 fakeregfile_32x46 and four
-fakeregfile_64x64 macros, and ``make pnr-gls-top`` passed on that netlist.
-The first ``make gls-top-test`` ran its four tests three at a time, and the
-machine ran out of memory, which ended three of them. The runs now go one at
-a time (``GLS_TEST_JOBS``). Run one at a time on the same build, ``smoke``
-seeds 1 and 2 and ``kfixed`` seed 1 passed. ``shapes`` seed 1 ran past the
-runner's limit of 600 s twice, on a machine shared with layouts and a CI run,
-where ``kfixed`` took 464 s against well under a minute before, so it has not
-passed on this netlist. ``pnr-gls`` was not run.
-
-Commit 02769e0 gives the read enable of the Q1^H table in ``hx_rot`` a name
-and moves the undefined read data of the macro models into one package, with
-no change of logic. ``make synth`` on it gave the same figures as on 046d021:
+``make synth``, ``make pnr-gls``, ``make pnr-gls-top`` and ``make
+gls-top-test`` were run on commit 6640b23 and passed. The simulator's build
+of the testbench on the netlist peaked at 20.4 GB, and the build and the four
+tests took 27 minutes. They ran on a machine shared with a layout, test
+builds and unit synthesis runs, with about 19 GB free when the build began.
+``shapes`` seed 1 took 595 s, ``kfixed`` seed 1 356 s and each ``smoke``
+seed 70 s. The runner's limit of 600 s per test was set for RTL runs, so the
+netlist tests have their own limit of 1,200 s (``GLS_TEST_TIMEOUT``), twice
+what ``shapes`` seed 1 took.
 
 ==========================  ==================================================
-figure                      ``make synth`` on 02769e0
+figure                      ``make synth`` on 6640b23
 ==========================  ==================================================
-cells                       2,395,935 (452,293 registers)
-cell area, macros included  354,373 µm²
-macros                      six fakeram7_256x256, 197 fakeregfile_32x46 and
+cells                       2,461,838 (461,669 registers)
+cell area, macros included  360,340 µm²
+macros                      six fakeram7_256x256, 185 fakeregfile_32x46 and
                             four fakeregfile_64x64
-worst setup slack           −15 ps by the synthesis estimate of the layout,
-                            from ``u_tree.g_engine[0].u_lvl.u_fc.square_q``
-                            to ``g_bank[0].u_bank.down_q`` of the same engine
+worst setup slack           −76 ps by the synthesis estimate of the layout,
+                            from ``u_cond.scale_col_q`` to
+                            ``u_cond.scale_im_q``
 ==========================  ==================================================
 
-``make pnr-gls-top`` passed on that netlist.
-``make gls-top-test`` was started twice on it and ran no test. Both times the
-machine ran out of memory while the simulator built the testbench on the
-netlist, with a layout's equivalence check of about 8 to 10 GB beside it, and
-the build was ended. The tests of ``pnr/gls/suite.txt`` have therefore not
-run on this netlist. ``pnr-gls`` was not run.
+The same synthesis of release 1.0 (commit 02769e0) gave 2,395,935 cells
+(452,293 registers), 354,373 µm², 197 fakeregfile_32x46 of the 249 that its
+RTL instantiated, and −15 ps from ``u_fc.square_q`` to a bank's ``down_q`` in
+engine 0. ``make gls-top-test`` ran no test on that netlist, because the
+machine ran out of memory during the build beside a layout's equivalence
+check, and on the netlist of 046d021 ``shapes`` seed 1 ran past 600 s twice.
+
+The RTL of 6640b23 sizes the parent arrays by position and registers the
+root record, and synthesized alone each engine is smaller than on release
+1.0 (position 0 97,689 against 102,571 cells, position 15 67,150 against
+72,513, in the layout's synthesis). Full-size synthesis nevertheless gave
+about 66,000 more cells and 9,400 more registers. We traced 3,430 of those
+registers to the next-level residual fields of engine 15's banks, which the
+last position never reads. Unit and chain synthesis remove them on both
+commits, and full-size synthesis of the new RTL keeps them. The rest of the
+rise has not been traced.
+
+Two further runs of ``make synth`` came before the final one. Commit 610d90d,
+before the slicer's one-hot select, met the clock with 2 ps to spare, on a
+path in the QR unit's parameter unit. Commit fae2ba6 missed by 96 ps from
+``m_axis_tready`` into the vector counter of ``hx_regs``, which added the
+output handshake as its carry-in. In 6640b23 the events only enable the
+counters.
 
 Not run
 -------
@@ -533,5 +543,7 @@ Not run
 - Layout of ``hx_tree`` and ``hx_detector`` whole.
 - The top-level testbench on the netlist from X, and the top-level suite on
   the netlist at seeds other than those named above.
+- ``pnr-gls-top`` and ``gls-top-test`` on a netlist with nothing else running
+  on the machine.
 - A DRC deck beyond the router's own checks. The platform has none for
   ASAP7.

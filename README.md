@@ -55,10 +55,8 @@ and the versions, are in `tools/README.rst`. `make test` ends with a line
 
 ## Measured results
 
-Every figure below was measured on the RTL of this release by the make
-target named beside it. After commit 046d021 `rtl/` changed only in commit
-b498407, which names one read enable of the rotation unit and leaves its logic
-as it was. `make synth` gave the same figures on both. The rate, latency,
+Every figure below was measured by the make target named beside it, on the
+RTL of commit 6640b23 where the row gives no other commit. The rate, latency,
 switch and backlog figures come from port activity only. The BER and κ
 figures of the model were measured on the model of this release. Coverage and
 proof results are in `doc/coverage.rst` and `doc/formal.rst`, and the layout
@@ -68,8 +66,8 @@ of each unit in `doc/signoff.rst`.
 |---|---|---|---|
 | 8x8 rate, fixed K = 10, new channel every 16 vectors, 10,000 vectors | ≥ 0.95 of one vector per 10 cycles | 1.000 | `make perf` (perf_t1_8x8) |
 | 4x4 rate, same conditions | ≥ 0.95 of one vector per 5 cycles | 1.000 | `make perf` (perf_t1_4x4) |
-| 8x8 first LLR after the vector's last input beat, context resident | ≤ 240 cycles | 222 cycles | `make perf` (perf_t2_latency) |
-| first vector of a job after an idle period | reported | 501 cycles | `make perf` (perf_t2_latency) |
+| 8x8 first LLR after the vector's last input beat, context resident | ≤ 240 cycles | 223 cycles | `make perf` (perf_t2_latency) |
+| first vector of a job after an idle period | reported | 502 cycles | `make perf` (perf_t2_latency) |
 | bubble cycles per switch between two sets (8x8, 4x4, 2x2, 1x2) | ≤ 16 | 2.04 at most | `make perf` (perf_t4_switch) |
 | QR latency from the channel handshake / channel interval, 8x8 | ≤ 160 / ≤ 160 cycles | 153 / 142 cycles | `make test-qr QR_SEEDS="1 2 3 4 5 6 7 8 9 10"` |
 | QR channel interval, 4 streams | ≤ 80 cycles | 74 cycles | `make test-qr QR_SEEDS="1 2 3 4 5 6 7 8 9 10"` |
@@ -84,14 +82,14 @@ of each unit in `doc/signoff.rst`.
 | line / branch coverage of `rtl/` | ≥ 90% / ≥ 90% | 99.5% / 99.2% | `make coverage` |
 | cover points of the test plan hit | all | 54 of 54 | `make coverage` |
 | mutants killed, proved equivalent, waived, listed | 30 rows, at most 2 waived | 20 killed, 7 proved equivalent, 2 waived, 1 listed (row 5) | `make mutants` |
-| cells after synthesis, ASAP7 RVT slow corner | | 2,395,935 (452,293 registers), before the register-file macros 2,996,088 (655,774 registers) | `make synth` |
-| cell area after synthesis, macros included | | 354,373 µm², before the register-file macros 430,034 µm² | `make synth` |
-| register-file macros after synthesis | | 197 fakeregfile_32x46 and 4 fakeregfile_64x64 (the RTL instantiates 249 fakeregfile_32x46, and synthesis removes the parent-array tiles whose fields the later engine positions never read) | `make synth` |
-| worst setup slack at 2.5 ns, synthesis estimate of the layout | ≥ 0 | −15 ps (see known issues) | `make synth` |
-| cells of one level engine (position 0) / of the rotation unit | | 102,571 / 23,961, before the macros 172,185 / 82,663 | `make pnr-hx_lvl`, `make pnr-hx_rot` |
-| gate-level: the detector netlist through the top-level tests of `pnr/gls/suite.txt` | pass | on the netlist of 046d021 smoke 1–2 and kfixed 1 pass and shapes 1 ran past the runner's 600 s limit; on the netlist of 02769e0 no test ran (see known issues) | `make gls-top-test` |
-| gate-level: the detector netlist from X through reset and register reads | pass | pass (netlists of 046d021 and 02769e0) | `make pnr-gls-top` |
-| gate-level: the register block netlist from X through reset and APB accesses | pass | pass (63bdcca) | `make pnr-gls` |
+| cells after synthesis, ASAP7 RVT slow corner | | 2,461,838 (461,669 registers); release 1.0 2,395,935 (452,293 registers) | `make synth` |
+| cell area after synthesis, macros included | | 360,340 µm²; release 1.0 354,373 µm² | `make synth` |
+| register-file macros after synthesis | | 185 fakeregfile_32x46 of the 186 that the RTL instantiates, and 4 fakeregfile_64x64; release 1.0 197 of 249, and 4 | `make synth` |
+| worst setup slack at 2.5 ns, synthesis estimate of the layout | ≥ 0 | −76 ps (see known issues) | `make synth` |
+| cells of one level engine (position 0) / of the rotation unit | | 97,689 / 23,961 | `make pnr-hx_lvl`, `make pnr-hx_rot` |
+| gate-level: the detector netlist through the top-level tests of `pnr/gls/suite.txt` | pass | 4 of 4 pass (smoke 1–2, kfixed 1, shapes 1 in 595 s) | `make gls-top-test` |
+| gate-level: the detector netlist from X through reset and register reads | pass | pass | `make pnr-gls-top` |
+| gate-level: the register block netlist from X through reset and APB accesses | pass | pass | `make pnr-gls` |
 | every property of the proof harnesses as concurrent SVA in the simulator, 20,000 random cycles each | no failure | no failure in the four harnesses | `make formal` (formal-sim-4state) |
 | whole CI run from a fresh clone, 8 cores | about 30 min (aim), 120 min (limit) | 41 min, every stage passed (commit 8adeeb4); the longest unit targets took 432 s (test-lvl) and 407 s (test-macro) of the runner's 900 s | `.ci/run` |
 
@@ -111,31 +109,27 @@ None of these is a data corruption or a hang.
   exhaustive ML by more than 0.25 σ² (make model-check-k16). The
   double-precision K-best makes the same decision.
 - Place and route (`make pnr`, outside CI) was run unit by unit, each unit
-  whole, as `doc/signoff.rst` records. Eight of the ten units of
-  `PNR_UNITS` route with no DRC, no negative slack at either corner and a
-  proved equivalence. `hx_qr` routes every net with no DRC violation and
-  meets setup and hold at both corners (151.6 ps of setup slack at the slow
-  corner, 9.4 ps of hold slack at the fast one), but the one equivalence
-  check run on that layout gave no answer within its 1,800 s budget, so the
-  unit is not signed off. Proving it in parts, as `hx_cond` is proved, has
-  not been tried. `hx_kctl` is signed off inside the `hx_lvl` layout. `hx_lvl` misses setup
-  at the slow corner by 50.6 ps on its path from the input `in_bnd_i` to the
-  slicer register, which in the detector starts at a register of the
-  previous engine. Its paths between registers meet setup with 140.0 ps to
-  spare. `hx_tree` and the whole detector are not laid out.
-- The synthesis estimate of the whole detector misses 2.5 ns by 15 ps, on a
-  path inside the first level engine (`u_fc.square_q` to a bank's
-  `down_q`). The same estimate met the clock with 76 ps to spare at commit
-  773992b, whose engines differ only in the width of the passenger array,
-  and the estimate has moved by tens of ps between runs before. The engine laid out alone meets setup between its
-  registers.
-- `make gls-top-test` has not passed on the netlist of this release. On the
-  netlist of 046d021, `shapes` seed 1 ran past the runner's 600 s limit twice
-  on a machine shared with other runs, while smoke and kfixed passed. On the
-  netlist of 02769e0 the simulator's build of the testbench on the netlist
-  needed more than 15.4 GiB and was ended twice when the machine ran out of
-  memory beside a layout's equivalence check, so no test ran. All four
-  passed on the netlist of commit 773992b (`doc/signoff.rst`).
+  whole, as `doc/signoff.rst` records. `hx_qr` is proved equal to its RTL
+  in seven parts. `hx_kctl` is signed off inside the `hx_lvl` layout.
+  HX_LVL_LAYOUT
+  `hx_tree` and the whole detector are not laid out.
+- The synthesis estimate of the whole detector misses 2.5 ns by 76 ps, on a
+  path of the condition-number unit from the column counter of its column
+  scaling (`u_cond.scale_col_q`) through the modulation lookup and a
+  multiplier to `u_cond.scale_im_q`. That unit laid out alone meets setup.
+  The engine path of release 1.0 (`u_fc.square_q` to a bank's `down_q`, at
+  −15 ps) is no longer the latest. The latest path moves between units from
+  one RTL change to the next: 610d90d met the clock with 2 ps to spare (a
+  path in the QR unit), fae2ba6 missed by 96 ps (`m_axis_tready` into the
+  vector counter, since fixed in the RTL of 6640b23) and 6640b23 missed by
+  76 ps. After these attempts the miss is listed with the figure of the
+  final RTL. The unit's column scaling could take its scale factors from
+  registers loaded with the slot, but that would change a unit whose layout
+  has passed, and it has not been done.
+- `make gls-top-test` passed on the netlist of 6640b23 beside other runs
+  (a layout and test builds). The simulator's build of the testbench on the
+  netlist peaked at 20.4 GB. `shapes` seed 1 took 595 s, so the netlist
+  tests have a wall-clock limit of their own, twice that time.
 - No DRC deck was run beyond the router's own checks, because the platform
   has none for ASAP7.
 - The top-level tests on the detector netlist (`make gls-top-test`) run in a
