@@ -53,12 +53,10 @@ endif
 # The level engine keeps its arrays in register-file macros, so it has half the cells of
 # the flop build on a core to match, while its 2,249 input bits still need hold buffers.
 # At 40% those buffers packed the rows, and hold repair after global routing kept moving
-# cells off setup-critical paths, so the engine is spread over a larger core. At a density
-# of 0.50 the rows were still packed where the hold buffers of the clock tree stage went,
-# and making room for them cost 35 ps of setup, so the cells are placed at 0.40.
+# cells off setup-critical paths, so the engine is spread over a larger core.
 ifeq ($(DESIGN_NAME),hx_lvl)
 export CORE_UTILIZATION = 30
-export PLACE_DENSITY = 0.40
+export PLACE_DENSITY = 0.50
 endif
 
 # The condition-number estimator is synthesized as its three estimate units and the rest,
