@@ -68,9 +68,9 @@ Flow settings
   read, also constant and equal ones. Its core is placed at 38% utilization,
   because the 11,273 pins of the unit did not fit round the die at 40%.
 - ``hx_lvl`` is placed at 30% core utilization and a placement density of
-  0.50. With its arrays in macros it has 15,883 µm² of cells, and at 40% the
-  hold buffers of its 2,249 input bits packed the rows (see the engine's
-  entry below).
+  0.50. With its arrays in macros it has 15,661 µm² of cells, and its 1,264
+  input bits need hold buffers (73,445 of its 366,369 routed instances). At
+  40% these buffers packed the rows (see the engine's entry below).
 
 Results
 ~~~~~~~
@@ -91,27 +91,31 @@ hx_ctx    5,672    74,565     all     0    187.2     36.7     321.1     17.0    
 hx_front  45,430   169,577    all     0    47.6      56.1     252.2     17.3     pass
 hx_rot    23,961   73,032     all     0    49.9      44.5     271.1     15.7     pass
 hx_llr    82,432   219,712    all     0    113.4     90.1     290.9     14.8     pass
-hx_lvl    102,571  375,838    all     0    -50.6     27.5     260.1     12.0     pass
+hx_lvl    97,689   366,369    all     0    -23.9     41.1     218.9     11.4     pass
 hx_cond   221,688  623,684    all     0    7.9       72.7     348.8     13.9     pass
 hx_qr     884,510  2,985,213  all     0    151.6     63.8     863.6     9.4      no answer
 ========  =======  =========  ======  ===  ========  =======  ========  =======  ===========
 
 ``hx_ctx`` holds four fakeram7_256x256 macros, ``hx_front`` two,
-``hx_rot`` four fakeregfile_64x64 and ``hx_lvl`` (position 0) fifteen
-fakeregfile_32x46 macros. The equivalence
+``hx_rot`` four fakeregfile_64x64 and ``hx_lvl`` (position 0) fourteen
+fakeregfile_32x46 macros, nine for the parent array and five for the
+passengers. The equivalence
 check compares them at their pins.
 
 The RTL changed while these runs were made. The rows of ``hx_kctl`` and
 ``hx_llr`` were measured on commit 1cd3617, the row of ``hx_cond`` on
-773992b, the row of ``hx_lvl`` on e16e230, the row of ``hx_front`` on
+773992b, the row of ``hx_lvl`` on fae2ba6, the row of ``hx_front`` on
 0859f2a, the row of ``hx_qr`` on e8c2df4, the row of ``hx_rot`` on 02769e0
 and the rows of ``hx_regs``, ``hx_cfg``, ``hx_out`` and ``hx_ctx`` on
 63bdcca. The files each unit is built from are the same on its commit as in
 release 1.0, but for comments and formatting in the RAM wrappers since
-e16e230. The run of ``hx_rot`` on 02769e0 gave the same figures as the one
-before it on 046d021, because the RTL between them only gives the read
-enable of the Q1^H table a name, and the runs of ``hx_cfg`` and ``hx_ctx`` on
-63bdcca gave the same figures as their runs on earlier commits.
+e16e230, and for ``hx_lvl``. Its RTL on fae2ba6 announces the slot a cycle
+ahead, forces the slicer's comparisons to the constellation and sizes the
+parent array by position (``doc/tree.rst``). The run of ``hx_rot`` on
+02769e0 gave the same figures as the one before it on 046d021, because the
+RTL between them only gives the read enable of the Q1^H table a name, and
+the runs of ``hx_cfg`` and ``hx_ctx`` on 63bdcca gave the same figures as
+their runs on earlier commits.
 
 K controller
 ~~~~~~~~~~~~
@@ -125,38 +129,42 @@ misses setup at the slow corner by 62.6 ps on its paths from ``win_ped_i`` to
 registered γ bounds, picks K and drives it out without a register, and at the
 unit's own ports it gets only the 450 ps of a path from input to output. That
 row is kept in the table above for reference. In the routed ``hx_lvl`` of the
-table, which holds it, the latest path between registers runs from the
-minimum finder's comparison registers to ``emit_bank_q`` with 140.0 ps to
-spare.
+table, which holds it, the latest of these paths runs from the minimum
+finder's comparison registers to ``emit_bank_q`` with 138.2 ps to spare. The
+latest path between registers of the whole engine, from ``out_ctl_q`` to
+``u_out.product_q``, has 84.2 ps.
 
 Eight of the ten units of ``PNR_UNITS`` pass. The two that miss are listed
 below with their best figures.
 
-- ``hx_lvl`` misses setup at the slow corner by 50.6 ps, from ``in_bnd_i``
-  through the slot table to the slicer register ``u_fc.near_q``. The slot
-  arrives at 1,000 ps, and about 230 ps of hold buffers sit at the
-  register's input. The short path from ``in_rec_i`` to the same register
-  needs them, because the flops sit behind 164 to 497 ps of clock tree. In
-  the detector both inputs come from registers of the previous engine. The
-  path does not pass the macros. The latest path from a macro's read data
-  ends at ``out_rec_o`` with 817.6 ps to spare (a timing report read from
-  the routed design's files, not part of ``make pnr-hx_lvl``). On an earlier commit, with both arrays in flops, the layout met
-  setup on the same path with 6.3 ps to spare, with 172,185 cells, 532,942
-  instances, 74.3 ps of hold slack, 265.0 and 15.6 ps at the fast corner and
-  a proved equivalence.
-  Two runs came before the row above. At 40% utilization and a density of
-  0.60 (commit 72b3e50) the hold repair after global routing was still at
-  -230 ps of hold slack and -37 ps of setup slack after 40 minutes, with
-  rows packed where its buffers had to go, and was stopped. At 30% and 0.50
-  (commit 7a04268) the layout routed with no DRC and missed setup by 5.2 ps
-  on the same path (hold 35.7 ps, 300.0 and 11.8 ps at the fast corner),
-  and the equivalence check gave no answer. Synthesis had removed a
-  passenger macro whose bits position 0 never reads, and the reference kept
-  it. Commit e16e230 sizes the passenger array by position, so no macro is
-  left unread. A later run of the same RTL at 35% and 0.55 (commit d34c8c5)
-  routed with no DRC and missed setup by 54.0 ps at the same register, from
-  ``in_rec_i``, so the settings stay at 30% and 0.50. Its equivalence check
-  was stopped before it ended.
+- ``hx_lvl`` misses setup at the slow corner by 23.9 ps (TNS -188.8 ps),
+  from the residual input ``in_res_i`` to the side register ``down_q`` of
+  the second parent bank (``g_bank[1].u_bank``). The residual arrives at
+  1,000 ps, and the path then has 1,203 ps of logic, 29 ps of wire and 21
+  hold buffers of 703 ps, into a register that sits behind 459 ps of clock
+  tree and the bank's clock gate. These buffers are more than the routed
+  design needs. Every group of them but the last, which the register's own
+  feedback path needs, has 73 ps or more of hold slack at the fast corner.
+  Most of them were put in by the hold repair after the clock tree, which
+  reported rows packed where its buffers had to go, and making room for
+  them took the worst setup slack from -0.4 to -35.8 ps. In the detector
+  the residual comes from a register of the previous engine. The slicer
+  register ``u_fc.near_q``, where release 1.0 missed by 50.6 ps, now meets
+  setup with 52.7 ps to spare from ``in_rec_i`` and 63.4 ps from
+  ``in_bnd_i``. The latest path from a macro's read data ends at
+  ``out_rec_o`` with 689.3 ps to spare. The hold slack of the buffers, the
+  slicer paths and the macro path come from timing reports read from the
+  routed design's files, not part of ``make pnr-hx_lvl``.
+  A run of the same RTL at a placement density of 0.40 (commit b69bdff)
+  routed with no DRC and a proved equivalence, but missed setup by 144.7
+  ps, from ``in_valid_i`` to the arrival register ``stage1_q`` through 42
+  hold buffers of 1,617 ps. After global routing 6,997 endpoints missed hold
+  against 3,565 at 0.50, so the density stays at 0.50.
+  Earlier layouts missed on the slicer register, by 50.6 ps in release 1.0
+  (commit e16e230, at 30% and 0.50), by 54.0 ps at 35% and 0.55 and by
+  5.2 ps on a run whose equivalence check gave no answer. At 40% and 0.60
+  the hold repair did not finish. With both arrays in flops the layout met
+  setup with 6.3 ps to spare.
 - ``hx_qr`` routes every net with no DRC violation and meets setup and
   hold at both corners, but the equivalence check of its routed netlist
   against the RTL gave no answer within its budget of 1,800 s, so
