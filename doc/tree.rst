@@ -580,8 +580,7 @@ from an input port runs from ``in_rec_i`` (the parent's level residual) to
 ``u_fc.near_q``, with 28.6 ps to spare in the default build and as the latest
 path of all in the build of seed 2. The layout of e16e230 put about 230 ps of
 hold buffers at that register's inputs for the short paths from ``in_rec_i``,
-so a layout may still miss setup there. Neither the layout nor full-size
-synthesis has been run on 265331d.
+so a layout may still miss setup there.
 
 On a994c17 the slicer clamps in its comparisons and selects the distances by
 the one-hot grid index, so that path holds one subtractor of the bank and a
@@ -590,8 +589,15 @@ the time that this frees on smaller cells (3,500 to 3,900 fewer than on 610d90d,
 whose builds of seeds 1 and 2 gave 101,234 and 101,107 cells). The estimate's
 slack from ``in_rec_i`` to ``u_fc.near_q`` was therefore 12, 26 and 27 ps in
 the three builds against 36 and 7 ps in seeds 1 and 2 of 610d90d, and the
-path is still the latest of the default build. Room for the hold buffers of
-the layout must come from a constraint on that path.
+path is still the latest of the default build.
+
+The layout of fae2ba6, which holds both changes, meets setup at the slicer
+register with 52.7 ps to spare from ``in_rec_i`` and 63.4 ps from
+``in_bnd_i``. It misses setup by 23.9 ps on another input path, from
+``in_res_i`` to a side register of a parent bank, behind 703 ps of hold
+buffers (see the sign-off notes). Full-size synthesis of 6640b23 no longer
+has an engine path as its latest, and misses the clock on a path of the
+condition-number unit.
 
 The macros' read data arrives about 170 ps later in the cycle than a flop's.
 It feeds only the record ports, through one select, and the base register of

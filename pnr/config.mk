@@ -54,7 +54,7 @@ export OPENROAD_HIERARCHICAL = 1
 endif
 
 # The level engine keeps its arrays in register-file macros, so it has half the cells of
-# the flop build on a core to match, while its 2,249 input bits still need hold buffers.
+# the flop build on a core to match, while its 1,264 input bits still need hold buffers.
 # At 40% those buffers packed the rows, and hold repair after global routing kept moving
 # cells off setup-critical paths, so the engine is spread over a larger core.
 ifeq ($(DESIGN_NAME),hx_lvl)

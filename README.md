@@ -111,7 +111,15 @@ None of these is a data corruption or a hang.
 - Place and route (`make pnr`, outside CI) was run unit by unit, each unit
   whole, as `doc/signoff.rst` records. `hx_qr` is proved equal to its RTL
   in seven parts. `hx_kctl` is signed off inside the `hx_lvl` layout.
-  HX_LVL_LAYOUT
+  Nine of the ten units of `PNR_UNITS` route with no DRC, no negative slack
+  at either corner and a proved equivalence. `hx_lvl` routes with no DRC and
+  a proved equivalence but misses setup at the slow corner by 23.9 ps (50.6 ps
+  in release 1.0), from its input `in_res_i` to a side register of a parent
+  bank, through 703 ps of hold buffers. In the detector that input comes from
+  a register of the previous engine. The slicer register, where release 1.0
+  missed, now meets setup with 52.7 ps to spare. A second layout at a lower
+  placement density missed by 144.7 ps, so the miss is listed with the
+  figure of the first.
   `hx_tree` and the whole detector are not laid out.
 - The synthesis estimate of the whole detector misses 2.5 ns by 76 ps, on a
   path of the condition-number unit from the column counter of its column
