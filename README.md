@@ -144,9 +144,10 @@ None of these is a data corruption or a hang.
   two-state build, from random register and macro contents, because the
   simulator's build of the C++ testbench has no X. The start from X is
   covered by `make pnr-gls-top`, through reset and register reads only.
-- The elaboration check warns that registers of the rotation unit,
-  the level engines, the K controllers and the LLR generator clock blocks
-  that read registers of the same edge. These registers drive the enables of
+- The elaboration check warns that the tree's root register and registers
+  of the level engines, the K controllers, the LLR generator, the output
+  formatter and the FIFO wrapper clock blocks that read registers of the
+  same edge. These registers reach the enables of
   the engines' clock gates, which the check reads as black boxes, so it does
   not see the gates' latches. A two-flop case behind the gate model samples
   the value from before the edge in Verilator and in the simulator.
