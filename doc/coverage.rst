@@ -47,14 +47,15 @@ compile of the instrumented top level (about 5 minutes alone).
 Results
 -------
 
-The figures below are from ``make coverage`` on the RTL of release 1.0 (commit
-30ced35), with the exclusions of the next section applied. Cover points: 54 of
-54 hit. The same figures came from the coverage stage of ``.ci/run`` on
-fresh clones of commits fd86968 and b3bb7e4. On fd86968 the coverage build
-and run of the QR bench took 740 s of the runner's 900 s limit for a unit
-target, and on a machine loaded with layouts it ran past that limit. The
-unit benches are now compiled in small files, and on b3bb7e4 the same target
-took 147 s.
+The figures below are from the coverage stage of ``.ci/run`` on a fresh
+clone of commit 049f2b9, whose RTL is that of 6640b23, with the exclusions
+of the next section applied. Cover points: 58 of 58 hit. On release 1.0
+(commit 30ced35) ``make coverage`` gave 5,575 of 5,602 lines and 980 of 988
+branches with 54 cover points, and the same figures came from fresh clones
+of commits fd86968 and b3bb7e4. On fd86968 the coverage build and run of the
+QR bench took 740 s of the runner's 900 s limit for a unit target, and on a
+machine loaded with layouts it ran past that limit. The unit benches are now
+compiled in small files, and on b3bb7e4 the same target took 147 s.
 
 ========================  ==============  =============
 file                      lines           branches
@@ -77,9 +78,9 @@ hx_lib/hx_rst_sync.sv     5/5             2/2
 hx_lib/hx_sram_sp.sv      6/6             4/4
 hx_llr.sv                 254/254         56/56
 hx_llr_slot.sv            52/52           14/14
-hx_lvl.sv                 159/159         68/68
+hx_lvl.sv                 165/165         70/70
 hx_lvl_bank.sv            65/65           31/31
-hx_lvl_fc.sv              100/100         20/20
+hx_lvl_fc.sv              110/110         28/28
 hx_lvl_out.sv             45/45           24/24
 hx_lvl_param.sv           74/74           20/20
 hx_out.sv                 78/78           22/22
@@ -99,11 +100,11 @@ hx_qr_out.sv              52/52           10/10
 hx_qr_rsqrt.sv            26/26           4/4
 hx_qr_schur.sv            15/15           10/10
 hx_qr_tables.sv           2309/2309       0/0
-hx_regs.sv                147/147         38/38
+hx_regs.sv                150/150         44/44
 hx_rot.sv                 115/115         52/52
 hx_rot_row.sv             40/40           8/8
-hx_tree.sv                33/33           12/12
-**total**                 5575/5602       980/988
+hx_tree.sv                41/41           16/16
+**total**                 5602/5629       1000/1008
                           (99.5%)         (99.2%)
 ========================  ==============  =============
 

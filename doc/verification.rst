@@ -520,12 +520,16 @@ id    file                    fault                                 outcome
 13    hx_cond.sv              ``&&`` to ``||`` in the diagonal      killed by ``test-cond`` (words in unused lanes)
 16    hx_qr_gram.sv           a zero Gram output to all ones        proved on ``hx_qr``
 17    hx_qr_factor.sv         reset value of streams_q to ones      waived
+18    hx_lvl_fc.sv            slicer's upper clamp ``-`` to ``+``   line gone with the one-hot select
 23    hx_qr_factor.sv         reset value of cycle_q to ones        proved on ``hx_qr_factor``
 24    hx_qr_factor.sv         imaginary Schur diagonal 0 to ones    proved on ``hx_qr_factor``
 27    hx_ctx.sv               reset value of read_macro_q           waived
 30    hx_qr_factor.sv         cleared row of rr_im_q to ones        line gone after the Givens merge
+32    hx_regs.sv              job counter ``+`` to ``-``            line gone with the enabled counters
 34    hx_llr.sv               reset value of has1_q to ones         proved on ``hx_llr``
 35    hx_cond.sv              sign bit of a grid scale factor       killed by ``test-cond``
+36    hx_ctx.sv               ring head pointer ``+`` to ``-``      killed by ``test-ctx``
+37    hx_llr.sv               used-bit plane ``|`` to ``&``         killed by ``test-llr``
 ====  ======================  ====================================  ==================================================
 
 ``run.sh 1 4 5 6 16 23 24 30 34`` ran the tests and then the six proofs, all
@@ -546,6 +550,15 @@ minutes and mutant 6 took 29 s. The merge removed the line of row 30 from
 row 35 (``hx_cond.sv``, the sign bit of a grid scale factor), which
 ``test-cond`` kills. The rows whose lines only moved keep their fault at the
 new line number.
+
+The re-timed level engines and the register block's counters removed the
+lines of rows 18 (``hx_lvl_fc.sv``, the slicer's upper clamp, which the
+one-hot select no longer has) and 32 (``hx_regs.sv``, the job counter's
+carry-in), so both rows left the table. ``draw.sh --add 1``, run once for
+each, drew row 36 (``hx_ctx.sv``, the ring's head pointer stepping down),
+which ``test-ctx`` kills, and row 37 (``hx_llr.sv``, the used-bit plane
+ANDed instead of ORed), which ``test-llr`` kills. Rows 10 and 19 moved with
+the engine's announced slot and the tree's root register.
 
 The new ``test-cond`` case "words in unused lanes" fills the Gram entries of
 the lanes past the stream count with large positive words, which the
