@@ -81,7 +81,7 @@ of each unit in `doc/signoff.rst`.
 | κ within a factor of two of the SVD value, RTL | 95% of 10,000 8x8 channels | 99.79% | `make kappa-rtl` |
 | line / branch coverage of `rtl/` | ≥ 90% / ≥ 90% | 99.5% / 99.2% | `make coverage` |
 | cover points of the test plan hit | all | 58 of 58 | `make coverage` |
-| mutants killed, proved equivalent, waived, listed | 30 rows, at most 2 waived | 20 killed, 7 proved equivalent, 2 waived, 1 listed (row 5) | `make mutants` |
+| mutants killed, proved equivalent, waived, listed | 30 rows, at most 2 waived | 20 killed, 8 proved equivalent, 2 waived, none listed | `make mutants` |
 | cells after synthesis, ASAP7 RVT slow corner | | 2,461,838 (461,669 registers); release 1.0 2,395,935 (452,293 registers) | `make synth` |
 | cell area after synthesis, macros included | | 360,340 µm²; release 1.0 354,373 µm² | `make synth` |
 | register-file macros after synthesis | | 185 fakeregfile_32x46 of the 186 that the RTL instantiates, and 4 fakeregfile_64x64; release 1.0 197 of 249, and 4 | `make synth` |
