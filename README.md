@@ -55,10 +55,13 @@ and the versions, are in `tools/README.rst`. `make test` ends with a line
 
 ## Measured results
 
-Every figure below was measured by the make target named beside it, on the
-RTL of commit 6640b23 where the row gives no other commit. The rate, latency,
+Every figure below was measured by the make target named beside it. The
+rate, latency, switch, backlog, coverage, mutant, synthesis and gate-level
+figures were measured on the RTL of commit 6640b23. The QR, κ and BER
+figures were measured on release 1.0, whose QR and condition-number RTL and
+whose model are unchanged since. The rate, latency,
 switch and backlog figures come from port activity only. The BER and κ
-figures of the model were measured on the model of this release. Coverage and
+figures of the model were measured on the model of release 1.0. Coverage and
 proof results are in `doc/coverage.rst` and `doc/formal.rst`, and the layout
 of each unit in `doc/signoff.rst`.
 
@@ -86,7 +89,7 @@ of each unit in `doc/signoff.rst`.
 | cell area after synthesis, macros included | | 360,340 µm²; release 1.0 354,373 µm² | `make synth` |
 | register-file macros after synthesis | | 185 fakeregfile_32x46 of the 186 that the RTL instantiates, and 4 fakeregfile_64x64; release 1.0 197 of 249, and 4 | `make synth` |
 | worst setup slack at 2.5 ns, synthesis estimate of the layout | ≥ 0 | −76 ps (see known issues) | `make synth` |
-| cells of one level engine (position 0) / of the rotation unit | | 97,689 / 23,961 | `make pnr-hx_lvl`, `make pnr-hx_rot` |
+| cells of one level engine (position 0) / of the rotation unit | | 97,689 (fae2ba6) / 23,961 (02769e0) | `make pnr-hx_lvl`, `make pnr-hx_rot` |
 | gate-level: the detector netlist through the top-level tests of `pnr/gls/suite.txt` | pass | 4 of 4 pass (smoke 1–2, kfixed 1, shapes 1 in 595 s) | `make gls-top-test` |
 | gate-level: the detector netlist from X through reset and register reads | pass | pass | `make pnr-gls-top` |
 | gate-level: the register block netlist from X through reset and APB accesses | pass | pass | `make pnr-gls` |
