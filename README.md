@@ -94,11 +94,16 @@ of each unit in `doc/signoff.rst`.
 | gate-level: the detector netlist from X through reset and register reads | pass | pass | `make pnr-gls-top` |
 | gate-level: the register block netlist from X through reset and APB accesses | pass | pass | `make pnr-gls` |
 | every property of the proof harnesses as concurrent SVA in the simulator, 20,000 random cycles each | no failure | no failure in the four harnesses | `make formal` (formal-sim-4state) |
-| whole CI run from a fresh clone, 8 cores | about 30 min (aim), 120 min (limit) | 41 min, every stage passed (commit 8adeeb4); the longest unit targets took 432 s (test-lvl) and 407 s (test-macro) of the runner's 900 s | `.ci/run` |
+| whole CI run from a fresh clone, 8 cores | about 30 min (aim), 120 min (limit) | 41 min, every stage passed (commit 8adeeb4, release 1.0) | `.ci/run` |
+| whole CI run from a fresh clone, pinned to 2 cores | under 100 min | 72 min 22 s, every stage passed (commit 9b7ccb3: lint 0.4, test 21.8, elab 0.1, coverage 10.2, formal 2.8, mutants 37.1 min); release 1.0 109 min 18 s (845eddf, mutants 67 min) | `taskset -c 0,1 .ci/run` |
 
-The "before" figures were measured by `make synth` at commit f86eac8 and by
-`make pnr-UNIT` on earlier commits, with the register files in flops. The
-switch figure is the extra time of a run alternating between two sets against
+Both runs pinned to two cores shared the machine with layouts and builds on
+its other six cores. Commit 9b7ccb3 holds the build and test changes on the
+RTL and tests of release 1.0. The final commit adds the three slot tests (22
+runs of a few seconds each) and was run from a fresh clone on six shared
+cores, where lint, test, elab, coverage and formal passed in 17 minutes
+(commit 049f2b9) and `make mutants` in 19 minutes (commit d32f152). It was
+not timed on two cores. The switch figure is the extra time of a run alternating between two sets against
 the mean of runs that stay on each set, per switch. For 8x8 1024-QAM
 alternating with 1x2 QPSK the alternating run is 10.6 cycles a switch faster
 than that mean, because the two shapes overlap, so that pair bounds nothing.
