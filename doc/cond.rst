@@ -59,13 +59,15 @@ perm         order_i.perm
 qh           res_i.qh
 inv_sigma2   res_i.inv_sigma2
 r            res_i.r with every column scaled (see Column scaling)
+r_frac       the extra fraction bits of every scaled entry (Column scaling)
 kappa        κ estimate, U8.8, 16'hFFFF when singular or out of range
 chan_k       cfg.k_high when kappa > cfg.kappa_th, else cfg.k_low
 singular     a Cholesky pivot was at or below the threshold
 ===========  ===============================================================
 
 A rejected job (``hx_rejected(job.status)``) passes through without any
-computation: r is copied unscaled, and kappa, chan_k and singular are zero.
+computation: r is copied unscaled, and r_frac, kappa, chan_k and singular
+are zero.
 
 Notation
 --------
@@ -206,6 +208,11 @@ is multiplied by 1/√Es of its modulation, mod_det[b] =
 ``job.cfg.mod[perm[b]]``. Every entry r(a, b) with a ≤ b, the diagonal
 included, becomes sat18((r(a, b)·C + 2¹⁵) >>> 16), which rounds half up.
 All eight columns are scaled.
+
+The quality unit needs the scaled R more finely than the tree does. The four
+bits below the kept ones, x = bits [15:12] of r(a, b)·C + 2¹⁵, go into the
+entry's field of ``r_frac`` (laid out as ``r``), whether or not the entry
+saturated. ``doc/quality.rst`` gives how the two are combined.
 
 ========  ======  =====  ==========
 mod code  Es      C      C / 2¹⁶

@@ -22,10 +22,11 @@ s_axis_tdata       in     256     input beat
 s_axis_tvalid      in     1
 s_axis_tready      out    1
 s_axis_tlast       in     1       last beat of a job
-m_axis_tdata       out    128     LLRs or a job status beat
+m_axis_tdata       out    128     LLRs, a job status beat or a report beat
 m_axis_tvalid      out    1
 m_axis_tready      in     1
-m_axis_tlast       out    1       last beat of a vector packet, or a status beat
+m_axis_tlast       out    1       last beat of a vector packet, a status beat or a
+                                  report beat
 m_axis_tkeep       out    16      byte enables
 m_axis_tuser       out    16      tag, vector index and beat kind
 psel               in     1       APB4
@@ -137,7 +138,9 @@ covers the remaining LLRs from byte 0 upward.
 
 Every job, accepted or rejected, leaves exactly one status beat after its
 last vector packet and before the next job's first vector packet. Jobs leave
-in arrival order, and vectors in arrival order within a job.
+in arrival order, and vectors in arrival order within a job. An accepted job
+(status OK, TRUNCATED or OVERLONG) whose set has the report option on also
+leaves one report beat, directly after its status beat (see Quality report).
 
 m_axis_tuser:
 
@@ -147,7 +150,7 @@ bits      field         meaning
 7:0       tag           job tag, assigned in arrival order modulo 256
 13:8      index         vector index inside the job, 0 on a status beat
 14        status        the beat is a job status beat
-15        reserved      zero
+15        report        the beat is a quality report beat
 ========  ============  ===============================================
 
 Status beat (m_axis_tlast and all of m_axis_tkeep set):
@@ -183,6 +186,43 @@ code    name         meaning
 
 When several header rules fail, the lowest code from 3 upward is reported.
 
+Quality report
+--------------
+
+The report beat is a packet of one beat with m_axis_tlast and all of
+m_axis_tkeep set and m_axis_tuser = {1'b1, 1'b0, 6'd0, tag}. It is sent for
+every accepted job whose set has SHAPE bit 17 set when the header is
+accepted, and for no rejected job. It follows the job's status beat with no
+other beat between them. The status beat of such a job waits until the report
+is ready, and with m_axis_tready high it leaves at most 8 cycles without a
+beat after the job's last vector packet.
+
+========  ============  ===============================================
+bits      field         meaning
+========  ============  ===============================================
+8k+7:8k   SNR_k         SNR code of original stream k, k = 0 to 7
+64+8k+7:  EVM_k         EVM code of original stream k, k = 0 to 7
+64+8k
+========  ============  ===============================================
+
+Bytes of streams at and beyond the job's stream count are zero. For a stream
+k detected in column d of the sorted QR:
+
+* SNR_k stands for 10·log10(|r_dd|²/σ² − 1) dB, with r_dd the real diagonal
+  of R of [H; σI] and σ² the job's clamped noise variance, the unbiased
+  post-detection SINR of the stream. The code is 4·(SNR + 10), so code 0 is
+  −10 dB or less and code 255 is +53.75 dB or more.
+* EVM_k stands for 10·log10(Σ_v |e_v|² / (N·|r_dd|²)) dB over the N vectors
+  the job delivered, with e_v = ŷ_v − R ŝ_v the error of vector v's hard
+  decision ŝ_v (the candidate that the LLR signs encode) in the stream's row,
+  in unit-energy units. The code is 4·(EVM + 60), so code 0 is −60 dB or less
+  and code 255 is +3.75 dB or more.
+
+A value that is not finite saturates: r_dd² ≤ σ² (a zero column among them)
+gives SNR code 0, and an error sum of zero (noiseless vectors) gives EVM
+code 0. Both codes are computed exactly as ``quality.rst`` gives, and the
+test model forms the same bits.
+
 Configuration sets
 ------------------
 
@@ -213,7 +253,7 @@ reads return zero.
 =======  =============  ====  ===========  =========================================
 offset   name           type  reset        fields
 =======  =============  ====  ===========  =========================================
-0x000    ID             RO    0x48580100   [31:16] block name 0x4858, [15:8] major
+0x000    ID             RO    0x48580101   [31:16] block name 0x4858, [15:8] major
                                            version, [7:0] minor version
 0x004    CTRL           RW    0x00000001   [0] IN_EN, [1] CNT_CLR (write 1, reads 0)
 0x008    STATUS         RO    0            [0] BUSY, [15:8] jobs in flight
@@ -223,7 +263,8 @@ offset   name           type  reset        fields
 0x018    REFUSED        W1C   0            [7:0] a commit to the set was refused
 0x01C    COMMIT         WO    0            [2:0] set to commit, reads 0
 0x020    STG_SHAPE      RW    see below    [0] enable, [7:4] streams, [11:8] antennas,
-                                           [13:12] K policy, [16] SIC enable
+                                           [13:12] K policy, [16] SIC enable,
+                                           [17] quality report
 0x024    STG_MOD        RW    0x00249249   [3i+2:3i] modulation of stream i
 0x028    STG_K          RW    0x000C020A   [4:0] fixed K, [12:8] K_low, [20:16] K_high
 0x02C    STG_KGAMMA     RW    0x0002050A   [4:0] K at γ ≤ LTV, [12:8] K at
@@ -249,7 +290,7 @@ offset   name           type  reset        fields
 =======  =============  ====  ===========  =========================================
 
 STG_SHAPE and every SETs_SHAPE reset to 0x00000880: disabled, eight streams,
-eight antennas, fixed K, SIC off. The modulation codes are 0 QPSK, 1 16-QAM,
+eight antennas, fixed K, SIC off, no report. The modulation codes are 0 QPSK, 1 16-QAM,
 2 64-QAM, 3 256-QAM and 4 1024-QAM. The K policy codes are 0 fixed K,
 1 channel K, 2 γ K and 3 the smaller of channel K and γ K.
 
@@ -257,11 +298,18 @@ Register fields are stored as written, and unused bits read as zero. CTRL.IN_EN
 low holds s_axis_tready low from the next header onward, so a packet that has
 started is always completed.
 
+STATUS counts a job as in flight from the acceptance of its header until its
+status beat has been accepted on m_axis, or, for a job that takes a report,
+until its report beat has been accepted. BUSY is high while the count is not
+zero, so software that waits for BUSY to fall never loses a report. The set's
+reference is still released at the status beat.
+
 Counters count up and wrap. CTRL.CNT_CLR clears all of them. CNT_NODES,
 CNT_KSUM and CNT_KDEC count as the level engines decide, between a bundle's
 rotation and its last leaf, so a clear while jobs are in flight keeps only the
 part of their counts that comes after it. The other counters count at the
-output. A visited node is
+output, where a report beat counts neither as a status beat nor as a vector
+packet. A visited node is
 a child PED computed by a level engine, and a K decision is one engine's
 choice of K for one bundle. The error log holds up to eight entries, one for
 every status beat with a code other than OK, pushed when the beat is sent. A
@@ -291,4 +339,6 @@ IRQ_STATUS or REFUSED write-1 and a new    the bit stays set
 event on the same bit
 SET_LOCK or STATUS read and the            order free: the value before or after
 acceptance of a header                     the header
+STATUS read and the acceptance of a        order free: the value before or after
+status or report beat                      the beat
 =========================================  =========================================

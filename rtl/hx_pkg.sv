@@ -113,6 +113,7 @@ package hx_pkg;
 
   // CONFIGURATION SET
   typedef struct packed {
+    logic report;  // per-stream SNR and EVM report after the status beat
     logic enable;
     logic [3:0] streams;  // 1 to 8
     logic [3:0] antennas;  // 1 to 8, at least streams
@@ -133,6 +134,7 @@ package hx_pkg;
   } hx_cfg_t;
 
   localparam hx_cfg_t CfgReset = '{
+      report: 1'b0,
       enable: 1'b0,
       streams: 4'd8,
       antennas: 4'd8,
@@ -167,6 +169,7 @@ package hx_pkg;
 
   // END-OF-JOB RECORD, front end to output formatter
   typedef struct packed {
+    logic report;  // accepted job whose set takes a report
     hx_tag_t tag;
     hx_set_t set;
     hx_group_t group;
@@ -188,6 +191,21 @@ package hx_pkg;
     hx_r_t [MaxStreams-1:0] diag;
     hx_cplx_r_t [OffDiag-1:0] off;  // index hx_off_index(row, column)
   } hx_rmat_t;
+
+  // extra fraction bits of a scaled R entry, below the 11 of hx_r_t
+  localparam int unsigned RFracExtra = 4;
+  typedef logic [RFracExtra-1:0] hx_rfrac_t;
+
+  typedef struct packed {
+    hx_rfrac_t q;
+    hx_rfrac_t i;
+  } hx_cplx_rfrac_t;
+
+  // extra fraction bits of every entry of a scaled R, laid out as hx_rmat_t
+  typedef struct packed {
+    hx_rfrac_t [MaxStreams-1:0] diag;
+    hx_cplx_rfrac_t [OffDiag-1:0] off;
+  } hx_rmat_frac_t;
 
   typedef logic signed [GramWidth-1:0] hx_gram_real_t;
 
@@ -218,6 +236,7 @@ package hx_pkg;
     hx_job_t job;
     logic [MaxStreams-1:0][2:0] perm;
     hx_rmat_t r;  // columns scaled to the integer constellation grid
+    hx_rmat_frac_t r_frac;  // fraction bits of the scaled R below those of r
     hx_cplx16_t [MaxStreams-1:0][MaxAntennas-1:0] qh;
     hx_inv_sigma2_t inv_sigma2;
     hx_kappa_t kappa;
@@ -227,6 +246,7 @@ package hx_pkg;
 
   // SLOT DESCRIPTOR, the fields every detection-slot consumer keeps
   typedef struct packed {
+    logic report;  // the job takes a report
     hx_tag_t tag;
     hx_set_t set;
     logic [3:0] streams;
@@ -254,7 +274,8 @@ package hx_pkg;
   typedef enum logic [1:0] {
     BcDesc = 2'd0,  // payload holds hx_slot_desc_t in its low bits
     BcQh   = 2'd1,  // payload[255:0] holds Q1^H row index
-    BcRcol = 2'd2   // complex column index: {r(index-1,index) .. r(0,index), r(index,index)}
+    BcRcol = 2'd2,  // complex column index: {r(index-1,index) .. r(0,index), r(index,index)}
+    BcRfrac = 2'd3  // payload[255:0] holds the extra fraction bits of every R entry
   } hx_bc_kind_e;
 
   typedef struct packed {
@@ -314,6 +335,27 @@ package hx_pkg;
     logic [6:0] bytes;  // LLR count, 2 to 80
     hx_llr_t [MaxBits-1:0] llr;  // llr[0] is stream 0, bit 0
   } hx_llr_vec_t;
+
+  // HARD DECISIONS, LLR generator to quality unit, one per finished bundle
+  typedef struct packed {
+    hx_slot_t slot;
+    hx_tag_t tag;
+    hx_vidx_t first_index;
+    logic [3:0] members;
+    logic [4:0] levels;
+    logic job_end;
+    logic report;  // the slot's job takes a report
+    hx_sym_t [MaxLevels-1:0] path;  // member m's decision at positions m*levels upward
+  } hx_hard_t;
+
+  // QUALITY REPORT, quality unit to output formatter, one per report job
+  typedef logic [7:0] hx_qcode_t;
+
+  typedef struct packed {
+    hx_tag_t tag;
+    hx_qcode_t [MaxStreams-1:0] evm;  // per original stream
+    hx_qcode_t [MaxStreams-1:0] snr;  // per original stream
+  } hx_report_t;
 
   // STATISTICS EVENTS, tree to registers
   typedef struct packed {
