@@ -143,3 +143,61 @@ reviewed in the same way.
        jobs only.
      - ``regs`` and ``errors`` at the top level, ``test-ctx``, formal proof of
        the context store
+
+Quality reports
+---------------
+
+The plan for the per-stream SNR and EVM reports changed the architecture, so
+it was reviewed the same way before its design started. Each case below held
+for the plan as first written, and the plan was changed for each.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Case
+     - Severity
+     - Fix
+     - Test or run
+   * - 8x8 16-QAM, K = 2, 16-vector jobs, m_axis_tready low for 400 cycles:
+       every engine fills both banks, and after the release the last engine
+       drains a bundle every 3.5 cycles. A quality unit that cannot refuse a
+       bundle overwrites decisions or pairs one bundle's ŷ with another's
+       decisions.
+     - serious
+     - The quality unit's room joins the LLR generator's leaf room, a short
+       decision queue sits behind it, and the job sums are double-buffered.
+       The ŷ FIFO's head is checked against the bundle being finished.
+     - ``qual_stall`` (K = 2 and K = 10, reports bit-exact), the FIFO head
+       assertion in every top-level test
+   * - 8x8 1024-QAM at 40 dB: the tree's Q6.11 scaled R rounds to about
+       0.0128 in unit energy, and row 0's fifteen terms add error energy of
+       about 2.0e-4 against a true 1.0e-4, so EVM reads 4.8 dB high. A weak
+       stream's SNR is 1.3 dB off the same way.
+     - serious
+     - The context carries four more fraction bits of the scaled R, which
+       the loader broadcasts in one more beat within its budget.
+     - ``make qual-accuracy`` (30 to 40 dB at 256- and 1024-QAM, weak streams
+       near 0 dB SNR)
+   * - 1x1 16-QAM, σ² = 1, y = 0.7 + j0.3: record 0 is (+1, +1), but the least
+       bias-corrected metric picks (+3, +1), which the LLR signs encode.
+     - moderate
+     - The LLR generator hands the least-z candidate of every member to the
+       quality unit.
+     - ``qual_least_z`` (low-SNR 16-QAM jobs where the two differ, reports
+       bit-exact), the model's own case in ``model-check``
+   * - 8x8 QPSK, K = 10: the status beat leaves 17 cycles after the first
+       vector, but 26 logarithms through one log unit finish near 38, so the
+       next job's vectors wait behind a missing report.
+     - moderate
+     - SNR and the EVM offset are formed at slot load, the report option
+       rides in the end-of-job record, and the status beat of a report job
+       waits until its report is queued, so the two leave back to back.
+     - ``qual_idle`` (at most 8 idle cycles at every shape), ``make perf``
+       with reports on for every set
+   * - One 8x8 report job with m_axis_tready low after the status beat:
+       BUSY reads 0 while the report waits, and a reset taken then loses it.
+     - moderate
+     - A report job counts in STATUS until its report beat is accepted.
+     - ``qual_busy`` (BUSY and the jobs-in-flight count read while the
+       report beat is held)
