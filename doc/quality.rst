@@ -197,7 +197,7 @@ up to 46 bits:
     LOG2(x) = 1024·p + T[f]                              unsigned 16 bits, 10 fraction bits
     T[f]    = round(1024 · log2(1 + (2f + 1) / 256))    f = 0 .. 127
 
-T is a constant table of 128 entries (6 for f = 0, 1018 for f = 127). The
+T is a constant table of 128 entries (6 for f = 0, 1021 for f = 127). The
 LOG2 of a constant below is taken with the same function.
 
 SNR
