@@ -213,14 +213,18 @@ Ctx cond(const QrRes& res) {
   ctx.singular = singular;
   ctx.chan_k = ctx.kappa > cfg.kappa_th ? cfg.k_high : cfg.k_low;
 
-  // column scaling
+  // column scaling, with the four bits below the kept ones whether or not the entry saturated
   for (int b = 0; b < kMaxStreams; ++b) {
     int64_t c = kGridScale[cfg.mod[res.perm[b]] & 7];
     auto scaled = [c](int32_t x) { return int32_t(sat((int64_t(x) * c + (1 << 15)) >> 16, 18)); };
+    auto extra = [c](int32_t x) { return uint8_t(((int64_t(x) * c + (1 << 15)) >> 12) & 0xF); };
     ctx.r.diag[b] = scaled(res.r.diag[b]);
+    ctx.r_frac.diag[b] = extra(res.r.diag[b]);
     for (int a = 0; a < b; ++a) {
-      Cplx& e = ctx.r.off[off_index(a, b)];
-      e = Cplx{scaled(e.i), scaled(e.q)};
+      int k = off_index(a, b);
+      const Cplx e = ctx.r.off[k];
+      ctx.r.off[k] = Cplx{scaled(e.i), scaled(e.q)};
+      ctx.r_frac.off[k] = CplxFrac{extra(e.i), extra(e.q)};
     }
   }
   return ctx;

@@ -6,6 +6,7 @@ SlotDesc slot_desc(const Ctx& ctx) {
   const Job& job = ctx.job;
   const Cfg& cfg = job.cfg;
   SlotDesc desc;
+  desc.report = cfg.report;
   desc.tag = job.tag;
   desc.set = job.set;
   desc.streams = cfg.streams;
@@ -63,7 +64,20 @@ std::vector<Bcast> broadcast(const Ctx& ctx, uint8_t slot) {
     }
     beats.push_back(b);
   }
-  beats.back().last = true;
+
+  // field j of column b at nibble b * b + j, as the column formats pack 18-bit fields
+  Bcast frac = beat(kBcRfrac, 0);
+  for (int col = 0; col < kMaxStreams; ++col) {
+    int base = 4 * col * col;
+    set_bits(frac.payload.data(), base, kRFracExtra, ctx.r_frac.diag[col]);
+    for (int a = 0; a < col; ++a) {
+      const CplxFrac& x = ctx.r_frac.off[off_index(a, col)];
+      set_bits(frac.payload.data(), base + 4 * (2 * a + 1), kRFracExtra, x.i);
+      set_bits(frac.payload.data(), base + 4 * (2 * a + 2), kRFracExtra, x.q);
+    }
+  }
+  frac.last = true;
+  beats.push_back(frac);
   return beats;
 }
 

@@ -277,6 +277,7 @@ void Detector::finish_job() {
   eoj.declared = job_.declared;
   eoj.holds_ref = job_.holds_ref;
   bool detected = !rejected(drop_status_);
+  eoj.report = detected && job_.cfg.report;
   if (detected) {
     eoj.delivered = uint8_t(vectors_.size());
     eoj.sigma2_clamped = job_.sigma2_clamped;

@@ -32,6 +32,7 @@ Layout layout_of(const SlotDesc& desc) {
 }
 
 struct Candidate {
+  int record = 0;
   int64_t z = 0;
   std::array<uint8_t, kMaxBits> label{};
   std::array<uint8_t, 2 * kMaxStreams> index{};  // original stream, I then Q
@@ -47,12 +48,14 @@ std::vector<Candidate> candidates(const SlotDesc& desc, const std::vector<Record
   const int64_t f = int64_t(desc.inv_sigma2) * desc.llr_scale;
 
   std::vector<Candidate> list;
-  for (const Record& rec : records) {
+  for (int x = 0; x < int(records.size()); ++x) {
+    const Record& rec = records[x];
     bool present = m == members - 1 ? rec.live : ((rec.pass_live >> m) & 1);
     if (!present) continue;
     int64_t p = m == members - 1 ? rec.ped : rec.pass_ped[m];
 
     Candidate cand;
+    cand.record = x;
     int64_t w_sum = 0;
     for (int i = 0; i < n; ++i) {
       int mod = std::min<int>(desc.mod_det[i], k1024Qam);
@@ -129,6 +132,25 @@ std::vector<Decision> hard_decisions(const SlotDesc& desc, const std::vector<Rec
     out.push_back(d);
   }
   return out;
+}
+
+HardDec hard_dec(const SlotDesc& desc, const std::vector<Record>& records, const Bundle& bundle) {
+  HardDec hard;
+  hard.slot = bundle.slot;
+  hard.tag = bundle.tag;
+  hard.first_index = bundle.first_index;
+  hard.members = bundle.members;
+  hard.levels = bundle.levels;
+  hard.job_end = bundle.job_end;
+  hard.report = desc.report;
+  const int levels = bundle.levels;
+  for (int m = 0; m < bundle.members; ++m) {
+    auto list = candidates(desc, records, bundle, m);
+    if (list.empty()) continue;
+    const Record& best = records[list[best_of(list)].record];
+    for (int e = m * levels; e < (m + 1) * levels && e < kMaxLevels; ++e) hard.path[e] = best.path[e];
+  }
+  return hard;
 }
 
 }  // namespace hx

@@ -33,6 +33,7 @@ constexpr int kInvSigma2Width = 24;
 constexpr int kInvSigma2Frac = 10;
 constexpr int kRWidth = 18;
 constexpr int kRFrac = 11;
+constexpr int kRFracExtra = 4;  // extra fraction bits of a scaled R entry
 constexpr int kQWidth = 16;
 constexpr int kQFrac = 14;
 constexpr int kGramWidth = 32;
@@ -50,22 +51,25 @@ constexpr int kLlrWidth = 8;
 constexpr int kBcastWidth = kRWidth + (kMaxStreams - 1) * 2 * kRWidth;
 
 // PACKED WIDTHS, equal to $bits() of the hx_pkg structs
-constexpr int kCfgBits = 145;
-constexpr int kJobBits = 209;
-constexpr int kEojBits = 47;
-constexpr int kChanBits = 2257;
+constexpr int kCfgBits = 146;
+constexpr int kJobBits = 210;
+constexpr int kEojBits = 48;
+constexpr int kChanBits = 2258;
 constexpr int kRMatBits = 1152;
+constexpr int kRMatFracBits = 256;
 constexpr int kGramBits = 2048;
-constexpr int kQrResBits = 5505;
-constexpr int kCtxBits = 3479;
-constexpr int kSlotDescBits = 206;
+constexpr int kQrResBits = 5506;
+constexpr int kCtxBits = 3736;
+constexpr int kSlotDescBits = 207;
 constexpr int kBcastBits = 280;
-constexpr int kDoneBits = 48;
+constexpr int kDoneBits = 49;
 constexpr int kDispatchBits = 17;
 constexpr int kVecBits = 265;
 constexpr int kRecBits = 625;
 constexpr int kBndBits = 27;
 constexpr int kLlrVecBits = 662;
+constexpr int kHardBits = 108;
+constexpr int kReportBits = 136;
 constexpr int kStatBits = 25;
 constexpr int kErrBits = 31;
 constexpr int kCfgReqBits = 44;
@@ -86,7 +90,7 @@ enum Status : uint8_t {
   kStShape = 6,
   kStShort = 7
 };
-enum BcKind : uint8_t { kBcDesc = 0, kBcQh = 1, kBcRcol = 2 };
+enum BcKind : uint8_t { kBcDesc = 0, kBcQh = 1, kBcRcol = 2, kBcRfrac = 3 };
 
 inline bool rejected(uint8_t status) { return status >= kStDisabled; }
 inline int mod_bits(uint8_t mod) { return mod + 1; }  // bits per real dimension
@@ -100,6 +104,7 @@ struct Cplx {
 };
 
 struct Cfg {
+  bool report = false;
   bool enable = false;
   uint8_t streams = 8;
   uint8_t antennas = 8;
@@ -132,6 +137,7 @@ struct Job {
 };
 
 struct Eoj {
+  bool report = false;  // accepted job whose set takes a report
   uint8_t tag = 0;
   uint8_t set = 0;
   uint16_t group = 0;
@@ -154,6 +160,17 @@ struct RMat {
   std::array<Cplx, kOffDiag> off{};         // index off_index(row, column)
 };
 
+// Extra fraction bits of every scaled R entry, laid out as RMat
+struct CplxFrac {
+  uint8_t i = 0;
+  uint8_t q = 0;
+};
+
+struct RMatFrac {
+  std::array<uint8_t, kMaxStreams> diag{};
+  std::array<CplxFrac, kOffDiag> off{};
+};
+
 struct Gram {
   std::array<int32_t, kMaxStreams> diag{};  // Q15.16
   std::array<Cplx, kOffDiag> off{};
@@ -174,6 +191,7 @@ struct Ctx {
   Job job;
   Perm perm{};
   RMat r;  // columns scaled to the integer constellation grid
+  RMatFrac r_frac;  // fraction bits of the scaled R below those of r
   CMat qh;
   uint32_t inv_sigma2 = 0;
   uint16_t kappa = 0;
@@ -182,6 +200,7 @@ struct Ctx {
 };
 
 struct SlotDesc {
+  bool report = false;  // the job takes a report
   uint8_t tag = 0;
   uint8_t set = 0;
   uint8_t streams = 0;
@@ -255,6 +274,25 @@ struct LlrVec {
   std::array<int8_t, kMaxBits> llr{};  // llr[0] is stream 0, bit 0
 };
 
+// Hard decisions of a finished bundle, LLR generator to quality unit
+struct HardDec {
+  uint8_t slot = 0;
+  uint8_t tag = 0;
+  uint8_t first_index = 0;
+  uint8_t members = 0;
+  uint8_t levels = 0;
+  bool job_end = false;
+  bool report = false;
+  std::array<uint8_t, kMaxLevels> path{};  // member m's decision at positions m * levels upward
+};
+
+// Quality report of one job, codes per original stream
+struct Report {
+  uint8_t tag = 0;
+  std::array<uint8_t, kMaxStreams> evm{};
+  std::array<uint8_t, kMaxStreams> snr{};
+};
+
 struct Stat {
   bool valid = false;
   uint16_t nodes = 0;
@@ -317,6 +355,9 @@ Words pack(const Vec&);
 Words pack(const Record&);
 Words pack(const Bundle&);
 Words pack(const LlrVec&);
+Words pack(const RMatFrac&);
+Words pack(const HardDec&);
+Words pack(const Report&);
 Words pack(const Stat&);
 Words pack(const Err&);
 Words pack(const CfgReq&);
@@ -338,6 +379,9 @@ void unpack(const uint32_t* words, Vec&);
 void unpack(const uint32_t* words, Record&);
 void unpack(const uint32_t* words, Bundle&);
 void unpack(const uint32_t* words, LlrVec&);
+void unpack(const uint32_t* words, RMatFrac&);
+void unpack(const uint32_t* words, HardDec&);
+void unpack(const uint32_t* words, Report&);
 void unpack(const uint32_t* words, Stat&);
 void unpack(const uint32_t* words, Err&);
 void unpack(const uint32_t* words, CfgReq&);
@@ -363,6 +407,9 @@ HX_EQUALITY(Vec)
 HX_EQUALITY(Record)
 HX_EQUALITY(Bundle)
 HX_EQUALITY(LlrVec)
+HX_EQUALITY(RMatFrac)
+HX_EQUALITY(HardDec)
+HX_EQUALITY(Report)
 HX_EQUALITY(Stat)
 HX_EQUALITY(Err)
 HX_EQUALITY(CfgReq)
@@ -424,6 +471,9 @@ struct Decision {
   std::array<uint8_t, 2 * kMaxStreams> index{};
 };
 std::vector<Decision> hard_decisions(const SlotDesc&, const std::vector<Record>&, const Bundle&);
+
+// The same decisions as handed to the quality unit, in detection order
+HardDec hard_dec(const SlotDesc&, const std::vector<Record>&, const Bundle&);
 
 // Bundle size for a slot: 1 above four streams, otherwise floor(16 / (2 n))
 int bundle_members(int streams);

@@ -119,6 +119,7 @@ void visit_perm(V& v, P& perm) {
 
 template <class V, class S, EnableFor<S, Cfg> = 0>
 void visit(V& v, S& c) {
+  v.u(c.report, 1);
   v.u(c.enable, 1);
   v.u(c.streams, 4);
   v.u(c.antennas, 4);
@@ -153,6 +154,7 @@ void visit(V& v, S& j) {
 
 template <class V, class S, EnableFor<S, Eoj> = 0>
 void visit(V& v, S& e) {
+  v.u(e.report, 1);
   v.u(e.tag, 8);
   v.u(e.set, 3);
   v.u(e.group, 16);
@@ -173,6 +175,15 @@ template <class V, class S, EnableFor<S, RMat> = 0>
 void visit(V& v, S& r) {
   for (int i = kMaxStreams - 1; i >= 0; --i) v.s(r.diag[i], kRWidth);
   for (int i = kOffDiag - 1; i >= 0; --i) visit_cplx(v, r.off[i], kRWidth);
+}
+
+template <class V, class S, EnableFor<S, RMatFrac> = 0>
+void visit(V& v, S& r) {
+  for (int i = kMaxStreams - 1; i >= 0; --i) v.u(r.diag[i], kRFracExtra);
+  for (int i = kOffDiag - 1; i >= 0; --i) {
+    v.u(r.off[i].q, kRFracExtra);
+    v.u(r.off[i].i, kRFracExtra);
+  }
 }
 
 template <class V, class S, EnableFor<S, Gram> = 0>
@@ -196,6 +207,7 @@ void visit(V& v, S& c) {
   visit(v, c.job);
   visit_perm(v, c.perm);
   visit(v, c.r);
+  visit(v, c.r_frac);
   visit_cmat(v, c.qh);
   v.u(c.inv_sigma2, kInvSigma2Width);
   v.u(c.kappa, kKappaWidth);
@@ -205,6 +217,7 @@ void visit(V& v, S& c) {
 
 template <class V, class S, EnableFor<S, SlotDesc> = 0>
 void visit(V& v, S& d) {
+  v.u(d.report, 1);
   v.u(d.tag, 8);
   v.u(d.set, 3);
   v.u(d.streams, 4);
@@ -285,6 +298,25 @@ void visit(V& v, S& l) {
   v.u(l.job_end, 1);
   v.u(l.bytes, 7);
   for (int i = kMaxBits - 1; i >= 0; --i) v.s(l.llr[i], kLlrWidth);
+}
+
+template <class V, class S, EnableFor<S, HardDec> = 0>
+void visit(V& v, S& h) {
+  v.u(h.slot, 3);
+  v.u(h.tag, 8);
+  v.u(h.first_index, 6);
+  v.u(h.members, 4);
+  v.u(h.levels, 5);
+  v.u(h.job_end, 1);
+  v.u(h.report, 1);
+  for (int i = kMaxLevels - 1; i >= 0; --i) v.u(h.path[i], kSymWidth);
+}
+
+template <class V, class S, EnableFor<S, Report> = 0>
+void visit(V& v, S& r) {
+  v.u(r.tag, 8);
+  for (int i = kMaxStreams - 1; i >= 0; --i) v.u(r.evm[i], 8);
+  for (int i = kMaxStreams - 1; i >= 0; --i) v.u(r.snr[i], 8);
 }
 
 template <class V, class S, EnableFor<S, Stat> = 0>
@@ -374,6 +406,9 @@ HX_PACK(Vec)
 HX_PACK(Record)
 HX_PACK(Bundle)
 HX_PACK(LlrVec)
+HX_PACK(RMatFrac)
+HX_PACK(HardDec)
+HX_PACK(Report)
 HX_PACK(Stat)
 HX_PACK(Err)
 HX_PACK(CfgReq)

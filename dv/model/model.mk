@@ -43,12 +43,13 @@ MODEL_RUN_PY = HX_MODEL_CLI=$(MODEL_BUILD)/hx_model_cli $(MODEL_PYTHON)
 
 # Every step runs and the target fails afterwards if any step failed.
 model-check: $(MODEL_BUILD)/pack_selftest $(MODEL_BUILD)/probe/pack_probe $(MODEL_BUILD)/detector_test $(MODEL_BUILD)/tree_test \
-    $(MODEL_BUILD)/hx_model_cli
+    $(MODEL_BUILD)/qual_test $(MODEL_BUILD)/hx_model_cli
 	@status=0; \
 	$(MODEL_BUILD)/pack_selftest || status=1; \
 	$(MODEL_BUILD)/probe/pack_probe || status=1; \
 	$(MODEL_BUILD)/detector_test || status=1; \
 	$(MODEL_BUILD)/tree_test || status=1; \
+	$(MODEL_BUILD)/qual_test || status=1; \
 	$(MODEL_RUN_PY) dv/scripts/model_check.py || status=1; \
 	$(MODEL_RUN_PY) dv/tests/cases/gen_cases.py --check || status=1; \
 	exit $$status

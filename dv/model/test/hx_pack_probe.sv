@@ -22,7 +22,9 @@ module hx_pack_probe
     input  hx_err_t              err_i,
     input  hx_cfg_req_t          cfg_req_i,
     input  hx_cfg_rsp_t          cfg_rsp_i,
-    output logic          [31:0] bits_o     [20],
+    input  hx_hard_t             hard_i,
+    input  hx_report_t           report_i,
+    output logic          [31:0] bits_o     [23],
     output logic          [63:0] probe_o    [32]
 );
 
@@ -47,6 +49,9 @@ module hx_pack_probe
   assign bits_o[17] = $bits(hx_err_t);
   assign bits_o[18] = $bits(hx_cfg_req_t);
   assign bits_o[19] = $bits(hx_cfg_rsp_t);
+  assign bits_o[20] = $bits(hx_rmat_frac_t);
+  assign bits_o[21] = $bits(hx_hard_t);
+  assign bits_o[22] = $bits(hx_report_t);
 
   // NAMED FIELDS
   assign probe_o[0] = 64'({cfg_i.mod[5], cfg_i.kappa_th, cfg_i.llr_clip});
@@ -78,9 +83,19 @@ module hx_pack_probe
     cfg_req_i.stg_write, cfg_req_i.word, cfg_req_i.rd_set, cfg_req_i.rd_index
   });
   assign probe_o[26] = 64'({cfg_rsp_i.rdata, cfg_rsp_i.refused, cfg_rsp_i.locked});
-  for (genvar i = 27; i < 32; i++) begin : gen_unused
-    assign probe_o[i] = '0;
-  end
+  assign probe_o[27] = 64'({
+    cfg_i.report, eoj_i.report, slot_desc_i.report, job_i.cfg.report, slot_desc_i.tag
+  });
+  assign probe_o[28] = 64'({
+    ctx_i.r_frac.diag[7], ctx_i.r_frac.diag[0], ctx_i.r_frac.off[27].q, ctx_i.r_frac.off[0].i,
+    ctx_i.r_frac.off[13].q, ctx_i.r_frac.off[13].i, ctx_i.r.diag[0], ctx_i.qh[0][0].q
+  });
+  assign probe_o[29] = 64'({
+    hard_i.slot, hard_i.tag, hard_i.first_index, hard_i.members, hard_i.levels, hard_i.job_end,
+    hard_i.report, hard_i.path[15], hard_i.path[0]
+  });
+  assign probe_o[30] = 64'({hard_i.path[7], report_i.tag, report_i.evm[7], report_i.evm[0]});
+  assign probe_o[31] = 64'({report_i.snr[7], report_i.snr[3], report_i.snr[0], report_i.evm[4]});
 
 endmodule
 // verilator lint_on UNUSEDSIGNAL

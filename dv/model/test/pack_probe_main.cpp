@@ -45,9 +45,10 @@ void expect(const char* what, uint64_t got, uint64_t want) {
 int main() {
   Vhx_pack_probe probe;
   std::mt19937 rng(7);
-  const int widths[20] = {kCfgBits,  kJobBits,      kEojBits, kChanBits,   kRMatBits,     kGramBits,   kQrResBits,
-                          kCtxBits,  kSlotDescBits, kBcastBits, kDoneBits, kDispatchBits, kVecBits,    kRecBits,
-                          kBndBits,  kLlrVecBits,   kStatBits, kErrBits,   kCfgReqBits,   kCfgRspBits};
+  const int widths[23] = {kCfgBits,  kJobBits,      kEojBits,   kChanBits, kRMatBits,     kGramBits,    kQrResBits,
+                          kCtxBits,  kSlotDescBits, kBcastBits, kDoneBits, kDispatchBits, kVecBits,     kRecBits,
+                          kBndBits,  kLlrVecBits,   kStatBits,  kErrBits,  kCfgReqBits,   kCfgRspBits,  kRMatFracBits,
+                          kHardBits, kReportBits};
 
   for (int trial = 0; trial < 200; ++trial) {
     auto cfg = random_struct<Cfg>(rng);
@@ -68,6 +69,8 @@ int main() {
     auto err = random_struct<Err>(rng);
     auto req = random_struct<CfgReq>(rng);
     auto rsp = random_struct<CfgRsp>(rng);
+    auto hard = random_struct<HardDec>(rng);
+    auto rep = random_struct<Report>(rng);
 
     drive(probe.cfg_i, pack(cfg));
     drive(probe.job_i, pack(job));
@@ -87,12 +90,14 @@ int main() {
     drive(probe.err_i, pack(err));
     drive(probe.cfg_req_i, pack(req));
     drive(probe.cfg_rsp_i, pack(rsp));
+    drive(probe.hard_i, pack(hard));
+    drive(probe.report_i, pack(rep));
     probe.eval();
 
     if (trial == 0)
-      for (int i = 0; i < 20; ++i) expect("width", probe.bits_o[i], widths[i]);
+      for (int i = 0; i < 23; ++i) expect("width", probe.bits_o[i], widths[i]);
 
-    uint64_t want[27] = {
+    uint64_t want[32] = {
         Cat()(cfg.mod[5], 3)(cfg.kappa_th, 16)(cfg.llr_clip, 7).value,
         Cat()(cfg.enable, 1)(cfg.k_gamma_mid, 5)(cfg.ltv, 24).value,
         Cat()(job.tag, 8)(job.sigma2, 24)(job.cfg.htv, 24).value,
@@ -120,8 +125,17 @@ int main() {
         Cat()(req.commit, 1)(req.wdata, 32)(req.rd_word, 3).value,
         Cat()(req.stg_write, 1)(req.word, 3)(req.rd_set, 1)(req.rd_index, 3).value,
         Cat()(rsp.rdata, 32)(rsp.refused, 1)(rsp.locked, 8).value,
+        Cat()(cfg.report, 1)(eoj.report, 1)(sd.report, 1)(job.cfg.report, 1)(sd.tag, 8).value,
+        Cat()(ctx.r_frac.diag[7], 4)(ctx.r_frac.diag[0], 4)(ctx.r_frac.off[27].q, 4)(ctx.r_frac.off[0].i, 4)(
+            ctx.r_frac.off[13].q, 4)(ctx.r_frac.off[13].i, 4)(ctx.r.diag[0], 18)(ctx.qh[0][0].q, 16)
+            .value,
+        Cat()(hard.slot, 3)(hard.tag, 8)(hard.first_index, 6)(hard.members, 4)(hard.levels, 5)(hard.job_end, 1)(
+            hard.report, 1)(hard.path[15], 5)(hard.path[0], 5)
+            .value,
+        Cat()(hard.path[7], 5)(rep.tag, 8)(rep.evm[7], 8)(rep.evm[0], 8).value,
+        Cat()(rep.snr[7], 8)(rep.snr[3], 8)(rep.snr[0], 8)(rep.evm[4], 8).value,
     };
-    for (int i = 0; i < 27; ++i) {
+    for (int i = 0; i < 32; ++i) {
       char name[32];
       std::snprintf(name, sizeof name, "probe %d", i);
       expect(name, probe.probe_o[i], want[i]);

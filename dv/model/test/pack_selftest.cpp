@@ -52,6 +52,9 @@ int main() {
   round_trip<Record>("hx_rec_t", kRecBits, rng);
   round_trip<Bundle>("hx_bnd_t", kBndBits, rng);
   round_trip<LlrVec>("hx_llr_vec_t", kLlrVecBits, rng);
+  round_trip<RMatFrac>("hx_rmat_frac_t", kRMatFracBits, rng);
+  round_trip<HardDec>("hx_hard_t", kHardBits, rng);
+  round_trip<Report>("hx_report_t", kReportBits, rng);
   round_trip<Stat>("hx_stat_t", kStatBits, rng);
   round_trip<Err>("hx_err_t", kErrBits, rng);
   round_trip<CfgReq>("hx_cfg_req_t", kCfgReqBits, rng);
