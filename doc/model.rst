@@ -26,8 +26,11 @@ hx_cond.cpp         ``cond()``, κ, channel K and column scaling of ``cond.rst``
 hx_ctx.cpp          ``slot_desc()`` and the context broadcast beats
 hx_rot.cpp          ``rotate()``, root record and bundle sideband
 hx_tree.cpp         ``r_columns()`` and ``tree()`` of ``tree.rst``
-hx_llr.cpp          ``llr()`` and ``hard_decisions()`` of ``llr.rst``
-hx_out.cpp          m_axis vector packets and status beats
+hx_llr.cpp          ``llr()``, ``hard_decisions()`` and ``hard_dec()`` of
+                    ``llr.rst``
+hx_qual.cpp         R at 16 fraction bits, LOG2, SNR, error, job sums and the
+                    report of ``quality.rst``
+hx_out.cpp          m_axis vector packets, status beats and report beats
 ==================  ===========================================================
 
 Packed structs
@@ -59,6 +62,30 @@ can feed the model the same item it feeds the RTL:
                              const Bundle&, TreeStats* = nullptr, int search_k = 0);
     std::vector<LlrVec> llr(const SlotDesc&, const std::vector<Record>&, const Bundle&);
 
+The quality report is split the same way as hx_qual, so a unit bench can
+compare each step:
+
+.. code-block:: c++
+
+    HardDec hard_dec(const SlotDesc&, const std::vector<Record>&, const Bundle&);
+    RqMat rq_matrix(const RMat&, const RMatFrac&);
+    QualSlot qual_slot(const SlotDesc&, const RqMat&);
+    MemberError member_error(const SlotDesc&, const RqMat&, const Record& root,
+                             const HardDec&, int member);
+    void qual_add_bundle(const SlotDesc&, const RqMat&, const Record& root,
+                         const HardDec&, QualSums&);
+    Report qual_report(const SlotDesc&, const QualSlot&, const QualSums&, uint8_t tag);
+    OutBeat report_beat(const Report&, uint8_t tag);
+
+``hard_dec()`` gives the path of each member's least-z candidate, the lower
+record index winning a tie, as hx_llr hands it on. ``qual_slot()`` forms the
+SNR codes by original stream and the EVM offset O_d by detection column.
+``member_error()`` returns E, e and w of every detection row, from the root
+record's residuals (ŷ). Every step uses 64-bit integers only. The LOG2 table
+T is typed into ``hx_qual.cpp``. It was evaluated from its formula in double
+precision, and no entry lies within 0.001 of a rounding boundary, so the
+evaluation cannot change it. ``qual_test`` checks it against the formula.
+
 ``tree()`` returns the records out of the last engine in order, with the
 passenger fields of every member. ``TreeStats`` adds up the visited nodes,
 K decisions and chosen K as ``stat_o`` would over the bundle.
@@ -79,6 +106,14 @@ words and TLAST), and queues the m_axis beats it expects. ``pop_out()``
 marks the head beat accepted. For a status beat this releases the set
 reference and updates the counters, the error log and the interrupt
 sources, as the done pulse does. ``irq()`` gives the interrupt line.
+
+A job whose set has the report option and whose status is OK, TRUNCATED or
+OVERLONG gets its report beat right behind its status beat. STATUS counts
+such a job in flight until its report beat is popped, while the set release,
+counters, error log and DONE stay with the status beat. Report beats count
+neither as vector packets nor as status beats. The sums cover the vectors the
+job delivered, so a truncated job reports over those it received and an
+overlong job over the declared count.
 
 A job is detected when its packet ends, with full bundles of B members and
 the last bundle part-filled. The results of a vector do not depend on its
@@ -194,6 +229,17 @@ detector_test             reset values, register access rules, staging and
                           CNT_CLR, error log and interrupts, CTRL.IN_EN,
                           output packing, noise-free detection at every stream
                           count and modulation
+qual_test                 the extra fraction bits of R against the scaling
+                          product, the broadcast's eighteenth beat,
+                          ``hard_dec()`` against ``hard_decisions()``, SHAPE
+                          bit 17, LOG2 at hand-worked points and its table,
+                          the hand-worked 1x1 16-QAM case of ``quality.rst``
+                          (least-z decision (+3, +1) where record 0 is
+                          (+1, +1)), D ≤ 0 and saturated codes, zero codes of
+                          streams at and above n, a noiseless vector, the
+                          codes against double precision from the same
+                          integers on 600 random jobs, and the report beat,
+                          STATUS and counters in ``Detector``
 tree_test                 bundles against single vectors, K cap, SIC lists,
                           PED saturation, zero columns, LLR signs against the
                           hard decision, ascending PEDs out of the tree,
@@ -290,7 +336,9 @@ These are places where the documents leave a choice, with the choice the
 model makes.
 
 * STATUS counts a job in flight from its header, rejected or not, until its
-  status beat is accepted. BUSY is set while a job is in flight or a packet
-  has started.
+  status beat is accepted, or its report beat for a job that takes a report.
+  BUSY is set while a job is in flight or a packet has started.
+* The BcRfrac beat carries index 0.
+* T[127] is 1021, the value of its formula in ``quality.rst``.
 * The detection slot in ``hx_bnd_t`` is taken in turn over accepted jobs,
   modulo 8. It changes no output.

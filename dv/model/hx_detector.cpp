@@ -28,7 +28,7 @@ constexpr uint32_t kRegErrlogStatus = 0x060;
 constexpr uint32_t kRegErrlogPop = 0x064;
 constexpr uint32_t kRegSets = 0x100;
 constexpr uint32_t kRegSetsEnd = 0x200;
-constexpr uint32_t kIdValue = 0x48580100;
+constexpr uint32_t kIdValue = 0x48580101;
 
 constexpr uint8_t kIrqErr = 1u << 0;
 constexpr uint8_t kIrqRefused = 1u << 1;
@@ -278,22 +278,31 @@ void Detector::finish_job() {
   eoj.holds_ref = job_.holds_ref;
   bool detected = !rejected(drop_status_);
   eoj.report = detected && job_.cfg.report;
+  Report report;
   if (detected) {
     eoj.delivered = uint8_t(vectors_.size());
     eoj.sigma2_clamped = job_.sigma2_clamped;
     vectors_.back().job_end = true;
-    detect_job();
+    report = detect_job();
   }
   Pending status;
   status.beat = status_beat(eoj);
   status.is_status = true;
   status.eoj = eoj;
   out_.push_back(status);
+
+  if (eoj.report) {
+    Pending beat;
+    beat.beat = report_beat(report, eoj.tag);
+    beat.is_report = true;
+    beat.eoj = eoj;
+    out_.push_back(beat);
+  }
 }
 
 // DETECTION
 
-void Detector::detect_job() {
+Report Detector::detect_job() {
   chan_.job = job_;
   chan_.job.status = kStOk;
   Ctx ctx = cond(qr(chan_));
@@ -301,6 +310,8 @@ void Detector::detect_job() {
   SlotDesc desc = slot_desc(ctx);
   RColumns columns = r_columns(desc, ctx.r);
   uint8_t slot = uint8_t(contexts_.size() - 1) % kNumSlots;
+  RqMat rq = rq_matrix(ctx.r, ctx.r_frac);
+  QualSums sums;
 
   int members = bundle_members(desc.streams);
   int count = int(vectors_.size());
@@ -317,6 +328,7 @@ void Detector::detect_job() {
     cnt_nodes_ += stats.nodes;
     cnt_ksum_ += stats.k_sum;
     cnt_kdec_ += uint32_t(stats.decisions);
+    if (desc.report) qual_add_bundle(desc, rq, root, hard_dec(desc, records, bundle), sums);
     for (const LlrVec& vec : llr(desc, records, bundle)) {
       auto beats = vector_beats(vec);
       for (size_t b = 0; b < beats.size(); ++b) {
@@ -326,6 +338,7 @@ void Detector::detect_job() {
       }
     }
   }
+  return desc.report ? qual_report(desc, qual_slot(desc, rq), sums, desc.tag) : Report();
 }
 
 // OUTPUT
@@ -337,6 +350,10 @@ OutBeat Detector::pop_out() {
   // A counter cleared in this cycle reads 0 afterwards
   const bool count = !cleared_this_cycle_;
   cleared_this_cycle_ = false;
+  if (head.is_report) {
+    --jobs_in_flight_;
+    return head.beat;
+  }
   if (!head.is_status) {
     if (head.beat.tlast && count) ++cnt_vectors_;
     return head.beat;
@@ -344,7 +361,7 @@ OutBeat Detector::pop_out() {
 
   const Eoj& e = head.eoj;
   if (count) ++cnt_jobs_;
-  --jobs_in_flight_;
+  if (!e.report) --jobs_in_flight_;
   irq_status_ |= kIrqDone;
   if (e.holds_ref) --refs_[e.set];
   if (e.status != kStOk) {

@@ -478,6 +478,49 @@ HardDec hard_dec(const SlotDesc&, const std::vector<Record>&, const Bundle&);
 // Bundle size for a slot: 1 above four streams, otherwise floor(16 / (2 n))
 int bundle_members(int streams);
 
+// QUALITY REPORTS
+// Complex R at 16 fraction bits, rq = 32 t + 2 x - 15, [row][column] for row <= column
+struct RqMat {
+  std::array<std::array<int64_t, kMaxStreams>, kMaxStreams> re{};
+  std::array<std::array<int64_t, kMaxStreams>, kMaxStreams> im{};
+};
+
+int64_t rq_entry(int32_t t, uint8_t x);
+RqMat rq_matrix(const RMat& r, const RMatFrac& r_frac);
+
+// LOG2 of an integer 1 <= x < 2^46, 10 fraction bits, and its table T
+uint32_t qual_log2(uint64_t x);
+uint32_t qual_log2_table(int f);
+
+// Codes formed at slot load
+struct QualSlot {
+  std::array<uint8_t, kMaxStreams> snr{};      // SNR code per original stream
+  std::array<int32_t, kMaxStreams> offset{};   // O_d per detection column
+  std::array<int64_t, kMaxStreams> power{};    // P_d = rq(d, d)^2, 32 fraction bits
+  std::array<int64_t, kMaxStreams> noise{};    // S_d, 32 fraction bits
+};
+QualSlot qual_slot(const SlotDesc&, const RqMat&);
+
+// Error of one bundle member per detection row
+struct MemberError {
+  std::array<int64_t, kMaxStreams> big_re{};  // E, 16 fraction bits
+  std::array<int64_t, kMaxStreams> big_im{};
+  std::array<int32_t, kMaxStreams> e_re{};    // e, 12 fraction bits
+  std::array<int32_t, kMaxStreams> e_im{};
+  std::array<uint64_t, kMaxStreams> w{};      // e_re^2 + e_im^2, 24 fraction bits
+};
+MemberError member_error(const SlotDesc&, const RqMat&, const Record& root, const HardDec&, int member);
+
+// Sums of a job over its members, per detection row
+struct QualSums {
+  std::array<uint64_t, kMaxStreams> sum{};
+  int members = 0;
+  void add(const MemberError&);
+};
+void qual_add_bundle(const SlotDesc&, const RqMat&, const Record& root, const HardDec&, QualSums&);
+
+Report qual_report(const SlotDesc&, const QualSlot&, const QualSums&, uint8_t tag);
+
 // OUTPUT BEATS
 struct OutBeat {
   std::array<uint32_t, 4> tdata{};
@@ -493,6 +536,7 @@ inline bool operator!=(const OutBeat& a, const OutBeat& b) { return !(a == b); }
 
 std::vector<OutBeat> vector_beats(const LlrVec&);
 OutBeat status_beat(const Eoj&);
+OutBeat report_beat(const Report&, uint8_t tag);
 std::string describe(const OutBeat&);
 
 // DETECTOR, transaction level
@@ -517,6 +561,7 @@ class Detector {
 
   // m_axis; expected beats in order. pop_out() marks the head beat accepted,
   // which applies a status beat's release, counters, error log and interrupt.
+  // A job that takes a report leaves the jobs in flight at its report beat.
   bool out_pending() const { return !out_.empty(); }
   size_t out_count() const { return out_.size(); }
   const OutBeat& out_head() const { return out_.front().beat; }
@@ -548,7 +593,7 @@ class Detector {
 
   void finish_job();
   void start_drop(uint8_t status);
-  void detect_job();
+  Report detect_job();
 
   // registers
   std::array<Cfg, kNumSets> sets_;
@@ -584,6 +629,7 @@ class Detector {
   struct Pending {
     OutBeat beat;
     bool is_status = false;
+    bool is_report = false;
     Eoj eoj;
   };
   std::deque<Pending> out_;

@@ -8,6 +8,7 @@ namespace hx {
 namespace {
 
 constexpr uint16_t kUserStatus = 1u << 14;
+constexpr uint16_t kUserReport = 1u << 15;
 
 uint16_t user_word(uint8_t tag, uint8_t index, bool status) {
   return uint16_t(tag | (index & 0x3F) << 8 | (status ? kUserStatus : 0));
@@ -39,6 +40,18 @@ OutBeat status_beat(const Eoj& e) {
   beat.tdata[1] = uint32_t(e.group) | uint32_t(e.set & 0x7) << 16;
   beat.tkeep = 0xFFFF;
   beat.tuser = user_word(e.tag, 0, true);
+  beat.tlast = true;
+  return beat;
+}
+
+OutBeat report_beat(const Report& r, uint8_t tag) {
+  OutBeat beat;
+  for (int k = 0; k < kMaxStreams; ++k) {
+    beat.tdata[k / 4] |= uint32_t(r.snr[k]) << (8 * (k % 4));
+    beat.tdata[2 + k / 4] |= uint32_t(r.evm[k]) << (8 * (k % 4));
+  }
+  beat.tkeep = 0xFFFF;
+  beat.tuser = uint16_t(kUserReport | tag);
   beat.tlast = true;
   return beat;
 }
