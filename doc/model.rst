@@ -135,7 +135,12 @@ Command-line driver
 the QR result, κ, channel K and, for every vector, the hard decision and the
 LLRs. The Python checks use it through ``dv/scripts/hx_cli.py``. A job line
 that starts with ``wide W`` in place of ``job`` runs the tree with
-``search_k`` = W.
+``search_k`` = W. One that starts with ``qual`` sets the report option and
+prints the same lines as ``job``, then ``report s0 .. s7 e0 .. e7``, the SNR
+and EVM codes in decimal by original stream. The decision indices of the
+vector lines are always those of ``hard_dec()``, so they are the decisions
+that the EVM is taken on. ``hx_cli.parse()`` keeps the report line as
+``report``, a pair of the SNR and EVM code lists.
 
 Called as ``hx_model_cli case FILE``, it replays a case file through
 ``Detector`` and prints the expected m_axis beats, described below.

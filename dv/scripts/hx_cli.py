@@ -22,8 +22,11 @@ def sigma2_code(sigma2):
 def job_text(h, y, sigma2, mods, k=10, policy=0, k_low=2, k_high=12, kappa_th=0x0A00, sic=0,
              ltv=12288, htv=49152, scale=0x20, clip=64, command="job", search_k=None):
     """One job for the model's command-line driver. h is m x n, y is v x m.
+    command "qual" sets the report option and adds the job's report line.
     search_k keeps that many survivors at every level in place of the K
     decision, a model-only search that may exceed the block's K cap."""
+    if command not in ("job", "cond", "qual"):
+        raise ValueError(f"unknown driver command {command}")
     m, n = h.shape
     count = 0 if y is None else y.shape[0]
     head = [command] if search_k is None else ["wide", search_k]
@@ -53,7 +56,8 @@ def run(jobs):
 
 
 def parse(lines, n, m):
-    """Groups driver output into jobs: dicts with qr, ctx and vectors."""
+    """Groups driver output into jobs: dicts with qr, ctx and vectors, and
+    for a qual job "report" as (SNR codes, EVM codes) by original stream."""
     jobs = []
     for words in lines:
         kind, values = words[0], [int(w) for w in words[1:]]
@@ -90,4 +94,6 @@ def parse(lines, n, m):
             count = values[1 + 2 * n]
             llr = np.array(values[2 + 2 * n:2 + 2 * n + count])
             jobs[-1]["vectors"].append((index, llr))
+        elif kind == "report":
+            jobs[-1]["report"] = (values[:8], values[8:16])
     return jobs

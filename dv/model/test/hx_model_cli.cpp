@@ -15,6 +15,9 @@
 // "cond" in place of "job" takes the same fields with count 0 and prints only
 // the context line. "wide W" in place of "job" runs the tree with W survivors
 // at every level in place of the K decision, which the block cannot do.
+// "qual" in place of "job" sets the report option and adds, after the vector
+// lines, "report s0 .. s7 e0 .. e7" with the SNR and EVM codes by original
+// stream.
 //
 // With the arguments "case FILE" it replays a case file of dv/tests/cases
 // through Detector and prints the expected m_axis beats (see doc/model.rst).
@@ -36,6 +39,18 @@ void print_qr(const QrRes& q, int n, int m) {
 
 void print_ctx(const Ctx& c) {
   std::cout << "ctx " << c.kappa << ' ' << int(c.chan_k) << ' ' << int(c.singular) << '\n';
+}
+
+// PAM index per original stream, I then Q, of the decisions the report uses
+std::array<int, 2 * kMaxStreams> decision_indices(const SlotDesc& desc, const HardDec& hard, int member) {
+  std::array<int, 2 * kMaxStreams> index{};
+  const int levels = 2 * desc.streams;
+  for (int c = 0; c < desc.streams; ++c)
+    for (int a = 0; a < 2; ++a) {
+      int u = hard.path[member * levels + levels - 1 - (2 * c + a)];
+      index[2 * desc.perm[c] + a] = u & (pam_size(desc.mod_det[c]) - 1);
+    }
+  return index;
 }
 
 // CASE FILES
@@ -114,7 +129,7 @@ int main(int argc, char** argv) {
         std::cerr << "bad search width\n";
         return 1;
       }
-    } else if (word != "job" && word != "cond") {
+    } else if (word != "job" && word != "cond" && word != "qual") {
       std::cerr << "unknown command " << word << '\n';
       return 1;
     }
@@ -128,6 +143,7 @@ int main(int argc, char** argv) {
     Channel chan;
     Cfg& cfg = chan.job.cfg;
     cfg.enable = true;
+    cfg.report = word == "qual";
     cfg.streams = uint8_t(n);
     cfg.antennas = uint8_t(m);
     cfg.k_policy = uint8_t(policy);
@@ -170,6 +186,8 @@ int main(int argc, char** argv) {
 
     SlotDesc desc = slot_desc(ctx);
     RColumns cols = r_columns(desc, ctx.r);
+    RqMat rq = rq_matrix(ctx.r, ctx.r_frac);
+    QualSums sums;
     int members = bundle_members(n);
     for (int first = 0; first < count; first += members) {
       int last = std::min(count, first + members);
@@ -177,15 +195,24 @@ int main(int argc, char** argv) {
       Bundle bundle;
       Record root = rotate(ctx, desc, group, 0, uint8_t(first), last == count, bundle);
       auto records = tree(desc, cols, root, bundle, nullptr, search_k);
-      auto decisions = hard_decisions(desc, records, bundle);
+      HardDec hard = hard_dec(desc, records, bundle);
+      if (desc.report) qual_add_bundle(desc, rq, root, hard, sums);
       auto llrs = llr(desc, records, bundle);
       for (int i = 0; i < int(llrs.size()); ++i) {
         std::cout << "vec " << first + i;
-        for (int s = 0; s < 2 * n; ++s) std::cout << ' ' << int(decisions[i].index[s]);
+        auto index = decision_indices(desc, hard, i);
+        for (int s = 0; s < 2 * n; ++s) std::cout << ' ' << index[s];
         std::cout << ' ' << int(llrs[i].bytes);
         for (int b = 0; b < llrs[i].bytes; ++b) std::cout << ' ' << int(llrs[i].llr[b]);
         std::cout << '\n';
       }
+    }
+    if (desc.report) {
+      Report report = qual_report(desc, qual_slot(desc, rq), sums, 0);
+      std::cout << "report";
+      for (uint8_t code : report.snr) std::cout << ' ' << int(code);
+      for (uint8_t code : report.evm) std::cout << ' ' << int(code);
+      std::cout << '\n';
     }
   }
   return 0;
