@@ -9,7 +9,7 @@ MODEL_PYTHON ?= python3
 # Package constants that the probe does not read are not a fault of the probe.
 MODEL_VLT_WAIVERS := -Wno-UNUSEDPARAM
 
-.PHONY: model-check model-check-k16 model-cases ber kappa model-lib
+.PHONY: model-check model-check-k16 model-cases ber kappa qual-accuracy model-lib
 
 UNIT_TESTS += model-check model-check-k16
 
@@ -73,3 +73,6 @@ kappa: $(MODEL_BUILD)/hx_model_cli
 
 ber: $(MODEL_BUILD)/hx_model_cli
 	$(MODEL_RUN_PY) dv/scripts/ber.py --workers $(shell nproc 2>/dev/null || echo 2)
+
+qual-accuracy: $(MODEL_BUILD)/hx_model_cli
+	$(MODEL_RUN_PY) dv/scripts/qual_accuracy.py --workers 2
