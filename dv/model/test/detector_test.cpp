@@ -81,7 +81,7 @@ bool is_status(const OutBeat& b) { return (b.tuser >> 14) & 1; }
 
 void test_reset_values() {
   Detector d;
-  CHECK(rd(d, 0x000) == 0x48580100);
+  CHECK(rd(d, 0x000) == 0x48580101);
   CHECK(rd(d, kCtrl) == 1);
   CHECK(rd(d, kStgShape) == 0x880);
   CHECK(rd(d, kStgMod) == 0x00249249);
@@ -109,7 +109,7 @@ void test_register_access() {
   CHECK(d.apb_write(kStgShape, 0x881, 0x7).pslverr);
   CHECK(rd(d, kStgShape) == 0x880);
   CHECK(!d.apb_write(kStgShape, 0xFFFFFFFF).pslverr);
-  CHECK(rd(d, kStgShape) == 0x13FF1);
+  CHECK(rd(d, kStgShape) == 0x33FF1);
   CHECK(!d.apb_write(kCtrl, 3).pslverr);
   CHECK(rd(d, kCtrl) == 1);
   CHECK(!d.apb_read(kCommit).pslverr);
