@@ -131,12 +131,12 @@ def run_chunk(task):
             raise RuntimeError(f"job {number}: model output is incomplete")
         perm = result["perm"]
         ref_snr, ref_evm = reference(h, y, model_sigma2(sigma2), mods, perm, decisions)
-        codes = np.array(result["report"])
+        snr_codes, evm_codes = result["report"]
         column = np.argsort(perm)
         for k in range(n):
             rows.append((number, k, column[k], mods[k], k == weak,
-                         FIELDS["SNR"][0] + FIELDS["SNR"][1] * codes[k],
-                         FIELDS["EVM"][0] + FIELDS["EVM"][1] * codes[8 + k],
+                         FIELDS["SNR"][0] + FIELDS["SNR"][1] * snr_codes[k],
+                         FIELDS["EVM"][0] + FIELDS["EVM"][1] * evm_codes[k],
                          ref_snr[k], ref_evm[k]))
     return rows
 
