@@ -2,6 +2,7 @@ rtl/hx_pkg.sv
 rtl/hx_cond_pkg.sv
 rtl/hx_lvl_pkg.sv
 rtl/hx_qr_pkg.sv
+rtl/hx_qual_tables_pkg.sv
 rtl/hx_lib/hx_clkgate.sv
 rtl/hx_lib/hx_fifo.sv
 rtl/hx_lib/hx_rf_1r1w.sv
@@ -42,6 +43,7 @@ rtl/hx_qr_out.sv
 rtl/hx_qr_rsqrt.sv
 rtl/hx_qr_schur.sv
 rtl/hx_qr_tables.sv
+rtl/hx_qual_log2.sv
 rtl/hx_regs.sv
 rtl/hx_rot.sv
 rtl/hx_rot_row.sv
