@@ -42,6 +42,7 @@ rtl/hx_qr_out.sv
 rtl/hx_qr_rsqrt.sv
 rtl/hx_qr_schur.sv
 rtl/hx_qr_tables.sv
+rtl/hx_qual.sv
 rtl/hx_qual_err.sv
 rtl/hx_regs.sv
 rtl/hx_rot.sv

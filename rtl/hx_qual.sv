@@ -1,0 +1,603 @@
+// Quality unit: per-stream SNR and EVM of every report job.
+module hx_qual
+  import hx_pkg::*;
+(
+    input  logic       clk,
+    input  logic       rst_ni,
+    // verilator lint_off UNUSEDSIGNAL
+    // BcQh beats, the load's last flag and the tree's descriptor fields are not needed here
+    input  hx_bcast_t  bcast_i,
+    // verilator lint_on UNUSEDSIGNAL
+    input  logic       root_take_i,
+    // verilator lint_off UNUSEDSIGNAL
+    // only the residuals and the bundle's identity are kept from the root
+    input  hx_rec_t    root_rec_i,
+    input  hx_bnd_t    root_bnd_i,
+    // verilator lint_on UNUSEDSIGNAL
+    output logic       y_room_o,
+    input  logic       leaf_valid_i,
+    input  logic       leaf_first_i,
+    input  hx_bnd_t    leaf_bnd_i,
+    output logic       room_o,
+    input  logic       hard_valid_i,
+    input  hx_hard_t   hard_i,
+    output logic       report_valid_o,
+    input  logic       report_ready_i,
+    output hx_report_t report_o
+);
+
+  localparam int unsigned RqWidth = RWidth + 5;  // R entry with 16 fraction bits
+  localparam int unsigned RqEntries = MaxStreams * MaxStreams;
+  localparam int unsigned RWordWidth = RqEntries * RqWidth;
+  localparam int unsigned PowerWidth = 40;
+  localparam int unsigned SumWidth = 46;
+  localparam int unsigned DescBits = $bits(hx_slot_desc_t);
+  localparam int unsigned YDepth = 64;
+  localparam int unsigned YPtrWidth = $clog2(YDepth);
+  localparam int unsigned DecDepth = 2;
+  localparam int unsigned ReportDepth = 4;
+  localparam int unsigned ErrLatency = 5;
+  localparam int unsigned CodeLatency = 3;
+  localparam int unsigned Pairs = MaxStreams;  // I and Q positions of one detection column
+
+  typedef logic [RqEntries-1:0][RqWidth-1:0] rword_t;
+  typedef logic [MaxStreams-1:0][SumWidth-1:0] sums_t;
+  typedef logic [MaxStreams-1:0][PowerWidth-1:0] powers_t;
+  typedef hx_sym_t [Pairs-1:0][1:0] sym_pairs_t;  // [pair][1] is the I position
+  typedef hx_res_t [Pairs-1:0][1:0] res_pairs_t;
+
+  // one report bundle's root residuals
+  typedef struct packed {
+    hx_slot_t slot;
+    hx_tag_t tag;
+    hx_vidx_t first_index;
+    hx_res_t [MaxLevels-1:0] res;
+  } y_entry_t;
+
+  // sideband of a report bundle, taken from its first leaf record
+  typedef struct packed {
+    hx_slot_t slot;
+    hx_tag_t tag;
+    hx_vidx_t first_index;
+    logic [3:0] members;
+    logic [4:0] levels;
+    logic job_end;
+  } dec_entry_t;
+
+  logic active_q;
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_q <= 1'b0;
+    end else begin
+      active_q <= 1'b1;
+    end
+  end
+
+  // SLOT TABLE
+  logic desc_write;
+  // verilator lint_off UNUSEDSIGNAL
+  // the tree's and the LLR generator's fields of the descriptor are not needed here
+  hx_slot_desc_t desc_in;
+  // verilator lint_on UNUSEDSIGNAL
+  logic [NumSlots-1:0] slot_report_q;
+  logic [NumSlots-1:0][3:0] slot_streams_q;
+  hx_mod_e [NumSlots-1:0][MaxStreams-1:0] slot_mod_q;
+  logic [NumSlots-1:0][MaxStreams-1:0][2:0] slot_perm_q;
+  hx_sigma2_t [NumSlots-1:0] slot_sigma2_q;
+
+  assign desc_write = bcast_i.valid && (bcast_i.kind == BcDesc);
+  assign desc_in = hx_slot_desc_t'(bcast_i.payload[DescBits-1:0]);
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_report_q <= '0;
+    end else if (desc_write) begin
+      slot_report_q[bcast_i.slot] <= desc_in.report;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (desc_write) begin
+      slot_streams_q[bcast_i.slot] <= desc_in.streams;
+      slot_mod_q[bcast_i.slot] <= desc_in.mod_det;
+      slot_perm_q[bcast_i.slot] <= desc_in.perm;
+      slot_sigma2_q[bcast_i.slot] <= desc_in.sigma2;
+    end
+  end
+
+  // R STAGING
+  // The tree codes of the load in progress wait here for the extra fraction bits, which
+  // come in the last beat of the load.
+  logic [RqEntries-1:0][RWidth-1:0] staging_q;
+
+  always_ff @(posedge clk) begin
+    if (bcast_i.valid && (bcast_i.kind == BcRcol)) begin
+      for (int unsigned column = 0; column < MaxStreams; column++) begin
+        if (32'(bcast_i.index) == column) begin
+          for (int unsigned field = 0; field < 2 * column + 1; field++) begin
+            staging_q[column*column+field] <= bcast_i.payload[RWidth*field+:RWidth];
+          end
+        end
+      end
+    end
+  end
+
+  // R STORE
+  // rq = 32 t + 2 x - 15, the middle of the interval that t and x leave open
+  logic r_write;
+  rword_t r_wdata;
+  logic next_read;
+  hx_slot_t next_slot;
+  rword_t r_rdata;
+
+  assign r_write = bcast_i.valid && (bcast_i.kind == BcRfrac);
+
+  always_comb begin
+    for (int unsigned entry = 0; entry < RqEntries; entry++) begin
+      r_wdata[entry] = {staging_q[entry], bcast_i.payload[RFracExtra*entry+:RFracExtra], 1'b1}
+          - RqWidth'(16);
+    end
+  end
+
+  hx_rf_1r1w #(
+      .Words(NumSlots),
+      .Width(RWordWidth)
+  ) u_r_store (
+      .clk  (clk),
+      .we   (r_write),
+      .waddr(bcast_i.slot),
+      .wdata(r_wdata),
+      .re   (next_read),
+      .raddr(next_slot),
+      .rdata(r_rdata)
+  );
+
+  // LOAD TO THE CODE UNIT
+  logic load_valid_q;
+  hx_slot_t load_slot_q;
+  logic [MaxStreams-1:0][RqWidth-1:0] load_diag_q;
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      load_valid_q <= 1'b0;
+    end else begin
+      load_valid_q <= r_write;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (r_write) begin
+      load_slot_q <= bcast_i.slot;
+      for (int unsigned column = 0; column < MaxStreams; column++) begin
+        load_diag_q[column] <= r_wdata[column*column];
+      end
+    end
+  end
+
+  // Y FIFO
+  logic y_push;
+  logic y_pop;
+  y_entry_t y_wdata;
+  y_entry_t y_rdata;
+  logic [YPtrWidth-1:0] y_wr_ptr_q;
+  logic [YPtrWidth-1:0] y_rd_ptr_q;
+  logic [YPtrWidth-1:0] y_raddr;
+  logic [YPtrWidth:0] y_count_q;
+
+  assign y_push = root_take_i && slot_report_q[root_bnd_i.slot];
+  assign y_wdata.slot = root_bnd_i.slot;
+  assign y_wdata.tag = root_bnd_i.tag;
+  assign y_wdata.first_index = root_bnd_i.first_index;
+  assign y_wdata.res = root_rec_i.res;
+  assign y_raddr = y_rd_ptr_q + YPtrWidth'(y_pop);
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      y_wr_ptr_q <= '0;
+      y_rd_ptr_q <= '0;
+      y_count_q  <= '0;
+    end else begin
+      if (y_push) begin
+        y_wr_ptr_q <= y_wr_ptr_q + 1'b1;
+      end
+      if (y_pop) begin
+        y_rd_ptr_q <= y_rd_ptr_q + 1'b1;
+      end
+      y_count_q <= y_count_q + (YPtrWidth + 1)'(y_push) - (YPtrWidth + 1)'(y_pop);
+    end
+  end
+
+  hx_rf_1r1w #(
+      .Words(YDepth),
+      .Width($bits(y_entry_t))
+  ) u_y_fifo (
+      .clk  (clk),
+      .we   (y_push),
+      .waddr(y_wr_ptr_q),
+      .wdata(y_wdata),
+      .re   (next_read),
+      .raddr(y_raddr),
+      .rdata(y_rdata)
+  );
+
+  assign y_room_o = active_q && (y_count_q < (YPtrWidth + 1)'(YDepth));
+
+  // DECISION QUEUE
+  // A report bundle reserves an entry with its first leaf record and fills it with its
+  // decisions. The head entry issues one member a cycle, and decisions that find the head
+  // empty issue their first member straight from hard_i.
+  logic start;
+  logic fill;
+  logic bypass;
+  logic issue;
+  logic closing;
+  logic head_last;
+  logic release_entry;
+  logic [1:0] held_q;
+  logic [DecDepth-1:0] filled_q;
+  logic res_ptr_q;
+  logic fill_ptr_q;
+  logic head_ptr_q;
+  logic [2:0] member_q;
+  dec_entry_t [DecDepth-1:0] dec_q;
+  hx_sym_t [DecDepth-1:0][MaxLevels-1:0] dec_path_q;
+  dec_entry_t head;
+  logic [2:0] owed_q;  // reports promised to the report queue and not yet popped
+
+  assign head = dec_q[head_ptr_q];
+  assign start = leaf_valid_i && leaf_first_i && slot_report_q[leaf_bnd_i.slot];
+  assign fill = hard_valid_i && hard_i.report;
+  assign bypass = fill && !filled_q[head_ptr_q];
+  assign head_last = ({1'b0, member_q} + 4'd1 == head.members);
+  assign closing = head_last && head.job_end;
+
+  // The last member of a job enters only with a place in the report queue promised, so the
+  // EVM launch never waits and the sums never hold. A full report queue therefore stops the
+  // datapath at its input, then the decision entries, then the room.
+  assign issue = (filled_q[head_ptr_q] || bypass) && (!closing || owed_q < 3'(ReportDepth));
+  assign release_entry = issue && head_last;
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_q <= '0;
+      filled_q <= '0;
+      res_ptr_q <= 1'b0;
+      fill_ptr_q <= 1'b0;
+      head_ptr_q <= 1'b0;
+      member_q <= '0;
+    end else begin
+      held_q <= held_q + 2'(start) - 2'(release_entry);
+      if (start) begin
+        res_ptr_q <= !res_ptr_q;
+      end
+      if (fill) begin
+        filled_q[fill_ptr_q] <= 1'b1;
+        fill_ptr_q <= !fill_ptr_q;
+      end
+      if (release_entry) begin
+        filled_q[head_ptr_q] <= 1'b0;
+        head_ptr_q <= !head_ptr_q;
+        member_q <= '0;
+      end else if (issue) begin
+        member_q <= member_q + 3'd1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (start) begin
+      dec_q[res_ptr_q].slot <= leaf_bnd_i.slot;
+      dec_q[res_ptr_q].tag <= leaf_bnd_i.tag;
+      dec_q[res_ptr_q].first_index <= leaf_bnd_i.first_index;
+      dec_q[res_ptr_q].members <= leaf_bnd_i.members;
+      dec_q[res_ptr_q].levels <= leaf_bnd_i.levels;
+      dec_q[res_ptr_q].job_end <= leaf_bnd_i.job_end;
+    end
+    if (fill) begin
+      dec_path_q[fill_ptr_q] <= hard_i.path;
+    end
+  end
+
+  assign room_o = active_q && ({1'b0, held_q} + 3'(start) < 3'(DecDepth) + 3'(release_entry));
+
+  // Both register files are read in the cycle before each issue, for the entry that is
+  // head in the next cycle, because their read data is defined for one cycle only. Its
+  // residuals were pushed long before its first leaf record.
+  assign next_read = (held_q > 2'(release_entry));
+  assign next_slot = release_entry ? dec_q[!head_ptr_q].slot : head.slot;
+  assign y_pop = release_entry;
+
+  // MEMBER ALIGNMENT
+  // Member m of n streams holds pairs m n to m n + n - 1, column c at pair m n + n - 1 - c.
+  // Shifting by 8 - (m + 1) n puts column c at pair 7 - c for every shape.
+  logic [3:0] streams;
+  logic [2:0] pair_shift;
+  sym_pairs_t sym_pairs;
+  res_pairs_t res_pairs;
+  hx_sym_t [MaxStreams-1:0][1:0] err_sym;
+  hx_res_t [MaxStreams-1:0][1:0] err_y;
+
+  assign streams = head.levels[4:1];
+
+  always_comb begin
+    logic [3:0] span;
+    span = 4'(({1'b0, member_q} + 4'd1) * streams);
+    pair_shift = 3'(4'(Pairs) - span);
+
+    sym_pairs = filled_q[head_ptr_q] ? dec_path_q[head_ptr_q] : hard_i.path;
+    res_pairs = y_rdata.res;
+    for (int unsigned level = 0; level < 3; level++) begin
+      if (pair_shift[level]) begin
+        sym_pairs = sym_pairs << ($bits(hx_sym_t) * 2 * (1 << level));
+        res_pairs = res_pairs << ($bits(hx_res_t) * 2 * (1 << level));
+      end
+    end
+
+    for (int unsigned column = 0; column < MaxStreams; column++) begin
+      err_sym[column][0] = sym_pairs[Pairs-1-column][1];
+      err_sym[column][1] = sym_pairs[Pairs-1-column][0];
+      err_y[column][0]   = res_pairs[Pairs-1-column][1];
+      err_y[column][1]   = res_pairs[Pairs-1-column][0];
+    end
+  end
+
+  // ERROR DATAPATH
+  logic err_valid;
+  powers_t err_w;
+
+  hx_qual_err u_err (
+      .clk      (clk),
+      .rst_ni   (rst_ni),
+      .valid_i  (issue),
+      .streams_i(streams),
+      .mod_i    (slot_mod_q[head.slot]),
+      .sym_i    (err_sym),
+      .y_i      (err_y),
+      .rq_i     (r_rdata),
+      .valid_o  (err_valid),
+      .w_o      (err_w)
+  );
+
+  logic [ErrLatency-1:0] pipe_close_q;
+  hx_slot_t [ErrLatency-1:0] pipe_slot_q;
+  hx_tag_t [ErrLatency-1:0] pipe_tag_q;
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pipe_close_q <= '0;
+    end else begin
+      pipe_close_q <= {pipe_close_q[ErrLatency-2:0], issue && closing};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    pipe_slot_q <= {pipe_slot_q[ErrLatency-2:0], head.slot};
+    pipe_tag_q  <= {pipe_tag_q[ErrLatency-2:0], head.tag};
+  end
+
+  // JOB SUMS
+  // The sums of a closed job are offered to the code unit for one cycle, and the next
+  // job's first w is added onto zero in that same cycle.
+  logic close_q;
+  sums_t sum_q;
+  hx_count_t count_q;
+  hx_slot_t end_slot_q;
+  hx_tag_t end_tag_q;
+  logic close_in;
+
+  assign close_in = err_valid && pipe_close_q[ErrLatency-1];
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      close_q <= 1'b0;
+      sum_q   <= '0;
+      count_q <= '0;
+    end else begin
+      close_q <= close_in;
+      if (err_valid) begin
+        for (int unsigned row = 0; row < MaxStreams; row++) begin
+          sum_q[row] <= (close_q ? '0 : sum_q[row]) + SumWidth'(err_w[row]);
+        end
+        count_q <= (close_q ? '0 : count_q) + 1'b1;
+      end else if (close_q) begin
+        sum_q   <= '0;
+        count_q <= '0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (close_in) begin
+      end_slot_q <= pipe_slot_q[ErrLatency-1];
+      end_tag_q  <= pipe_tag_q[ErrLatency-1];
+    end
+  end
+
+  // SNR, EVM AND THE REPORT
+  logic [NumSlots-1:0] slot_ready;
+  logic code_valid;
+  hx_report_t code_report;
+
+  hx_qual_code u_code (
+      .clk           (clk),
+      .rst_ni        (rst_ni),
+      .load_valid_i  (load_valid_q),
+      .load_slot_i   (load_slot_q),
+      .load_streams_i(slot_streams_q[load_slot_q]),
+      .load_mod_i    (slot_mod_q[load_slot_q]),
+      .load_perm_i   (slot_perm_q[load_slot_q]),
+      .load_sigma2_i (slot_sigma2_q[load_slot_q]),
+      .load_diag_i   (load_diag_q),
+      .slot_ready_o  (slot_ready),
+      .end_valid_i   (close_q),
+      .end_slot_i    (end_slot_q),
+      .end_tag_i     (end_tag_q),
+      .end_count_i   (count_q),
+      .end_sum_i     (sum_q),
+      .report_valid_o(code_valid),
+      .report_o      (code_report)
+  );
+
+  // REPORT QUEUE
+  logic report_full;
+  logic report_empty;
+  logic report_pop;
+  logic [$clog2(ReportDepth+1)-1:0] report_count;
+
+  hx_fifo #(
+      .T    (hx_report_t),
+      .Depth(ReportDepth)
+  ) u_reports (
+      .clk   (clk),
+      .rst_ni(rst_ni),
+      .push  (code_valid),
+      .wdata (code_report),
+      .full  (report_full),
+      .pop   (report_pop),
+      .rdata (report_o),
+      .empty (report_empty),
+      .count (report_count)
+  );
+
+  assign report_valid_o = !report_empty;
+  assign report_pop = report_valid_o && report_ready_i;
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      owed_q <= '0;
+    end else begin
+      owed_q <= owed_q + 3'(issue && closing) - 3'(report_pop);
+    end
+  end
+
+  // ASSERTIONS
+  // The assertions sample rst_ni to disable themselves, which is not a second reset style.
+  // verilator lint_off SYNCASYNCNET
+  logic room_q;
+  logic [NumSlots-1:0] slot_busy_q;  // a report job on the slot has not launched its EVM
+  logic [CodeLatency-1:0] launch_q;
+  logic [2:0] in_code_q;
+  hx_tag_t [NumSlots-1:0] slot_tag_q;
+
+  always_ff @(posedge clk) begin
+    if (desc_write) begin
+      slot_tag_q[bcast_i.slot] <= desc_in.tag;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      room_q <= 1'b0;
+      slot_busy_q <= '0;
+      launch_q <= '0;
+      in_code_q <= '0;
+    end else begin
+      room_q <= room_o;
+      launch_q <= {launch_q[CodeLatency-2:0], close_q};
+      in_code_q <= in_code_q + 3'(close_q) - 3'(code_valid);
+      for (int unsigned slot = 0; slot < NumSlots; slot++) begin
+        if (y_push && (32'(root_bnd_i.slot) == slot)) begin
+          slot_busy_q[slot] <= 1'b1;
+        end else if (close_q && (32'(end_slot_q) == slot)) begin
+          slot_busy_q[slot] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  a_y_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_ni) y_push |-> 32'(y_count_q) < YDepth)
+  else $error("hx_qual: residual FIFO pushed while full");
+
+  a_y_no_underflow :
+  assert property (@(posedge clk) disable iff (!rst_ni) y_pop |-> y_count_q != 0)
+  else $error("hx_qual: residual FIFO popped while empty");
+
+  a_y_head_matches :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      issue |-> y_rdata.slot == head.slot && y_rdata.tag == head.tag
+      && y_rdata.first_index == head.first_index)
+  else $error("hx_qual: residual FIFO head is not the bundle being processed");
+
+  a_y_entry_tag :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      y_push |-> root_bnd_i.tag == slot_tag_q[root_bnd_i.slot])
+  else $error("hx_qual: root bundle tag differs from its slot's");
+
+  a_decisions_held :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      fill |-> !filled_q[fill_ptr_q]
+      && (held_q == 2'(DecDepth) || (held_q == 2'd1 && fill_ptr_q == head_ptr_q)))
+  else $error("hx_qual: report decisions without a held entry");
+
+  a_decisions_match :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      fill |-> hard_i.slot == dec_q[fill_ptr_q].slot && hard_i.tag == dec_q[fill_ptr_q].tag
+      && hard_i.first_index == dec_q[fill_ptr_q].first_index
+      && hard_i.members == dec_q[fill_ptr_q].members
+      && hard_i.levels == dec_q[fill_ptr_q].levels
+      && hard_i.job_end == dec_q[fill_ptr_q].job_end)
+  else $error("hx_qual: decisions differ from the bundle that reserved the entry");
+
+  a_report_flag :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      hard_valid_i |-> hard_i.report == slot_report_q[hard_i.slot])
+  else $error("hx_qual: decisions carry another report option than their slot");
+
+  a_slot_ready :
+  assert property (@(posedge clk) disable iff (!rst_ni) fill |-> slot_ready[hard_i.slot])
+  else $error("hx_qual: report bundle on a slot whose SNR entry is not formed");
+
+  a_no_load_on_busy_slot :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      bcast_i.valid |-> !slot_busy_q[bcast_i.slot])
+  else $error("hx_qual: broadcast writes the slot of an unfinished report job");
+
+  a_room_taken :
+  assert property (@(posedge clk) disable iff (!rst_ni) start |-> room_q)
+  else $error("hx_qual: report bundle started after a cycle without room");
+
+  a_held_bound :
+  assert property (@(posedge clk) disable iff (!rst_ni) held_q <= 2'(DecDepth))
+  else $error("hx_qual: more report bundles held than decision entries");
+
+  a_bundle_fits :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      start |-> leaf_bnd_i.members >= 4'd1
+      && 32'(leaf_bnd_i.members) * 32'(leaf_bnd_i.levels) <= MaxLevels
+      && leaf_bnd_i.levels != 5'd0 && !leaf_bnd_i.levels[0])
+  else $error("hx_qual: report bundle shape out of range");
+
+  a_code_latency :
+  assert property (@(posedge clk) disable iff (!rst_ni) code_valid == launch_q[CodeLatency-1])
+  else $error("hx_qual: report not %0d cycles after its launch", CodeLatency);
+
+  a_launch_room :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      close_q |-> 32'(report_count) + 32'(in_code_q) < ReportDepth)
+  else $error("hx_qual: EVM launched without room in the report queue");
+
+  a_report_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_ni) code_valid |-> !report_full)
+  else $error("hx_qual: report queue overflow");
+
+  a_owed_bound :
+  assert property (@(posedge clk) disable iff (!rst_ni) owed_q <= 3'(ReportDepth))
+  else $error("hx_qual: more reports promised than the queue holds");
+
+  a_report_stable :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      report_valid_o && !report_ready_i |=> report_valid_o && $stable(
+      report_o
+  ))
+  else $error("hx_qual: report withdrawn or changed while offered");
+
+  a_count_range :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      close_q |-> count_q >= 7'd1 && count_q <= 7'(MaxVectors))
+  else $error("hx_qual: job member count out of range");
+
+  // verilator lint_on SYNCASYNCNET
+
+endmodule
