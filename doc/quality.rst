@@ -106,9 +106,12 @@ bits, 11 fraction bits) and x, the unit forms the entry it computes with:
     rq = 32·t + 2·x − 15        signed 23 bits, 16 fraction bits
 
 rq is the middle of the interval of width 2^-15 that t and x pin down, so it
-carries no bias. The entries are held in a register file behind the RAM
+carries no bias. Column scaling keeps |t| below 0.71·2^17, so rq always fits
+its 23 bits, and rq is odd, so rq² is never zero. The entries are held in a register file behind the RAM
 wrapper (one word of 64 entries per slot, written once per load) and read
-for each bundle. The broadcast writes a slot only after the done pulse of the
+in the cycle before each member is issued, for the bundle that is issued
+next. A bundle's slot is known from its first leaf record, so the read is
+made before its decisions arrive. The broadcast writes a slot only after the done pulse of the
 job that held it, and a report job's done pulse follows its report, so a
 load never meets a read of the same slot.
 
@@ -180,9 +183,13 @@ hx_qual keeps, for the job whose bundles it is adding, the sum over the job's
 members of w(r) for every detection row r (unsigned, 46 bits, exact for 64
 vectors) and the member count N. The bundle with ``job_end`` closes the job:
 its sums, N, slot and tag go to the EVM stage and the sums clear for the next
-job in the same cycle, so the next job's first member is added at once. A
-report that cannot enter the report queue holds the EVM stage, then the error
-datapath, then the room, and so stops the tree, never earlier bundles.
+job in the same cycle, so the next job's first member is added at once.
+
+The report queue has four places. A job's last member enters the error
+datapath only when a place is promised to its report, counting the reports
+still in the code stage, so the EVM stage never waits. While the queue is
+full the member waits with its decision entry, the room falls, and the tree
+stops behind it. Earlier bundles are never held.
 
 Logarithm
 ---------
