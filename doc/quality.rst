@@ -107,12 +107,14 @@ bits, 11 fraction bits) and x, the unit forms the entry it computes with:
 
 rq is the middle of the interval of width 2^-15 that t and x pin down, so it
 carries no bias. Column scaling keeps |t| below 0.71·2^17, so rq always fits
-its 23 bits, and rq is odd, so rq² is never zero. The entries are held in a register file behind the RAM
-wrapper (one word of 64 entries per slot, written once per load) and read
-in the cycle before each member is issued, for the bundle that is issued
-next. A bundle's slot is known from its first leaf record, so the read is
-made before its decisions arrive. The broadcast writes a slot only after the done pulse of the
-job that held it, and a report job's done pulse follows its report, so a
+its 23 bits, and rq is odd, so rq² is never zero.
+
+The entries are held in a register file behind the RAM wrapper (one word of
+64 entries per slot, written once per load). It is read in the cycle before
+each member is issued, for the bundle that is issued next. A bundle's slot
+is known from its first leaf record, so the read is made before its
+decisions arrive. The broadcast writes a slot only after the done pulse of
+the job that held it, and a report job's done pulse follows its report, so a
 load never meets a read of the same slot.
 
 ŷ FIFO
