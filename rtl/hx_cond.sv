@@ -169,8 +169,17 @@ module hx_cond
   scale_prod_t [MaxStreams-1:0] scale_re_q;
   scale_prod_t [MaxStreams-1:0] scale_im_q;
 
+  function automatic wide_t grid_sum(input scale_prod_t value);
+    return wide_t'(value) + wide_t'(1 << 15);
+  endfunction
+
   function automatic hx_r_t grid_round(input scale_prod_t value);
-    return hx_r_t'(sat_mant_word((wide_t'(value) + wide_t'(1 << 15)) >>> 16));
+    return hx_r_t'(sat_mant_word(grid_sum(value) >>> 16));
+  endfunction
+
+  // the four bits below the kept ones, taken whether or not the entry saturates
+  function automatic hx_rfrac_t grid_frac(input scale_prod_t value);
+    return hx_rfrac_t'(grid_sum(value) >>> (16 - RFracExtra));
   endfunction
 
   always_ff @(posedge clk) begin
@@ -198,6 +207,9 @@ module hx_cond
   end
 
   // SLOT REGISTER
+  // r_frac is cleared with every result, so a rejected job, which is not scaled, hands on zero.
+  hx_rmat_frac_t slot_frac_q;
+
   always_ff @(posedge clk) begin
     if (accept) begin
       slot_q.job  <= order_i.job;
@@ -217,6 +229,24 @@ module hx_cond
           if (3'(col) == scale_write_col_q) begin
             slot_q.r.off[hx_off_index(row, col)] <=
                 '{q: grid_round(scale_im_q[row]), i: grid_round(scale_re_q[row])};
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (late_accept) begin
+      slot_frac_q <= '0;
+    end else if (scale_write_q) begin
+      for (int unsigned row = 0; row < MaxStreams; row++) begin
+        if (3'(row) == scale_write_col_q) begin
+          slot_frac_q.diag[row] <= grid_frac(scale_re_q[row]);
+        end
+        for (int unsigned col = row + 1; col < MaxStreams; col++) begin
+          if (3'(col) == scale_write_col_q) begin
+            slot_frac_q.off[hx_off_index(row, col)] <=
+                '{q: grid_frac(scale_im_q[row]), i: grid_frac(scale_re_q[row])};
           end
         end
       end
@@ -271,6 +301,7 @@ module hx_cond
       out_q.job        <= slot_q.job;
       out_q.perm       <= slot_q.perm;
       out_q.r          <= slot_q.r;
+      out_q.r_frac     <= slot_frac_q;
       out_q.qh         <= slot_q.qh;
       out_q.inv_sigma2 <= slot_q.inv_sigma2;
     end

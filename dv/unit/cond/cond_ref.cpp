@@ -112,19 +112,24 @@ hx::Ctx cond(const hx::QrRes& res, Trace* trace) {
     return ctx;
   }
 
-  // column scaling
+  // column scaling, and the four bits below the kept ones of the same sum
   for (int b = 0; b < hx::kMaxStreams; ++b) {
     int mod = res.job.cfg.mod[res.perm[b] & 7] & 7;
     i128 c = kGridScale[mod];
     auto scale = [&](int32_t value) {
       return int32_t(sat((i128(value) * c + (1 << 15)) >> 16, 18));
     };
+    auto fraction = [&](int32_t value) {
+      return uint8_t(uint64_t(i128(value) * c + (1 << 15)) >> 12 & 0xF);
+    };
     ctx.r.diag[b] = scale(res.r.diag[b]);
+    ctx.r_frac.diag[b] = fraction(res.r.diag[b]);
     for (int a = 0; a < b; ++a) {
       hx::Cplx& entry = ctx.r.off[hx::off_index(a, b)];
       const hx::Cplx& source = res.r.off[hx::off_index(a, b)];
       entry.i = scale(source.i);
       entry.q = scale(source.q);
+      ctx.r_frac.off[hx::off_index(a, b)] = {fraction(source.i), fraction(source.q)};
     }
   }
 

@@ -156,6 +156,7 @@ void print_ctx_diff(const hx::Ctx& got, const hx::Ctx& want) {
   std::printf("  kappa got 0x%04x want 0x%04x, chan_k got %d want %d, singular got %d want %d\n", got.kappa,
               want.kappa, got.chan_k, want.chan_k, got.singular, want.singular);
   if (!(got.r == want.r)) std::printf("  r differs\n");
+  if (!(got.r_frac == want.r_frac)) std::printf("  r_frac differs\n");
   if (!(got.job == want.job)) std::printf("  job differs\n");
   if (got.perm != want.perm) std::printf("  perm differs\n");
   if (!(got.qh == want.qh)) std::printf("  qh differs\n");
