@@ -13,14 +13,14 @@ Design
 
 The unit has five parts:
 
-* the writer, which stores an accepted context as 14 words, one word a
-  cycle, straight from ``ctx_i``;
+* the writer, which stores an accepted context as 15 words, 14 of them one
+  word a cycle straight from ``ctx_i`` and the last from a holding register;
 * the descriptor queue, 64 entries of one bit (rejected or not) with a
   tail, a load pointer and a head;
 * the ring pointers: the write index, the load index and the free index,
   all advancing in ring order;
 * the loader, a fixed 20-step sequence that reads one context and sends its
-  17 broadcast beats;
+  18 broadcast beats;
 * the dispatch FIFO of eight entries, one per loaded job not yet taken by
   rotation.
 
@@ -53,19 +53,21 @@ dispatch_valid_o are low and bcast_o carries no beat.
 Context layout
 --------------
 
-A context takes words 0 to 13 of its 16 words. Ring index c is placed in
+A context takes words 0 to 14 of its 16 words. Ring index c is placed in
 macro c mod 4, at addresses 16·⌊c/4⌋ to 16·⌊c/4⌋ + 15, so consecutive
 contexts sit in different macros.
 
 ========  ==================================================================
 word      content
 ========  ==================================================================
-0         the slot descriptor (hx_slot_desc_t) in bits [205:0], zero above
+0         the slot descriptor (hx_slot_desc_t) in bits [206:0], zero above
 1 to 8    row i − 1 of Q1^H, antenna a in bits [32a+31:32a], Q above I
 9 to 13   the eight columns of R in their broadcast format, column b in
           bits [18b², 18(b+1)²) counted from bit 0 of word 9, zero above
           bit 1151
-14, 15    unused
+14        the extra fraction bits of R (``r_frac``), the nibble of field j of
+          column b in bits [4(b²+j)+3 : 4(b²+j)]
+15        unused
 ========  ==================================================================
 
 The descriptor is formed when the context is written: mod_det[i] =
@@ -78,19 +80,28 @@ them.
 The column format is the one of the BcRcol beat: r(b,b) in bits [17:0], and
 r(a,b) for a < b in bits [36a+53:36a+18], with the I part in bits
 [36a+35:36a+18] and the Q part in bits [36a+53:36a+36]. Column b is
-18(2b+1) bits wide.
+18(2b+1) bits wide. Word 14 packs the four fraction bits of every entry in
+the same order, so each nibble sits at a quarter of the bit offset that its
+18-bit field has in words 9 to 13. The 64 nibbles fill the word.
 
 Elaboration fails if the layout needs more than 16 words, if the
-descriptor or a Q1^H row does not fit one word, or if an R column spans more
-than two words.
+descriptor, a Q1^H row or the fraction bits do not fit one word, if a word
+does not fit a beat's payload, if an R column spans more than two words, or
+if an R word would be read at or after the fraction word.
 
 Writing and the ring
 --------------------
 
 An accepted context (status below StDisabled) is written one word a cycle
-at the write index, word 0 first, and is taken in the cycle its last word
-is written. A rejected context is taken at once and writes nothing. Both
-push one queue entry.
+at the write index, word 0 first, and is taken in the cycle word 13 is
+written. Word 14 is copied into a holding register in that cycle and written
+in the first later cycle in which the loader does not read its macro. The
+loader reads a macro for at most ten cycles in a row (steps 0 to 9, and
+consecutive loads use different macros), and the word's own load reads it in
+step 17, at least 18 cycles after the take, so the word is always in place
+before it is read. The next context is in another
+macro and its writes go on in parallel. A rejected context is taken at once
+and writes nothing. Both push one queue entry.
 
 ctx_ready_o is low while the queue holds 64 entries or the ring holds 64
 contexts. Every held context has a queue entry, so the ring is only full
@@ -98,8 +109,8 @@ when the queue is. A context is held from its first word until the done pulse of
 job, so a referenced context is never overwritten.
 
 The loader has the macros first. In a cycle when it reads the macro the
-writer needs, the writer waits, and this costs the writer at most 14 cycles
-per context.
+writer or the holding register needs, that write waits. This costs the
+writer at most 15 cycles per context.
 
 Loading and broadcast
 ---------------------
@@ -125,15 +136,29 @@ beat        kind and index              formed from
 1 to 8      BcQh, k − 1                 word k, read in step k
 9 to 16     BcRcol, k − 9               R words 0 to 4 (words 9 to 13), read in
                                         steps 9, 12, 14, 15 and 16
+17          BcRfrac, 0                  word 14, read in step 17
 ==========  ==========================  ========================================
 
 Each R word is read two steps before the first column that ends in it, and
-the window then holds both words a column spans. The 17 beats are on bcast_o
-in steps 3 to 19 on consecutive cycles, with ``last`` on beat 16 and the
-slot number on every beat. In step 19 the job (slot, tag from word 0, ring
-index) is pushed into the dispatch FIFO, so it is offered from the next
-cycle, and the next load can start in the same cycle. One load takes 20
-cycles, within the 24 of the budget.
+the window then holds both words a column spans. Word 14 enters the window
+at the end of step 18, after the last column beat has been formed. The 18
+beats are on bcast_o in steps 3 to 20 on consecutive cycles, with ``last``
+on beat 17 and the slot number on every beat.
+
+In step 19 the job (slot, tag from word 0, ring index) is pushed into the
+dispatch FIFO, so it is offered from the next cycle, the cycle of beat 17.
+The next load can start in step 19 as well. Its step 0 is then the cycle of
+beat 17, and its own first beat follows in its step 3, so the broadcast
+carries no gap and no overlap. One load takes 20 cycles, within the 24 of the
+budget. Rotation needs none of beat 17, and the quality unit, which alone
+uses it, sees the job's first bundle long after it.
+
+Beat 17 is sent for every load, whatever the report option. Beats 0 to 16
+(``last`` aside) and the dispatch keep the steps they had in release 1.0,
+when a load had 17 beats. The one other change is on the writer side: the
+step-17 read can fall on the macro being written, when that context is a
+multiple of four ahead of the one loading, and the context is then taken one
+cycle later than in release 1.0.
 
 Done pulses
 -----------
@@ -159,7 +184,10 @@ Assertions
 * A done pulse that meets an empty queue names a rejected job (by the
   status in its record), a context settled by such a pulse is rejected, and
   a done pulse for a held accepted job comes only after its load.
-* The loader and the writer never use one macro in the same cycle.
+* The loader and the writer never use one macro in the same cycle, and the
+  held fraction word is written only on a macro that neither uses.
+* A fraction word is taken only when the one before has been written, and
+  it is never read before it has been written.
 * The dispatch FIFO never overflows and never holds more jobs than slots
   are held.
 * dispatch_o stays stable while it is offered and not taken, and ctx_i
@@ -199,7 +227,10 @@ reset       reset in mid-traffic four times, new traffic from the first cycle
 
 Every test checks each broadcast beat, the slot of every load against the
 slots still held, the dispatch order and ring index, and every root record
-and sideband bit for bit. A part-filled bundle fails the test unless the
+and sideband bit for bit. Contexts carry random fraction nibbles in every
+field, unused columns included, and random report options. The first root
+record of a job must come at least three cycles after its load's last beat,
+the distance the level engines need to settle the slot. A part-filled bundle fails the test unless the
 tree was ready with no vector offered after its last member was popped, and
 popped vectors fail it if they wait more than 12 cycles while the tree is
 ready and no vector follows. Where vectors are always offered and the tree

@@ -60,13 +60,16 @@ on the same pulse when ``holds_ref`` is set.
 Context broadcast
 -----------------
 
-The loader reads a job's context once and sends it to every consumer as 17
+The loader reads a job's context once and sends it to every consumer as 18
 beats on consecutive cycles: one BcDesc beat with the hx_slot_desc_t in the
 low bits of the payload, eight BcQh beats (row i of Q1^H in the low 256 bits,
-antenna a in bits [32a+31:32a]), and eight BcRcol beats. The BcRcol beat for
-complex column b holds r(b,b) in bits [17:0] and r(a,b) for a < b in bits
-[36a+53:36a+18], with I in the low half. Bits for a ≥ b are zero. ``last`` marks the final
-beat. Each consumer keeps its own part in the slot's copy. A slot's copy is
+antenna a in bits [32a+31:32a]), eight BcRcol beats and one BcRfrac beat. The
+BcRcol beat for complex column b holds r(b,b) in bits [17:0] and r(a,b) for
+a < b in bits [36a+53:36a+18], with I in the low half. Bits for a ≥ b are
+zero. The BcRfrac beat holds the four extra fraction bits of every scaled R
+entry in payload[255:0], the nibble of field j of column b in bits
+[4(b²+j)+3 : 4(b²+j)], and only the quality unit uses it. ``last`` marks the
+final beat, the BcRfrac beat. Each consumer keeps its own part in the slot's copy. A slot's copy is
 written only while that slot is being loaded, and a slot is loaded only after
 its previous job's done pulse.
 

@@ -32,12 +32,15 @@ module hx_ctx
   localparam int unsigned RWord = QhWord + MaxStreams;
   localparam int unsigned RBits = RWidth * MaxStreams * MaxStreams;
   localparam int unsigned RWords = (RBits + WordWidth - 1) / WordWidth;
-  localparam int unsigned UsedWords = RWord + RWords;
+  localparam int unsigned FracWord = RWord + RWords;
+  localparam int unsigned FracBits = $bits(hx_rmat_frac_t);
+  localparam int unsigned UsedWords = FracWord + 1;
 
   // LOADER SCHEDULE
-  localparam int unsigned BeatCount = 1 + 2 * MaxStreams;
+  localparam int unsigned BeatCount = 2 + 2 * MaxStreams;
   localparam int unsigned FormLag = 2;  // read, then window register, then beat
-  localparam int unsigned LastStep = BeatCount + FormLag;
+  localparam int unsigned LastStep = BeatCount + FormLag - 1;
+  localparam int unsigned FracStep = BeatCount - 1;  // the fraction word is read for the last beat
   localparam int unsigned StepWidth = $clog2(LastStep + 1);
 
   typedef logic [RingPtrWidth-1:0] ring_ptr_t;
@@ -82,12 +85,23 @@ module hx_ctx
     return RWord + first_column_of(r_word);
   endfunction
 
+  // The fraction nibble of field j of column b sits at a quarter of that field's R offset.
+  function automatic int unsigned frac_offset(input int unsigned column, input int unsigned field);
+    return RFracExtra * (column * column + field);
+  endfunction
+
   // BUILD-TIME CHECKS
   if (UsedWords > ContextWords) begin : g_layout_too_big
     $error("hx_ctx: context layout needs %0d words of %0d", UsedWords, ContextWords);
   end
   if (DescBits > WordWidth || RowWidth != WordWidth) begin : g_layout_word
     $error("hx_ctx: descriptor or Q1^H row does not fit one word");
+  end
+  if (FracBits != frac_offset(MaxStreams, 0) || FracBits > WordWidth) begin : g_layout_frac
+    $error("hx_ctx: R fraction bits do not fit one word");
+  end
+  if (WordWidth > BcastWidth) begin : g_layout_beat
+    $error("hx_ctx: a context word does not fit one beat");
   end
   if (Macros * MacroWords != NumContexts * ContextWords) begin : g_layout_ring
     $error("hx_ctx: macros do not hold the ring");
@@ -100,6 +114,10 @@ module hx_ctx
   for (genvar r_word = 0; r_word < RWords; r_word++) begin : g_word_check
     if (first_column_of(r_word) == MaxStreams) begin : g_unread
       $error("hx_ctx: R word %0d ends no column and would never be read", r_word);
+    end
+    // the fraction word enters the window only after the last column beat has been formed
+    if (r_read_step(r_word) >= FracStep) begin : g_frac_order
+      $error("hx_ctx: R word %0d is read at or after the fraction word", r_word);
     end
   end
 
@@ -117,10 +135,12 @@ module hx_ctx
   hx_slot_desc_t desc;
   logic [RWords*WordWidth-1:0] r_region;
   logic [MaxStreams-1:0][BcastWidth-1:0] column_bits;  // zero above each column's width
+  word_t frac_region;
   word_t [ContextWords-1:0] ctx_words;
 
   always_comb begin
     desc              = '0;
+    desc.report       = ctx_i.job.cfg.report;
     desc.tag          = ctx_i.job.tag;
     desc.set          = ctx_i.job.set;
     desc.streams      = ctx_i.job.cfg.streams;
@@ -160,6 +180,17 @@ module hx_ctx
     r_region = '0;
     for (int unsigned column = 0; column < MaxStreams; column++) begin
       r_region[column_offset(column)+:BcastWidth] |= column_bits[column];
+    end
+  end
+
+  always_comb begin
+    frac_region = '0;
+    for (int unsigned column = 0; column < MaxStreams; column++) begin
+      frac_region[frac_offset(column, 0)+:RFracExtra] = ctx_i.r_frac.diag[column];
+      for (int unsigned row = 0; row < column; row++) begin
+        frac_region[frac_offset(column, 2*row+1)+:2*RFracExtra] =
+            ctx_i.r_frac.off[hx_off_index(row, column)];
+      end
     end
   end
 
@@ -211,7 +242,7 @@ module hx_ctx
 
   // The loader owns a macro while it reads, so beats stay on consecutive cycles.
   assign write_word = write_go && !(load_read && load_macro == write_macro);
-  assign write_last = write_word && write_index_q == word_index_t'(UsedWords - 1);
+  assign write_last = write_word && write_index_q == word_index_t'(FracWord - 1);
   assign ctx_ready_o = active_q && !ring_full && !queue_full && (ctx_rejected || write_last);
   assign push = ctx_valid_i && ctx_ready_o;
 
@@ -222,6 +253,38 @@ module hx_ctx
       write_index_q <= '0;
     end else if (write_word) begin
       write_index_q <= write_index_q + 1'b1;
+    end
+  end
+
+  // FRACTION WORD
+  // The fraction word is held when the context is taken and written in the next cycle in which
+  // the loader leaves its macro free, so the take still follows the fourteenth word. The loader
+  // blocks a macro for at most ten cycles in a row, and reads the word in step 17 of a load
+  // that starts after the take, so the word is always written by then.
+  word_t frac_hold_q;
+  logic frac_pending_q;
+  hx_ctx_idx_t frac_ctx_q;
+  logic [MacroSelWidth-1:0] frac_macro;
+  logic frac_write;
+
+  assign frac_macro = frac_ctx_q[MacroSelWidth-1:0];
+  assign frac_write = frac_pending_q && !(load_read && load_macro == frac_macro);
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      frac_pending_q <= 1'b0;
+      frac_ctx_q     <= '0;
+    end else if (write_last) begin
+      frac_pending_q <= 1'b1;
+      frac_ctx_q     <= write_ctx_q[RingPtrWidth-2:0];
+    end else if (frac_write) begin
+      frac_pending_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (write_last) begin
+      frac_hold_q <= frac_region;
     end
   end
 
@@ -339,6 +402,10 @@ module hx_ctx
           load_index = word_index_t'(RWord + r_word);
         end
       end
+      if (32'(load_step_q) == FracStep) begin
+        load_read  = 1'b1;
+        load_index = word_index_t'(FracWord);
+      end
     end
   end
 
@@ -355,12 +422,24 @@ module hx_ctx
   for (genvar macro = 0; macro < Macros; macro++) begin : g_ram
     logic ram_read;
     logic ram_write;
+    logic frac_here;
     logic [MacroAddrWidth-1:0] ram_addr;
+    word_t ram_wdata;
 
-    assign ram_read = load_read && load_macro == macro;
-    assign ram_write = write_word && write_macro == macro;
-    assign ram_addr  = ram_read ? {current_ctx_q[RingPtrWidth-2:MacroSelWidth], load_index}
-                                : {write_ctx_q[RingPtrWidth-2:MacroSelWidth], write_index_q};
+    assign ram_read  = load_read && load_macro == macro;
+    assign frac_here = frac_write && frac_macro == macro;
+    assign ram_write = (write_word && write_macro == macro) || frac_here;
+    assign ram_wdata = frac_here ? frac_hold_q : write_data;
+
+    always_comb begin
+      if (ram_read) begin
+        ram_addr = {current_ctx_q[RingPtrWidth-2:MacroSelWidth], load_index};
+      end else if (frac_here) begin
+        ram_addr = {frac_ctx_q[RingPtrWidth-2:MacroSelWidth], word_index_t'(FracWord)};
+      end else begin
+        ram_addr = {write_ctx_q[RingPtrWidth-2:MacroSelWidth], write_index_q};
+      end
+    end
 
     hx_sram_sp #(
         .Words(MacroWords),
@@ -370,7 +449,7 @@ module hx_ctx
         .en   (ram_read || ram_write),
         .we   (ram_write),
         .addr (ram_addr),
-        .wdata(write_data),
+        .wdata(ram_wdata),
         .rdata(ram_rdata[macro])
     );
   end
@@ -419,7 +498,9 @@ module hx_ctx
     )]);
   end
 
-  assign forming = load_busy_q && load_step_q >= step_t'(FormLag) && !finish;
+  // The last beat is formed in the finishing step and goes out while the next load, if it
+  // starts then, is in its step 0, three steps before its own first beat.
+  assign forming = load_busy_q && load_step_q >= step_t'(FormLag);
   assign beat = load_step_q - step_t'(FormLag);
 
   always_comb begin
@@ -434,10 +515,13 @@ module hx_ctx
       beat_d.kind    = BcQh;
       beat_d.index   = 3'(beat - 1'b1);
       beat_d.payload = BcastWidth'(window_new_q);
-    end else begin
+    end else if (32'(beat) <= 2 * MaxStreams) begin
       beat_d.kind    = BcRcol;
       beat_d.index   = 3'(beat - step_t'(1 + MaxStreams));
       beat_d.payload = column_payload[beat_d.index];
+    end else begin
+      beat_d.kind    = BcRfrac;
+      beat_d.payload = BcastWidth'(window_new_q);
     end
     if (!forming) begin
       beat_d = '0;
@@ -524,6 +608,21 @@ module hx_ctx
   assert property (@(posedge clk) disable iff (!rst_ni)
       !(load_read && write_word && load_macro == write_macro))
   else $error("hx_ctx: loader and writer on one macro");
+
+  a_frac_port :
+  assert property (@(posedge clk) disable iff (!rst_ni) frac_write |->
+      !(load_read && load_macro == frac_macro) && !(write_word && write_macro == frac_macro))
+  else $error("hx_ctx: held fraction word written on a macro in use");
+
+  a_frac_single :
+  assert property (@(posedge clk) disable iff (!rst_ni) write_last |-> !frac_pending_q || frac_write)
+  else $error("hx_ctx: fraction word taken while the one before still waits");
+
+  a_frac_written :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      load_read && load_index == word_index_t'(FracWord) |->
+      !(frac_pending_q && frac_ctx_q == current_ctx_q))
+  else $error("hx_ctx: fraction word read before it was written");
 
   a_dispatch_room :
   assert property (@(posedge clk) disable iff (!rst_ni) finish |-> !dispatch_full)

@@ -19,11 +19,12 @@ using namespace hx;
 
 namespace {
 
-constexpr int kBeats = 1 + 2 * kMaxStreams;
+constexpr int kBeats = 2 + 2 * kMaxStreams;
 constexpr int kRotLatency = 10;  // vector popped to root record offered, at 8x8
 constexpr int kBundleCycles = 8;
 constexpr int kLoadCycles = 24;
 constexpr int kHoldLimit = kMaxStreams + 4;  // last member's rows and the pipeline
+constexpr int kSettleCycles = 3;  // the engines take a root from the third cycle after `last`
 
 // REFERENCE
 // Expected beats and root records come from the model (slot_desc, broadcast, rotate).
@@ -125,6 +126,7 @@ class Bench {
     cfg.htv = uint32_t(rand_int(0, (1 << 24) - 1));
     cfg.llr_scale = uint8_t(rand_int(0, 255));
     cfg.llr_clip = uint8_t(rand_int(0, 127));
+    cfg.report = chance(0.5);
     if (!rejected) {
       std::vector<uint8_t> order(streams);
       for (int i = 0; i < streams; ++i) order[i] = uint8_t(i);
@@ -139,6 +141,9 @@ class Bench {
           c.r.off[off_index(row, col)] = {rand_int(-(1 << 17), (1 << 17) - 1),
                                           rand_int(-(1 << 17), (1 << 17) - 1)};
       }
+      // every nibble, unused columns too, so that a misplaced one shows
+      for (auto& x : c.r_frac.diag) x = uint8_t(rand_int(0, 15));
+      for (auto& x : c.r_frac.off) x = {uint8_t(rand_int(0, 15)), uint8_t(rand_int(0, 15))};
       c.inv_sigma2 = uint32_t(rand_int(0, (1 << 24) - 1));
       c.kappa = uint16_t(rand_int(0, 65535));
       c.chan_k = uint8_t(rand_int(1, 16));
@@ -207,6 +212,7 @@ class Bench {
     root_index_ = 0;
     done_next_ = 0;
     slot_owner_.fill(-1);
+    slot_settled_.fill(0);
     root_valid_prev_ = false;
     pop_cycle_.clear();
     last_root_cycle_ = 0;
@@ -264,6 +270,7 @@ class Bench {
   int max_latency = 0;
   int max_bundle_gap = 0;
   int max_load_cycles = 0;
+  int min_settle = 1 << 30;  // last beat of a load to the first root record of its slot
 
  private:
   void drive() {
@@ -403,6 +410,7 @@ class Bench {
            jobs_[load_job_].ctx.job.tag, beat.kind, beat.index);
     if (++load_beat_ == kBeats) {
       jobs_[load_job_].loaded = true;
+      slot_settled_[beat.slot] = cycle_ + kSettleCycles;
       jobs_[load_job_].load_end_cycle = cycle_;
       // Loads are timed only where the next one could start at once: its context is in and a
       // slot is free.
@@ -461,6 +469,12 @@ class Bench {
     const int remaining = total - root_index_;
     const int limit = bundle_limit(n);
     if (!job.dispatched) fail("tag %02x detected before dispatch", job.ctx.job.tag);
+    if (root_index_ == 0) {
+      min_settle = std::min(min_settle, int(cycle_ + kSettleCycles - slot_settled_[job.slot]));
+      if (cycle_ < slot_settled_[job.slot])
+        fail("root of tag %02x taken %d cycles after its load's last beat", job.ctx.job.tag,
+             int(cycle_ + kSettleCycles - slot_settled_[job.slot]));
+    }
     if (b.tag != job.ctx.job.tag || b.slot != job.slot || b.first_index != root_index_ ||
         b.levels != 2 * n) {
       fail("bundle tag %02x slot %d first %d levels %d, expected %02x %d %d %d", b.tag, b.slot,
@@ -542,6 +556,7 @@ class Bench {
   int root_index_ = 0;
   int done_next_ = 0;
   std::array<int, kNumSlots> slot_owner_{-1, -1, -1, -1, -1, -1, -1, -1};
+  std::array<uint64_t, kNumSlots> slot_settled_{};  // first cycle a root of the slot may be taken
   bool root_valid_prev_ = false;
   std::deque<uint64_t> pop_cycle_;
   uint64_t last_root_cycle_ = 0;
@@ -569,6 +584,8 @@ bool test_sizes(uint64_t seed) {
   bool ok = bench.run_until_idle(20000);
   std::printf("sizes: 8x8 latency %d cycles, largest gap between bundles %d cycles\n",
               bench.max_latency, bench.max_bundle_gap);
+  std::printf("sizes: first root record at least %d cycles after its load's last beat\n",
+              bench.min_settle);
   return report(bench, "sizes", ok);
 }
 
