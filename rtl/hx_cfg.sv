@@ -36,6 +36,7 @@ module hx_cfg
         word[11:8] = cfg.antennas;
         word[13:12] = cfg.k_policy;
         word[16] = cfg.sic_en;
+        word[17] = cfg.report;
       end
       3'(WordMod): begin
         for (int s = 0; s < MaxStreams; s++) begin
@@ -74,6 +75,7 @@ module hx_cfg
         result.antennas = word[11:8];
         result.k_policy = hx_kpol_e'(word[13:12]);
         result.sic_en   = word[16];
+        result.report   = word[17];
       end
       3'(WordMod): begin
         for (int s = 0; s < MaxStreams; s++) begin
