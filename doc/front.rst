@@ -109,7 +109,10 @@ header rejected (codes 3 to 7)      code       0          0          0
 TLAST on a channel or noise beat    SHORT      0          1          0
 ==================================  =========  =========  =========  =========
 
-Tag, set, group and declared count are always the header's.
+Tag, set, group and declared count are always the header's. ``report`` is
+the report option (SHAPE bit 17) of the set as copied at the header, for a
+job that ends OK, TRUNCATED or OVERLONG, and zero for every other status, so
+a rejected or SHORT job never asks the output formatter for a report.
 
 s_axis_tready
 ~~~~~~~~~~~~~

@@ -440,6 +440,8 @@ module hx_front
     eoj_in.delivered = end_delivered_q;
     eoj_in.holds_ref = job_now.holds_ref;
     eoj_in.sigma2_clamped = job_now.sigma2_clamped;
+    // a rejected job takes no report, whatever its set asks for
+    eoj_in.report = job_now.cfg.report && !hx_rejected(eoj_in.status);
   end
 
   hx_fifo #(
