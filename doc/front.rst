@@ -167,8 +167,13 @@ returns no error.
   and pwdata are also taken in the setup phase. In the access phase pslverr
   depends on the APB inputs only through psel and penable, and prdata on none
   of them. The other words are still read as they stand in the access phase.
-* STATUS.BUSY is set while any job is in flight, from its header's
-  acceptance to its done pulse, and bits 15:8 count those jobs.
+* STATUS.BUSY is set while any job is in flight, and bits 15:8 count those
+  jobs. A job enters the count when its header is accepted. It leaves on its
+  done pulse, or, when its end-of-job record has ``report`` set, on
+  ``report_evt_i``, which marks the acceptance of its report beat on m_axis.
+  The output formatter never accepts a status beat and a report beat in one
+  cycle, and an assertion checks it. The set reference is still released on
+  the done pulse.
 * Reading CNT_NODES_LO or CNT_KSUM_LO copies bits 63:32 of the counter as
   they stood before this cycle's increment into the register read at
   CNT_NODES_HI or CNT_KSUM_HI. CNT_CLR also clears the copies.
@@ -229,5 +234,11 @@ end-of-job records. The bench covers:
 * counter reads meeting an increment, CNT_CLR meeting an increment, the
   64-bit counters across bit 32, and W1C meeting a new event;
 * CTRL.IN_EN low in mid-packet;
-* 400 random jobs with random errors and backpressure on every sink;
+* report jobs: the report bit of OK, OVERLONG and TRUNCATED jobs of a set
+  with SHAPE bit 17, and its absence for SHORT jobs and for rejected jobs of
+  sets that ask for a report, STATUS while report beats are held back after
+  their status beats, and SET_LOCK released at the status beats;
+* 400 random jobs with random errors and backpressure on every sink, with
+  set 0 taking reports and report beats played back after their status
+  beats;
 * reset in mid-packet and an access in the first cycle after each reset.

@@ -18,16 +18,17 @@ module hx_regs
     output logic                           in_en_o,
     input  logic                           hdr_evt_i,
     input  hx_done_t                       done_i,
+    input  logic                           report_evt_i,
     input  logic                           vec_evt_i,
     input  hx_stat_t                       stat_i,
     output hx_cfg_req_t                    cfg_req_o,
     input  hx_cfg_rsp_t                    cfg_rsp_i
 );
 
-  // identifier "HX" above the release number 1.0
+  // identifier "HX" above the release number 1.1
   localparam logic [15:0] BlockName = 16'h4858;
   localparam logic [7:0] VersionMajor = 8'd1;
-  localparam logic [7:0] VersionMinor = 8'd0;
+  localparam logic [7:0] VersionMinor = 8'd1;
   localparam logic [ApbDataWidth-1:0] BlockId = {BlockName, VersionMajor, VersionMinor};
   localparam int unsigned WordAddrWidth = ApbAddrWidth - 2;
   localparam int unsigned NumIrq = 4;
@@ -191,13 +192,17 @@ module hx_regs
   assign in_en_o = in_en_q;
 
   // JOBS IN FLIGHT
+  // A job that takes a report leaves the count at its report beat, not at its status beat.
   logic [InFlightWidth-1:0] in_flight_q;
+  logic job_leaves;
+
+  assign job_leaves = (done_i.valid && !done_i.eoj.report) || report_evt_i;
 
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
       in_flight_q <= '0;
     end else begin
-      in_flight_q <= in_flight_q + InFlightWidth'(hdr_evt_i) - InFlightWidth'(done_i.valid);
+      in_flight_q <= in_flight_q + InFlightWidth'(hdr_evt_i) - InFlightWidth'(job_leaves);
     end
   end
 
@@ -414,8 +419,12 @@ module hx_regs
   else $error("hx_regs: APB request changed before it completed");
 
   a_in_flight_range :
-  assert property (@(posedge clk) disable iff (!rst_ni) !(done_i.valid && !hdr_evt_i && in_flight_q == '0))
+  assert property (@(posedge clk) disable iff (!rst_ni) !(job_leaves && !hdr_evt_i && in_flight_q == '0))
   else $error("hx_regs: job done with none in flight");
+
+  a_status_or_report :
+  assert property (@(posedge clk) disable iff (!rst_ni) !(done_i.valid && report_evt_i))
+  else $error("hx_regs: status beat and report beat accepted in one cycle");
 
   a_held_word :
   assert property (@(posedge clk) disable iff (!rst_ni) read |-> held_word_q == held_word)
@@ -433,6 +442,24 @@ module hx_regs
   a_irq_level :
   assert property (@(posedge clk) disable iff (!rst_ni) irq_o == |(irq_status_q & irq_enable_q))
   else $error("hx_regs: interrupt does not follow status and enable");
+
+`ifndef SYNTHESIS
+  // status beats of report jobs whose report beat has not been accepted yet
+  logic [InFlightWidth-1:0] reports_due_q;
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reports_due_q <= '0;
+    end else begin
+      reports_due_q <= reports_due_q + InFlightWidth'(done_i.valid && done_i.eoj.report)
+          - InFlightWidth'(report_evt_i);
+    end
+  end
+
+  a_report_due :
+  assert property (@(posedge clk) disable iff (!rst_ni) report_evt_i |-> reports_due_q != '0)
+  else $error("hx_regs: report beat without the status beat of a report job before it");
+`endif
 
   // pprot is accepted and ignored
   logic unused_prot;

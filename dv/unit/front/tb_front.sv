@@ -59,14 +59,18 @@ module tb_front;
   hx_eoj_t eoj;
   logic hdr_evt;
   hx_done_t done;
+  logic report_evt;
   hx_done_t gen_done = '0;
   hx_done_t test_done = '0;
+  logic gen_report = 1'b0;
+  logic test_report = 1'b0;
   logic vec_evt = 1'b0;
   hx_stat_t stat = '0;
   hx_cfg_req_t cfg_req;
   hx_cfg_rsp_t cfg_rsp;
 
   assign done = test_done.valid ? test_done : gen_done;
+  assign report_evt = test_report || gen_report;
 
   hx_front u_front (
       .clk          (clk),
@@ -119,6 +123,7 @@ module tb_front;
       .in_en_o  (in_en),
       .hdr_evt_i(hdr_evt),
       .done_i   (done),
+      .report_evt_i(report_evt),
       .vec_evt_i(vec_evt),
       .stat_i   (stat),
       .cfg_req_o(cfg_req),
@@ -148,6 +153,7 @@ module tb_front;
     int antennas;
     int k_policy;
     bit sic;
+    bit report;
     int mod[8];
     int k_fixed, k_low, k_high;
     int kg_low, kg_mid, kg_high;
@@ -163,6 +169,7 @@ module tb_front;
     m.antennas = 8;
     m.k_policy = 0;
     m.sic = 0;
+    m.report = 0;
     foreach (m.mod[i]) m.mod[i] = 1;
     m.k_fixed = 10;
     m.k_low = 2;
@@ -183,7 +190,7 @@ module tb_front;
     case (index)
       0:
       w = 32'(m.enable) | 32'(m.streams) << 4 | 32'(m.antennas) << 8 | 32'(m.k_policy) << 12
-          | 32'(m.sic) << 16;
+          | 32'(m.sic) << 16 | 32'(m.report) << 17;
       1: for (int i = 0; i < 8; i++) w |= 32'(m.mod[i]) << (3 * i);
       2: w = 32'(m.k_fixed) | 32'(m.k_low) << 8 | 32'(m.k_high) << 16;
       3: w = 32'(m.kg_low) | 32'(m.kg_mid) << 8 | 32'(m.kg_high) << 16;
@@ -203,6 +210,7 @@ module tb_front;
     c.antennas = 4'(m.antennas);
     c.k_policy = hx_kpol_e'(m.k_policy);
     c.sic_en   = m.sic;
+    c.report   = m.report;
     for (int i = 0; i < 8; i++) c.mod[i] = hx_mod_e'(m.mod[i]);
     c.k_fixed = 5'(m.k_fixed);
     c.k_low = 5'(m.k_low);
@@ -522,6 +530,9 @@ module tb_front;
       end
     end
 
+    // only an accepted job takes a report, whatever its set asks for
+    e.report = m.report && (e.status < StDisabled);
+
     want_chan.push_back(c);
     want_eoj.push_back(e);
     next_tag = (next_tag + 1) % 256;
@@ -598,12 +609,21 @@ module tb_front;
 
   always @(negedge clk) auto_done_seen = auto_done && rst_ni;
 
+  // A report job's report beat follows its status beat in a later cycle, never in the cycle of
+  // a status beat.
+  int reports_due = 0;
+
   always @(posedge clk) begin
     #1;
     gen_done = '0;
+    gen_report = 1'b0;
     if (auto_done_seen && held_eoj.size() != 0 && $urandom_range(3) == 0) begin
       gen_done.valid = 1'b1;
       gen_done.eoj   = held_eoj.pop_front();
+      if (gen_done.eoj.report) reports_due++;
+    end else if (auto_done_seen && reports_due != 0 && $urandom_range(2) == 0) begin
+      gen_report = 1'b1;
+      reports_due--;
     end
   end
 
@@ -614,7 +634,8 @@ module tb_front;
   task automatic drain();
     int guard = 0;
     while ((beats.size() != 0 || want_chan.size() != 0 || want_vec.size() != 0
-            || want_eoj.size() != 0 || (auto_done && held_eoj.size() != 0)) && guard < 200000) begin
+            || want_eoj.size() != 0 || (auto_done && (held_eoj.size() != 0 || reports_due != 0)))
+           && guard < 200000) begin
       tick();
       guard++;
     end
@@ -636,6 +657,7 @@ module tb_front;
     want_vec.delete();
     want_eoj.delete();
     held_eoj.delete();
+    reports_due = 0;
     next_tag = 0;
     foreach (shadow[s]) shadow[s] = set_reset();
     repeat (cycles) begin
@@ -690,7 +712,7 @@ module tb_front;
     logic [31:0] data;
     int waits;
     reset_with_access(RegId, data, waits);
-    check_eq(64'(data), 64'h48580100, "identifier read in the first cycle after reset");
+    check_eq(64'(data), 64'h48580101, "identifier read in the first cycle after reset");
     $display("first access after reset: %0d wait cycles", waits);
   endtask
 
@@ -713,7 +735,7 @@ module tb_front;
         12'h1FC
     };
 
-    read_expect(RegId, 32'h48580100);
+    read_expect(RegId, 32'h48580101);
     read_expect(RegCtrl, 32'h1);
     read_expect(RegStatus, 32'h0);
     read_expect(RegIrqStatus, 32'h0);
@@ -768,7 +790,7 @@ module tb_front;
     apb_write(RegCtrl, 32'h1);
     read_expect(RegCtrl, 32'h1);
     apb_write(12'h020, 32'hFFFF_FFFF);
-    read_expect(12'h020, 32'h0001_3FF1);
+    read_expect(12'h020, 32'h0003_3FF1);
     apb_write(12'h024, 32'hFFFF_FFFF);
     read_expect(12'h024, 32'h00FF_FFFF);
     apb_write(12'h028, 32'hFFFF_FFFF);
@@ -816,10 +838,11 @@ module tb_front;
     m.antennas = 2;
     m.mod = '{0, 0, 0, 0, 0, 0, 0, 0};
     commit_set(2, m);
-    // 3: disabled 2x2
+    // 3: disabled 2x2 that asks for a report
     m = set_reset();
     m.streams = 2;
     m.antennas = 2;
+    m.report = 1;
     commit_set(3, m);
     // 4: no streams
     m = set_reset();
@@ -832,12 +855,13 @@ module tb_front;
     m.streams = 3;
     m.antennas = 2;
     commit_set(5, m);
-    // 6: bad modulation on a used stream
+    // 6: bad modulation on a used stream, with a report asked for
     m = set_reset();
     m.enable = 1;
     m.streams = 3;
     m.antennas = 5;
     m.mod = '{1, 1, 5, 1, 1, 1, 1, 1};
+    m.report = 1;
     commit_set(6, m);
     // 7: K above 16
     m = set_reset();
@@ -970,6 +994,7 @@ module tb_front;
       end
     end
     drain();
+    read_expect(RegStatus, 32'h0);
     source_rate = 100;
     chan_rate = 100;
     vec_rate = 100;
@@ -1431,6 +1456,69 @@ module tb_front;
     $display("input enable checked");
   endtask
 
+  // REPORT JOBS IN STATUS
+  // Set 0 takes reports from here on. A report job stays in flight from its status beat until
+  // its report beat, while its set reference is released at the status beat.
+  task automatic report_beat();
+    test_report = 1'b1;
+    tick();
+    test_report = 1'b0;
+  endtask
+
+  task automatic test_report_status();
+    set_model_t m;
+    job_spec_t spec;
+
+    m = shadow[0];
+    m.report = 1;
+    commit_set(0, m);
+    read_expect(12'h100, set_word(m, 0));
+
+    // OK, OVERLONG and TRUNCATED report jobs, a SHORT one, and a rejected one asking for a report
+    spec = good_job(0, 1);
+    spec.extra = 2;
+    hold_jobs('{good_job(0, 2), spec});
+    spec = good_job(0, 5);
+    spec.beats = 8 + 1 + 2;
+    hold_jobs('{spec});
+    spec = good_job(0, 3);
+    spec.beats = 4;
+    hold_jobs('{spec, good_job(6, 1)});
+    check(held_eoj.size() == 5, "five jobs held");
+    check(held_eoj[0].report && held_eoj[1].report && held_eoj[2].report,
+          "accepted jobs of a report set take a report");
+    check(held_eoj[1].status == StOverlong && held_eoj[2].status == StTruncated,
+          "overlong and truncated jobs held");
+    check(!held_eoj[3].report && held_eoj[3].status == StShort, "a short job takes no report");
+    check(!held_eoj[4].report && held_eoj[4].status == StShape,
+          "a rejected job takes no report");
+    read_expect(RegStatus, 32'h0000_0501);
+    read_expect(RegSetLock, 32'h01);
+
+    // the first report job stays in flight after its status beat until its report beat
+    play_done();
+    read_expect(RegStatus, 32'h0000_0501);
+    report_beat();
+    read_expect(RegStatus, 32'h0000_0401);
+
+    // two report beats held back while the last jobs finish; the set is released regardless
+    play_done();
+    play_done();
+    read_expect(RegStatus, 32'h0000_0401);
+    play_done();
+    play_done();
+    read_expect(RegSetLock, 32'h00);
+    read_expect(RegStatus, 32'h0000_0201);
+    report_beat();
+    read_expect(RegStatus, 32'h0000_0101);
+    wait_cycles(5);
+    read_expect(RegStatus, 32'h0000_0101);
+    report_beat();
+    read_expect(RegStatus, 32'h0);
+    auto_done = 1'b1;
+    $display("report jobs in STATUS checked");
+  endtask
+
   // RESET IN MID-PACKET
   task automatic test_reset_mid_packet();
     logic [31:0] data;
@@ -1475,6 +1563,7 @@ module tb_front;
     test_commit();
     test_error_log();
     test_input_enable();
+    test_report_status();
     test_random_traffic();
     test_counters();
     test_reset_mid_packet();
