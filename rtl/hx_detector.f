@@ -19,6 +19,7 @@ rtl/hx_front.sv
 rtl/hx_front_rawbuf.sv
 rtl/hx_kctl.sv
 rtl/hx_llr.sv
+rtl/hx_llr_hard.sv
 rtl/hx_llr_slot.sv
 rtl/hx_lvl.sv
 rtl/hx_lvl_bank.sv

@@ -17,7 +17,10 @@ module hx_llr
     output logic        llr_valid_o,
     input  logic        llr_ready_i,
     output hx_llr_vec_t llr_o,
-    input  logic        out_room_i
+    input  logic        out_room_i,
+    output logic        hard_valid_o,
+    output hx_hard_t    hard_o,
+    input  logic        qual_room_i
 );
 
   localparam int unsigned Pairs = MaxStreams;
@@ -127,10 +130,7 @@ module hx_llr
   logic in_first_q;
   logic in_last_q;
   leaf_t in_rec_q;
-  // verilator lint_off UNUSEDSIGNAL
-  // the slot and the level count are used at the input only
   hx_bnd_t in_bnd_q;
-  // verilator lint_on UNUSEDSIGNAL
 
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -164,6 +164,7 @@ module hx_llr
   logic [FactorWidth-1:0] slot_factor;
   logic [7:0] slot_scale;
   logic [6:0] slot_clip;
+  logic slot_report;
 
   hx_llr_slot u_slot (
       .clk          (clk),
@@ -178,7 +179,8 @@ module hx_llr
       .vec_bytes_o  (slot_bytes),
       .factor_o     (slot_factor),
       .scale_o      (slot_scale),
-      .clip_o       (slot_clip)
+      .clip_o       (slot_clip),
+      .report_o     (slot_report)
   );
 
   // STAGE 1: LABELS, WEIGHTS AND PRODUCTS
@@ -475,6 +477,23 @@ module hx_llr
     end
   end
 
+  // HARD DECISIONS
+  hx_llr_hard u_hard (
+      .clk          (clk),
+      .rst_ni       (rst_ni),
+      .rec_valid_i  (in_valid_q),
+      .rec_first_i  (in_first_q),
+      .rec_last_i   (in_last_q),
+      .path_i       (in_rec_q.path),
+      .bnd_i        (in_bnd_q),
+      .pair_member_i(pair_member),
+      .report_i     (slot_report),
+      .present_i    (s2_present_q),
+      .metric_i     (s2_metric_q),
+      .hard_valid_o (hard_valid_o),
+      .hard_o       (hard_o)
+  );
+
   // BUNDLE BUFFERS
   hx_llr_t [Buffers-1:0][Positions-1:0] buffer_llr_q;
   meta_t [Buffers-1:0] buffer_meta_q;
@@ -550,7 +569,8 @@ module hx_llr
   // decides a start one cycle before the record arrives. A buffer whose last
   // vector is taken in this cycle is offered at once, which is safe because
   // a new bundle writes its buffer no earlier than five cycles after its
-  // first record.
+  // first record. The quality unit's room joins the gate, so a report
+  // bundle also finds an entry for its decisions.
   logic [1:0] held_q;
   logic starting;
 
@@ -564,7 +584,7 @@ module hx_llr
     end
   end
 
-  assign leaf_room_o = active_q && out_room_i &&
+  assign leaf_room_o = active_q && out_room_i && qual_room_i &&
       ({1'b0, held_q} + 3'(starting) < 3'(Buffers) + 3'(emit_release));
 
   // ASSERTIONS
@@ -617,6 +637,17 @@ module hx_llr
   assert property (@(posedge clk) disable iff (!rst_ni)
       in_first_q |-> present_d == Members'((1 << in_bnd_q.members) - 1))
   else $error("hx_llr: a member has no candidate in record 0");
+
+  a_hard_cycle :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      leaf_valid_i && leaf_last_i |-> ##4 hard_valid_o && hard_o.tag == $past(
+      leaf_bnd_i.tag, 4
+  ))
+  else $error("hx_llr: hard decisions not handed on four cycles after the final record");
+
+  a_hard_once :
+  assert property (@(posedge clk) disable iff (!rst_ni) hard_valid_o |-> s3_done_q)
+  else $error("hx_llr: hard decisions without a finished bundle");
 
   a_held_bound :
   assert property (@(posedge clk) disable iff (!rst_ni) held_q <= 2'(Buffers))

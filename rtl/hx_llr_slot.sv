@@ -22,7 +22,8 @@ module hx_llr_slot
     output logic      [ BytesWidth-1:0]                vec_bytes_o,
     output logic      [FactorWidth-1:0]                factor_o,       // inv_sigma2 * llr_scale
     output logic      [            7:0]                scale_o,
-    output logic      [            6:0]                clip_o
+    output logic      [            6:0]                clip_o,
+    output logic                                       report_o        // job takes a report
 );
 
   localparam int unsigned DescBits = $bits(hx_slot_desc_t);
@@ -38,6 +39,7 @@ module hx_llr_slot
     logic [FactorWidth-1:0] factor;
     logic [7:0] scale;
     logic [6:0] clip;
+    logic report;
   } entry_t;
 
   // member of pair c for n streams, c / n without a divider
@@ -126,6 +128,7 @@ module hx_llr_slot
     entry_d.factor = FactorWidth'(desc_q.inv_sigma2) * FactorWidth'(desc_q.llr_scale);
     entry_d.scale = desc_q.llr_scale;
     entry_d.clip = desc_q.llr_clip;
+    entry_d.report = desc_q.report;
   end
 
   // TABLE
@@ -156,6 +159,7 @@ module hx_llr_slot
   assign factor_o = entry_rd.factor;
   assign scale_o = entry_rd.scale;
   assign clip_o = entry_rd.clip;
+  assign report_o = entry_rd.report;
 
   // ASSERTIONS
   // The assertions sample rst_ni to disable themselves, which is not a second reset style.
