@@ -20,7 +20,11 @@ module hx_out
     output logic        [  OutWidth/8-1:0] m_axis_tkeep,
     output logic        [OutUserWidth-1:0] m_axis_tuser,
     output hx_done_t                       done_o,
-    output logic                           vec_evt_o
+    output logic                           vec_evt_o,
+    input  logic                           report_valid_i,
+    output logic                           report_ready_o,
+    input  hx_report_t                     report_i,
+    output logic                           report_evt_o
 );
 
   localparam int unsigned BeatBytes = OutWidth / 8;
@@ -46,7 +50,7 @@ module hx_out
   } status_word_t;
 
   typedef struct packed {
-    logic reserved;
+    logic report;
     logic status;
     hx_vidx_t index;
     hx_tag_t tag;
@@ -91,33 +95,48 @@ module hx_out
   assign out_room_o = active_q && !full;
 
   // PACKET CHOICE
+  // The status beat of a report job waits for its report, and the report
+  // beat is the next one loaded, so nothing can come between the two. A
+  // vector of the next job waits behind a due status beat even while the
+  // report is missing.
   logic load;
   logic in_packet_q;  // a vector packet has beats left
+  logic report_due_q;  // a report job's status beat is loaded, its report beat not yet
   beat_t beat_q;
   hx_count_t started_q;  // vector packets started for the head job
   logic closed_q;  // the head job's job_end vector has been started
+  logic status_due;  // every delivered vector of the head job has started
   logic send_status;
   logic send_vector;
+  logic send_report;
   beat_t beat;
   beat_t last_beat;
   logic [6:0] bytes_left;
 
   assign load = active_q && (!m_axis_tvalid || m_axis_tready);
-  assign send_status = load && !in_packet_q && eoj_valid_i && (started_q == eoj_i.delivered);
-  assign send_vector = load && !send_status && (in_packet_q || (!empty && !closed_q));
+  assign status_due = !in_packet_q && eoj_valid_i && (started_q == eoj_i.delivered);
+  assign send_report = load && report_due_q;
+  assign send_status = load && !report_due_q && status_due && (!eoj_i.report || report_valid_i);
+  assign send_vector = load && !report_due_q && !status_due
+      && (in_packet_q || (!empty && !closed_q));
   assign beat = in_packet_q ? beat_q : '0;
   assign last_beat = beat_t'((head.bytes - 7'd1) >> 4);
   assign bytes_left = head.bytes - {beat, 4'b0000};
   assign pop = send_vector && (beat == last_beat);
   assign eoj_ready_o = send_status;
+  assign report_ready_o = send_report;
 
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
       in_packet_q <= 1'b0;
+      report_due_q <= 1'b0;
       beat_q <= '0;
       started_q <= '0;
       closed_q <= 1'b0;
     end else begin
+      if (load) begin
+        report_due_q <= send_status && eoj_i.report;
+      end
       if (send_status) begin
         started_q <= '0;
         closed_q  <= 1'b0;
@@ -138,6 +157,7 @@ module hx_out
   keep_t keep;
   logic [OutWidth-1:0] vector_data;
   logic is_status_q;
+  logic is_report_q;
   hx_eoj_t status_eoj_q;
 
   always_comb begin
@@ -151,7 +171,10 @@ module hx_out
     status_word.set = eoj_i.set;
 
     user = '0;
-    if (send_status) begin
+    if (send_report) begin
+      user.report = 1'b1;
+      user.tag = status_eoj_q.tag;
+    end else if (send_status) begin
       user.status = 1'b1;
       user.tag = eoj_i.tag;
     end else begin
@@ -184,9 +207,11 @@ module hx_out
     if (!rst_ni) begin
       m_axis_tvalid <= 1'b0;
       is_status_q   <= 1'b0;
+      is_report_q   <= 1'b0;
     end else if (load) begin
-      m_axis_tvalid <= send_status || send_vector;
+      m_axis_tvalid <= send_status || send_vector || send_report;
       is_status_q   <= send_status;
+      is_report_q   <= send_report;
     end
   end
 
@@ -196,7 +221,7 @@ module hx_out
       m_axis_tlast <= 1'b0;
       m_axis_tkeep <= '0;
       m_axis_tuser <= '0;
-    end else if (send_status) begin
+    end else if (send_status || send_report) begin
       m_axis_tlast <= 1'b1;
       m_axis_tkeep <= '1;
       m_axis_tuser <= user;
@@ -208,7 +233,9 @@ module hx_out
   end
 
   always_ff @(posedge clk) begin
-    if (send_status) begin
+    if (send_report) begin
+      m_axis_tdata <= {report_i.evm, report_i.snr};
+    end else if (send_status) begin
       m_axis_tdata <= status_word;
       status_eoj_q <= eoj_i;
     end else if (send_vector) begin
@@ -219,7 +246,8 @@ module hx_out
   // EVENTS
   assign done_o.valid = m_axis_tvalid && m_axis_tready && is_status_q;
   assign done_o.eoj = status_eoj_q;
-  assign vec_evt_o = m_axis_tvalid && m_axis_tready && m_axis_tlast && !is_status_q;
+  assign vec_evt_o = m_axis_tvalid && m_axis_tready && m_axis_tlast && !is_status_q && !is_report_q;
+  assign report_evt_o = m_axis_tvalid && m_axis_tready && is_report_q;
 
   // ASSERTIONS
   // The assertions sample rst_ni to disable themselves, which is not a second reset style.
@@ -281,8 +309,37 @@ module hx_out
       eoj_valid_i && closed_q && !in_packet_q |-> started_q == eoj_i.delivered)
   else $error("hx_out: job closed by job_end before its delivered count");
 
+  a_report_stable :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      report_valid_i && !report_ready_o |=> report_valid_i && $stable(
+      report_i
+  ))
+  else $error("hx_out: report withdrawn or changed before it was taken");
+
+  a_report_accepted_job :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      eoj_valid_i && eoj_i.report |-> !hx_rejected(
+      eoj_i.status
+  ))
+  else $error("hx_out: report asked for a rejected job");
+
+  a_report_tag :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      send_status && eoj_i.report |-> report_i.tag == eoj_i.tag)
+  else $error("hx_out: report at the head belongs to another job");
+
+  a_report_present :
+  assert property (@(posedge clk) disable iff (!rst_ni) send_report |-> report_valid_i)
+  else $error("hx_out: report beat loaded without a report");
+
+  a_report_after_status :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      send_status && eoj_i.report |=> report_due_q && m_axis_tvalid && is_status_q)
+  else $error("hx_out: status beat of a report job not followed by its report");
+
   a_quiet_in_reset :
-  assert property (@(posedge clk) !rst_ni |-> !m_axis_tvalid && !llr_ready_o && !eoj_ready_o)
+  assert property (@(posedge clk)
+      !rst_ni |-> !m_axis_tvalid && !llr_ready_o && !eoj_ready_o && !report_ready_o)
   else $error("hx_out: a port is live in reset");
   // verilator lint_on SYNCASYNCNET
 
