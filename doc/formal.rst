@@ -140,12 +140,26 @@ LLRs long, and every record and vector is held until taken. A job's record is
 offered before any vector of the next job, as the front end pushes it at the
 job's TLAST.
 
+A second pattern of four bits, also chosen freely, says which jobs take a
+report, and their records carry the option with an accepted status. The
+report source behaves as the quality unit's report queue. It offers the
+reports of the report jobs in job order with free contents, holds each until
+it is popped, passes over jobs without a report and runs at most two jobs
+ahead of the end-of-job records, so a report can wait at the head long before
+its job's status is due or arrive long after.
+
 - Every status beat carries the next job's tag, follows exactly the job's
   delivered number of packets and closes no packet early (unbounded).
 - Every vector packet belongs to the oldest open job, has the next index,
   and no job gets more packets than it delivered (unbounded).
+- The beat accepted after the status beat of a report job is its report
+  beat, and no other beat is a report beat (unbounded).
+- A report is popped only in the cycle its job's status beat is accepted,
+  and the report beat carries that report's SNR and EVM bytes, the job's tag
+  and the report flag, with tlast and all of tkeep set (unbounded).
 - ``done_o.valid`` pulses exactly for accepted status beats, with the job's
-  record (unbounded).
+  record, ``report_evt_o`` exactly for accepted report beats and
+  ``vec_evt_o`` exactly for the last beats of vector packets (unbounded).
 - While tvalid is high and tready low, the beat is held with tdata, tlast,
   tkeep and tuser unchanged (unbounded).
 

@@ -27,6 +27,8 @@ flatten
 memory_map -formal
 connect -set dut_active u_dut.active_q
 connect -set dut_is_status u_dut.is_status_q
+connect -set dut_is_report u_dut.is_report_q
+connect -set dut_report_due u_dut.report_due_q
 connect -set dut_in_packet u_dut.in_packet_q
 connect -set dut_beat u_dut.beat_q
 connect -set dut_closed u_dut.closed_q

@@ -1,4 +1,5 @@
-// Formal harness: one status beat per job, in order, behind exactly its delivered packets.
+// Formal harness: one status beat per job, in order, behind exactly its delivered packets, and
+// a report beat directly behind the status beat of every report job.
 module hx_out_fv
   import hx_pkg::*;
 #(
@@ -7,10 +8,12 @@ module hx_out_fv
     localparam int unsigned CountWidth = 2,  // delivered counts 0 to 3
     localparam int unsigned PtrWidth = (VecDepth > 1) ? $clog2(VecDepth) : 1,
     localparam int unsigned FifoCountWidth = $clog2(VecDepth + 1),
-    localparam int unsigned StimWidth = 11 + $bits(
+    localparam int unsigned StimWidth = 12 + $bits(
         hx_eoj_t
-    ) + CountWidth * Jobs + $bits(
+    ) + (CountWidth + 1) * Jobs + $bits(
         hx_llr_vec_t
+    ) + $bits(
+        hx_report_t
     )
 ) (
     input logic                 clk,
@@ -21,6 +24,8 @@ module hx_out_fv
     // probes of the formatter's state, connected by the proof script (see PROOF HELPERS)
     input logic dut_active,
     input logic dut_is_status,
+    input logic dut_is_report,
+    input logic dut_report_due,
     input logic dut_in_packet,
     input logic [2:0] dut_beat,
     input logic dut_closed,
@@ -44,24 +49,35 @@ module hx_out_fv
   hx_eoj_t eoj_fields;
   hx_llr_vec_t llr_fields;
   count_t [Jobs-1:0] pattern_in;
+  logic [Jobs-1:0] report_in;
+  logic rpt_raw;
+  hx_report_t rpt_fields;
 
   assign eoj_raw = stim[0];
   assign vec_raw = stim[1];
   assign ready_raw = stim[2] || stim[3];
   assign bytes_raw = stim[10:4];
-  assign eoj_fields = stim[11+:$bits(hx_eoj_t)];
-  assign pattern_in = stim[11+$bits(hx_eoj_t)+:CountWidth*Jobs];
-  assign llr_fields = stim[11+$bits(hx_eoj_t)+CountWidth*Jobs+:$bits(hx_llr_vec_t)];
+  assign rpt_raw = stim[11];
+  assign eoj_fields = stim[12+:$bits(hx_eoj_t)];
+  assign pattern_in = stim[12+$bits(hx_eoj_t)+:CountWidth*Jobs];
+  assign report_in = stim[12+$bits(hx_eoj_t)+CountWidth*Jobs+:Jobs];
+  assign llr_fields = stim[12+$bits(hx_eoj_t)+(CountWidth+1)*Jobs+:$bits(hx_llr_vec_t)];
+  assign rpt_fields = stim[12+$bits(hx_eoj_t)+(CountWidth+1)*Jobs+$bits(hx_llr_vec_t)+:$bits(
+      hx_report_t
+  )];
 
   // JOB PATTERN
-  // Job j delivers pattern[j mod Jobs] vectors. The pattern is chosen freely in reset.
+  // Job j delivers pattern[j mod Jobs] vectors and takes a report when report[j mod Jobs]
+  // is set. Both are chosen freely in reset.
   count_t [Jobs-1:0] pattern_q;
+  logic [Jobs-1:0] report_q;
 
   // The free choices are sampled while reset is held, which is not a second reset style.
   // verilator lint_off SYNCASYNCNET
   always_ff @(posedge clk) begin
     if (!rst_ni) begin
       pattern_q <= pattern_in;
+      report_q  <= report_in;
     end
   end
   // verilator lint_on SYNCASYNCNET
@@ -72,6 +88,10 @@ module hx_out_fv
   // verilator lint_off UNUSEDSIGNAL
   function automatic count_t delivered_of(input job_t job);
     return pattern_q[job[$clog2(Jobs)-1:0]];
+  endfunction
+
+  function automatic logic report_of(input job_t job);
+    return report_q[job[$clog2(Jobs)-1:0]];
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 
@@ -90,6 +110,10 @@ module hx_out_fv
     eoj = eoj_hold_q ? eoj_free_q : eoj_fields;
     eoj.tag = hx_tag_t'(eoj_job_q);
     eoj.delivered = hx_count_t'(delivered_of(eoj_job_q));
+    eoj.report = report_of(eoj_job_q);
+    if (eoj.report && hx_rejected(eoj.status)) begin
+      eoj.status = StOk;
+    end
   end
 
   always_ff @(posedge clk or negedge rst_ni) begin
@@ -173,6 +197,48 @@ module hx_out_fv
     end
   end
 
+  // REPORT SOURCE
+  // The quality unit's report queue: reports of the report jobs in job order, each held
+  // until it is popped. Jobs without a report are passed over. The queue can run up to
+  // two jobs ahead of the end-of-job queue, as the quality unit may finish a job while the
+  // vectors of earlier jobs still wait.
+  logic rpt_valid;
+  logic rpt_ready;
+  logic rpt_hold_q;
+  job_t rpt_job_q;
+  hx_report_t rpt_free_q;
+  hx_report_t rpt;
+  job_t rpt_lead;
+  logic rpt_skip;
+  logic rpt_pop;
+
+  assign rpt_lead = rpt_job_q - eoj_job_q;
+  assign rpt_skip = !report_of(rpt_job_q) && (rpt_lead == '0 || rpt_lead == job_t'(1));
+  assign rpt_valid = rpt_hold_q || (rpt_raw && report_of(rpt_job_q)
+      && (rpt_lead == '0 || rpt_lead == job_t'(1) || rpt_lead == job_t'(2)));
+  assign rpt_pop = rpt_valid && rpt_ready;
+
+  always_comb begin
+    rpt = rpt_hold_q ? rpt_free_q : rpt_fields;
+    rpt.tag = hx_tag_t'(rpt_job_q);
+  end
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rpt_hold_q <= 1'b0;
+      rpt_job_q  <= '0;
+      rpt_free_q <= '0;
+    end else begin
+      rpt_hold_q <= rpt_valid && !rpt_ready;
+      if (!rpt_hold_q) begin
+        rpt_free_q <= rpt;
+      end
+      if (rpt_skip || rpt_pop) begin
+        rpt_job_q <= rpt_job_q + 1'b1;
+      end
+    end
+  end
+
   // DUT
   logic [OutWidth-1:0] tdata;
   logic tvalid;
@@ -181,37 +247,43 @@ module hx_out_fv
   logic [OutWidth/8-1:0] tkeep;
   logic [OutUserWidth-1:0] tuser;
   hx_done_t done;
-  // Room and the vector event feed the top level only.
+  logic vec_event;
+  logic report_event;
+  // Room feeds the top level only.
   // verilator lint_off UNUSEDSIGNAL
   logic out_room;
-  logic vec_event;
   // verilator lint_on UNUSEDSIGNAL
 
   assign tready = ready_raw;
 
   hx_out u_dut (
-      .clk          (clk),
-      .rst_ni       (rst_ni),
-      .eoj_valid_i  (eoj_valid),
-      .eoj_ready_o  (eoj_ready),
-      .eoj_i        (eoj),
-      .llr_valid_i  (vec_valid),
-      .llr_ready_o  (vec_ready),
-      .llr_i        (vec),
-      .out_room_o   (out_room),
-      .m_axis_tdata (tdata),
-      .m_axis_tvalid(tvalid),
-      .m_axis_tready(tready),
-      .m_axis_tlast (tlast),
-      .m_axis_tkeep (tkeep),
-      .m_axis_tuser (tuser),
-      .done_o       (done),
-      .vec_evt_o    (vec_event)
+      .clk           (clk),
+      .rst_ni        (rst_ni),
+      .eoj_valid_i   (eoj_valid),
+      .eoj_ready_o   (eoj_ready),
+      .eoj_i         (eoj),
+      .llr_valid_i   (vec_valid),
+      .llr_ready_o   (vec_ready),
+      .llr_i         (vec),
+      .out_room_o    (out_room),
+      .m_axis_tdata  (tdata),
+      .m_axis_tvalid (tvalid),
+      .m_axis_tready (tready),
+      .m_axis_tlast  (tlast),
+      .m_axis_tkeep  (tkeep),
+      .m_axis_tuser  (tuser),
+      .done_o        (done),
+      .vec_evt_o     (vec_event),
+      .report_valid_i(rpt_valid),
+      .report_ready_o(rpt_ready),
+      .report_i      (rpt),
+      .report_evt_o  (report_event)
   );
 
   // OUTPUT CHECKER
   logic beat;
   logic beat_status;
+  logic beat_report;
   hx_tag_t beat_tag;
   hx_vidx_t beat_index;
   hx_count_t beat_delivered;
@@ -224,6 +296,7 @@ module hx_out_fv
   assign beat_tag = tuser[7:0];
   assign beat_index = tuser[13:8];
   assign beat_status = tuser[14];
+  assign beat_report = tuser[15];
   assign beat_delivered = tdata[22:16];
   assign expected = hx_count_t'(delivered_of(out_job_q));
 
@@ -236,7 +309,7 @@ module hx_out_fv
       if (beat_status) begin
         out_job_q <= out_job_q + 1'b1;
         out_packets_q <= '0;
-      end else begin
+      end else if (!beat_report) begin
         in_packet_q <= !tlast;
         if (tlast) begin
           out_packets_q <= out_packets_q + 1'b1;
@@ -245,16 +318,46 @@ module hx_out_fv
     end
   end
 
+  // A report is due as the next beat after the status beat of a report job, and the report
+  // popped with that status beat is the one the report beat must carry.
+  logic report_next_q;
+  hx_report_t popped_q;
+  job_t report_job;
+
+  assign report_job = out_job_q - 1'b1;
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      report_next_q <= 1'b0;
+    end else if (beat) begin
+      report_next_q <= beat_status && report_of(out_job_q);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rpt_pop) begin
+      popped_q <= rpt;
+    end
+  end
+
   logic status_ok;
   logic vector_ok;
+  logic report_ok;
+  logic pop_ok;
   logic done_ok;
+  logic events_ok;
 
   assign status_ok = !in_packet_q && beat_tag == hx_tag_t'(out_job_q) && out_packets_q == expected
-      && beat_delivered == expected && tlast;
+      && beat_delivered == expected && tlast && !beat_report;
   assign vector_ok = beat_tag == hx_tag_t'(out_job_q) && beat_index == hx_vidx_t'(out_packets_q)
-      && out_packets_q < expected;
+      && out_packets_q < expected && !beat_report;
+  assign report_ok = !beat_status && tuser == {2'b10, 6'd0, hx_tag_t'(report_job)} && tlast
+      && tkeep == '1 && tdata == {popped_q.evm, popped_q.snr} && popped_q.tag == beat_tag;
+  assign pop_ok = beat && beat_status && report_of(out_job_q) && rpt.tag == beat_tag;
   assign done_ok = done.valid == (beat && beat_status)
       && (!done.valid || done.eoj.tag == hx_tag_t'(out_job_q));
+  assign events_ok = report_event == (beat && beat_report)
+      && vec_event == (beat && !beat_status && !beat_report && tlast);
 
   // PROOF HELPERS
   // Invariants that tie the formatter's state to the sources and to the checker. They are
@@ -265,6 +368,8 @@ module hx_out_fv
 `ifndef FORMAL
   logic dut_active;
   logic dut_is_status;
+  logic dut_is_report;
+  logic dut_report_due;
   logic dut_in_packet;
   logic [2:0] dut_beat;
   logic dut_closed;
@@ -276,6 +381,8 @@ module hx_out_fv
 
   assign dut_active = u_dut.active_q;
   assign dut_is_status = u_dut.is_status_q;
+  assign dut_is_report = u_dut.is_report_q;
+  assign dut_report_due = u_dut.report_due_q;
   assign dut_in_packet = u_dut.in_packet_q;
   assign dut_beat = u_dut.beat_q;
   assign dut_closed = u_dut.closed_q;
@@ -303,6 +410,7 @@ module hx_out_fv
   hx_count_t eoj_delivered;
   logic status_held;  // a status beat waits in the output register
   logic vector_held;  // a vector beat waits in the output register
+  logic report_held;  // a report beat waits in the output register
   hx_llr_vec_t fifo_entry[VecDepth];  // in order from the head
   hx_llr_vec_t fifo_head;
   hx_llr_vec_t fifo_tail;
@@ -311,7 +419,8 @@ module hx_out_fv
   assign eoj_next = eoj_job_q + 1'b1;
   assign eoj_delivered = hx_count_t'(delivered_of(eoj_job_q));
   assign status_held = tvalid && dut_is_status;
-  assign vector_held = tvalid && !dut_is_status;
+  assign vector_held = tvalid && !dut_is_status && !dut_is_report;
+  assign report_held = tvalid && dut_is_report;
 
   always_comb begin
     for (int unsigned k = 0; k < VecDepth; k++) begin
@@ -353,6 +462,24 @@ module hx_out_fv
       && dut_closed == (dut_started != '0 && dut_started == eoj_delivered)
       && (dut_active || (!tvalid && dut_started == '0 && !dut_closed && dut_count == '0
         && eoj_job_q == '0 && out_packets_q == '0));
+
+  // the report beat against the checker, and the report source against the end-of-job
+  // source: the jobs that the report source has passed and the end-of-job source has not
+  // take no report
+  logic inv_report;
+  assign inv_report = !(dut_is_status && dut_is_report)
+      && dut_report_due == (status_held && report_of(out_job_q))
+      && dut_report_due == (rpt_lead == '1)
+      && (!dut_report_due || rpt_hold_q)
+      && report_next_q == report_held
+      && (!report_held || (report_ok && report_of(report_job) && out_job_q == eoj_job_q
+        && dut_started == '0 && !dut_in_packet && !dut_closed && !in_packet_q
+        && out_packets_q == '0))
+      && (!tvalid || report_held || !beat_report)
+      && (rpt_lead == '1 || rpt_lead == '0 || rpt_lead == job_t'(1) || rpt_lead == job_t'(2))
+      && (!rpt_hold_q || (report_of(rpt_job_q) && rpt_free_q.tag == hx_tag_t'(rpt_job_q)))
+      && (!(rpt_lead == job_t'(1) || rpt_lead == job_t'(2)) || !report_of(eoj_job_q))
+      && (rpt_lead != job_t'(2) || !report_of(eoj_next));
 
   // the FIFO holds the vectors that follow the started ones, in order, up to the source
   logic inv_fifo;
@@ -433,14 +560,19 @@ module hx_out_fv
   always_ff @(posedge clk) begin
     if (rst_ni && !init_q) begin
       assert (!beat || !beat_status || status_ok);
-      assert (!beat || beat_status || vector_ok);
+      assert (!beat || beat_status || beat_report || vector_ok);
+      assert (!beat || beat_report == report_next_q);
+      assert (!beat || !beat_report || report_ok);
+      assert (!rpt_pop || pop_ok);
       assert (done_ok);
+      assert (events_ok);
       assert (!stall_q || tvalid);
       assert (!stall_q || (tdata == tdata_q && tlast == tlast_q && tkeep == tkeep_q
           && tuser == tuser_q));
       assert (inv_sources);
       assert (inv_output);
       assert (inv_fifo);
+      assert (inv_report);
     end
   end
 
@@ -448,6 +580,7 @@ module hx_out_fv
     if (rst_ni && !init_q) begin
       cover (beat && beat_status && expected == hx_count_t'(3) && out_job_q == job_t'(2));
       cover (beat && !beat_status && tlast && stall_q);
+      cover (beat && beat_report && stall_q && out_job_q == job_t'(3));
     end
   end
 `else
@@ -459,12 +592,29 @@ module hx_out_fv
   else $error("hx_out_fv: status beat of tag %0d out of order or early", beat_tag);
 
   a_vector_in_order :
-  assert property (@(posedge clk) disable iff (!rst_ni) beat && !beat_status |-> vector_ok)
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      beat && !beat_status && !beat_report |-> vector_ok)
   else $error("hx_out_fv: vector packet of tag %0d out of order or extra", beat_tag);
+
+  a_report_in_order :
+  assert property (@(posedge clk) disable iff (!rst_ni) beat |-> beat_report == report_next_q)
+  else $error("hx_out_fv: report beat missing after a report job's status beat, or extra");
+
+  a_report_content :
+  assert property (@(posedge clk) disable iff (!rst_ni) beat && beat_report |-> report_ok)
+  else $error("hx_out_fv: report beat of tag %0d differs from the report popped", beat_tag);
+
+  a_report_pop :
+  assert property (@(posedge clk) disable iff (!rst_ni) rpt_pop |-> pop_ok)
+  else $error("hx_out_fv: report of tag %0d popped away from its job's status beat", rpt.tag);
 
   a_done_pulse :
   assert property (@(posedge clk) disable iff (!rst_ni) done_ok)
   else $error("hx_out_fv: done pulse differs from the status beat");
+
+  a_events :
+  assert property (@(posedge clk) disable iff (!rst_ni) events_ok)
+  else $error("hx_out_fv: report or vector event differs from the beats");
 
   a_axis_held :
   assert property (@(posedge clk) disable iff (!rst_ni) tvalid && !tready |=> tvalid && $stable(
@@ -479,9 +629,10 @@ module hx_out_fv
   else $error("hx_out_fv: m_axis beat changed before it was accepted");
 
   a_helpers :
-  assert property (@(posedge clk) disable iff (!rst_ni) inv_sources && inv_output && inv_fifo)
-  else $error("hx_out_fv: proof helper failed (sources %0d output %0d fifo %0d)", inv_sources,
-      inv_output, inv_fifo);
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      inv_sources && inv_output && inv_fifo && inv_report)
+  else $error("hx_out_fv: proof helper failed (sources %0d output %0d fifo %0d report %0d)",
+      inv_sources, inv_output, inv_fifo, inv_report);
   // verilator lint_on SYNCASYNCNET
 `endif
 
