@@ -2,10 +2,11 @@ LLR generator and output formatter
 ==================================
 
 hx_llr turns the last engine's candidate lists into one vector of 8-bit
-max-log LLRs per bundle member. hx_out packs those vectors into m_axis
-packets, adds one status beat per job and reports finished jobs. The
-arithmetic and the ordering rules below are exact to the bit and the cycle
-where a cycle is given.
+max-log LLRs per bundle member, and hands every member's hard decision to
+the quality unit. hx_out packs the vectors into m_axis packets, adds one
+status beat per job, the quality report beat of a report job, and reports
+finished jobs. The arithmetic and the ordering rules below are exact to the
+bit and the cycle where a cycle is given.
 
 Design
 ------
@@ -28,12 +29,15 @@ The minima registers are indexed by output position, 80 of them, so the
 permutation is undone on single label bits in stage 1 and never on LLR bytes.
 Stage 3 starts a new list on a bundle's first record, so bundles can follow
 each other with no gap. An emitter reads the bundle buffers in order and
-offers one vector a cycle.
+offers one vector a cycle. Beside stage 3, hx_llr_hard keeps the path of every
+member's best candidate so far and hands the bundle's hard decisions on when
+the final record has passed.
 
 hx_out holds the vectors in a FIFO of four entries (``VecDepth``). The head
 vector is sent straight from the FIFO, 16 LLRs a beat, and popped when its
 last beat is loaded into the output register. Status beats come from the
-end-of-job queue of the front end. Every m_axis output is a register.
+end-of-job queue of the front end and report beats from the report queue of
+the quality unit. Every m_axis output is a register.
 
 Ports
 -----
@@ -56,39 +60,48 @@ llr_valid_o   out  logic          an LLR vector is offered
 llr_ready_i   in   logic          the vector is taken when both are high
 llr_o         out  hx_llr_vec_t
 out_room_i    in   logic          hx_out can take a vector
+hard_valid_o  out  logic          a finished bundle's hard decisions, one cycle
+hard_o        out  hx_hard_t
+qual_room_i   in   logic          hx_qual can take one more report bundle
 ============  ===  =============  ================================================
 
 hx_out:
 
-=============  ===  =============  ===============================================
-port           dir  type           meaning
-=============  ===  =============  ===============================================
-clk            in   logic
-rst_ni         in   logic          asynchronous reset, active low
-eoj_valid_i    in   logic          head of the end-of-job queue
-eoj_ready_o    out  logic          the record is popped when both are high
-eoj_i          in   hx_eoj_t
-llr_valid_i    in   logic
-llr_ready_o    out  logic
-llr_i          in   hx_llr_vec_t
-out_room_o     out  logic          the vector FIFO is not full
-m_axis_*       out                 see ``interface.rst``
-done_o         out  hx_done_t      status beat accepted this cycle
-vec_evt_o      out  logic          last beat of a vector packet accepted
-=============  ===  =============  ===============================================
+==============  ===  =============  ===============================================
+port            dir  type           meaning
+==============  ===  =============  ===============================================
+clk             in   logic
+rst_ni          in   logic          asynchronous reset, active low
+eoj_valid_i     in   logic          head of the end-of-job queue
+eoj_ready_o     out  logic          the record is popped when both are high
+eoj_i           in   hx_eoj_t
+llr_valid_i     in   logic
+llr_ready_o     out  logic
+llr_i           in   hx_llr_vec_t
+out_room_o      out  logic          the vector FIFO is not full
+m_axis_*        out                 see ``interface.rst``
+done_o          out  hx_done_t      status beat accepted this cycle
+vec_evt_o       out  logic          last beat of a vector packet accepted
+report_valid_i  in   logic          head of the report queue
+report_ready_o  out  logic          the report is popped when both are high
+report_i        in   hx_report_t
+report_evt_o    out  logic          report beat accepted this cycle
+==============  ===  =============  ===============================================
 
 While rst_ni is low, and in the first cycle after it rises, leaf_room_o,
-llr_valid_o, llr_ready_o, eoj_ready_o and m_axis_tvalid are low.
+hard_valid_o, llr_valid_o, llr_ready_o, eoj_ready_o, report_ready_o and
+m_axis_tvalid are low.
 
 Slot fields
 -----------
 
 On every ``bcast_i`` beat with ``valid`` set and kind BcDesc, hx_llr takes
 the hx_slot_desc_t in the low bits of the payload and keeps, for the beat's
-slot, n = ``streams``, ``mod_det``, ``perm``, ``inv_sigma2``, ``llr_scale``
-and ``llr_clip``. Other beats are ignored. The derived fields below are ready
-two cycles after the BcDesc beat, so a bundle of the slot must not reach
-hx_llr earlier than that (the broadcast's other 16 beats give far more).
+slot, n = ``streams``, ``mod_det``, ``perm``, ``inv_sigma2``, ``llr_scale``,
+``llr_clip`` and ``report``. Other beats are ignored. The derived fields
+below are ready two cycles after the BcDesc beat, so a bundle of the slot
+must not reach hx_llr earlier than that (the broadcast's other 16 beats give
+far more).
 
 With b_i = ``mod_det[i]`` + 1 the bits per axis of detection column i, for
 i < n:
@@ -185,6 +198,37 @@ zero when M0 and M1 differ by less than half a code. A member with no
 candidate at all does not arise from the tree, which always sends record 0
 with every member present, and an assertion checks this.
 
+Hard decisions
+--------------
+
+For every bundle, ``hard_valid_o`` is high for one cycle, four cycles after
+the cycle in which the bundle's final record was on the leaf inputs (T + 4
+for a final record in cycle T). In that cycle ``hard_o`` holds:
+
+================================================  ==============================
+field                                             value
+================================================  ==============================
+slot, tag, first_index, members, levels, job_end  the same fields of
+                                                  ``leaf_bnd_i``
+report                                            ``report`` of the slot's
+                                                  hx_slot_desc_t
+path[e] for mL ≤ e < mL + L and m < M             ``path[e]`` of the record that
+                                                  holds member m's hard decision
+path[e] for e ≥ M·L                               zero
+================================================  ==============================
+
+The record that holds member m's hard decision is the one with member m's
+candidate of least z, the lower record index winning a tie (see LLRs). The
+indices are copied as the records carry them, so the quality unit takes them
+modulo the PAM size as hx_llr does. There is no handshake, so the quality unit
+must take ``hard_o`` in that cycle. hard_valid_o is high for every bundle,
+whether or not its job takes a report.
+
+T + 4 is the earliest cycle possible. Stage 2 registers the final record's
+metric for cycle T + 3, and hx_llr_hard compares it with the best metric so
+far in that cycle, so the decisions are registered at the same edge as the
+LLR minima.
+
 Vectors
 -------
 
@@ -205,14 +249,14 @@ Flow and timing
 
 A bundle holds one of the two bundle buffers from its first record until its
 last vector has been taken. ``leaf_room_o`` is high in a cycle when
-``out_room_i`` is high and fewer than two bundles hold a buffer, counting a
-bundle whose first record is at the input in that cycle and not counting a
-bundle whose last vector is taken in that cycle. The buffer can be offered
-that early because a new bundle writes it no earlier than five cycles after
-its first record. The last engine
-decides to start a bundle one cycle before its first record, so a first
-record may arrive only in a cycle after one with ``leaf_room_o`` high. An
-assertion checks this. No record is ever refused.
+``out_room_i`` and ``qual_room_i`` are high and fewer than two bundles hold
+a buffer, counting a bundle whose first record is at the input in that cycle
+and not counting a bundle whose last vector is taken in that cycle. The
+buffer can be offered that early because a new bundle writes it no earlier
+than five cycles after its first record. The last engine decides to start a
+bundle one cycle before its first record, so a first record may arrive only
+in a cycle after one with ``leaf_room_o`` high. An assertion checks this. No
+record is ever refused.
 
 The first vector of a bundle is offered in the fifth cycle after the cycle
 of its final record, and the others follow one a cycle while
@@ -235,26 +279,45 @@ A vector leaves as ⌈bytes/16⌉ beats. Byte k of beat j is ``llr[16j + k]``,
 per remaining LLR from bit 0, and ``m_axis_tlast`` marks the last beat.
 ``m_axis_tuser`` is {1'b0, 1'b0, index, tag}. Data bytes without keep are
 zero. The status beat is laid out as in ``interface.rst``, with
-``m_axis_tuser`` = {1'b0, 1'b1, 6'd0, tag}.
+``m_axis_tuser`` = {1'b0, 1'b1, 6'd0, tag}. The report beat has byte k of
+``m_axis_tdata`` equal to ``report_i.snr[k]`` and byte 8 + k equal to
+``report_i.evm[k]``, all of ``m_axis_tkeep`` and ``m_axis_tlast`` set, and
+``m_axis_tuser`` = {1'b1, 1'b0, 6'd0, tag}.
 
-hx_out counts the vector packets it has started for the head job. Between
-packets it chooses the next one as follows:
+hx_out counts the vector packets it has started for the head job. The status
+beat of that job is due when ``eoj_valid_i`` is high, no packet is open and
+the count equals ``eoj_i.delivered``. Between packets hx_out chooses the next
+beat as follows:
 
-#. when ``eoj_valid_i`` is high and the count equals ``eoj_i.delivered``, the
-   status beat of that job, which also pops the record and clears the count;
-#. otherwise, when the FIFO holds a vector and no vector with ``job_end``
-   has been started since the last status beat, that vector's packet;
+#. right after the status beat of a job whose ``eoj_i.report`` is set, that
+   job's report beat, which pops the report;
+#. otherwise, when the status beat is due and either ``eoj_i.report`` is low
+   or ``report_valid_i`` is high, the status beat, which also pops the record
+   and clears the count;
+#. otherwise, when the status beat is not due, the FIFO holds a vector and no
+   vector with ``job_end`` has been started since the last status beat, that
+   vector's packet;
 #. otherwise nothing.
 
 A job with no delivered vectors therefore gets its status beat as soon as
-its record is at the head, and a vector of the next job never passes the
-status beat of the current one. Assertions check that each started vector
+its record is at the head (and, for a report job, its report), and a vector
+of the next job never passes the status beat of the current one. The report
+beat is loaded in the cycle the status beat is accepted, so the two leave
+back to back when ``m_axis_tready`` stays high. With the output register free,
+the status beat of a report job is loaded in the cycle ``report_valid_i``
+rises, if it is due by then, and is on m_axis one cycle later. A job without
+the report option leaves exactly as it would without the quality unit.
+Assertions check that the report at the head carries the job's tag when the
+status beat is loaded, and that a report is not withdrawn or changed before
+it is popped. Assertions check that each started vector
 carries the head job's tag whenever a record is at the head, and that a
 vector with ``job_end`` is the job's last delivered one.
 
 ``done_o.valid`` is high, with the popped record in ``done_o.eoj``, in the
 cycle a status beat is accepted on m_axis. ``vec_evt_o`` is high in the
-cycle the last beat of a vector packet is accepted. Once
+cycle the last beat of a vector packet is accepted, and ``report_evt_o`` in
+the cycle a report beat is accepted. A report beat raises neither
+``done_o.valid`` nor ``vec_evt_o``. Once
 ``m_axis_tvalid`` is high, the beat stays unchanged until
 ``m_axis_tready`` is high.
 
@@ -262,23 +325,36 @@ Verification
 ------------
 
 ``make test-llr`` builds hx_llr and hx_out together with Verilator and runs
-them against the model's ``llr``, ``vector_beats`` and ``status_beat``, and
-against a second implementation of this chapter inside the testbench. It
-covers every modulation with every stream count, mixed modulations and
-permutations, bundles of 1, 2, 4 and 8 members with part-filled last
-bundles, single-record lists (every LLR clipped), negative and saturated
-metrics, jobs with no delivered vectors, random m_axis backpressure, and
-resets in the middle of traffic followed by traffic in the first cycle. The
-testbench counts the negative hard decisions that a floor at zero would have
-tied, and fails if there are none or if no metric saturated.
+them against the model's ``llr``, ``hard_dec``, ``vector_beats`` and
+``status_beat``, and against a second implementation of this chapter inside
+the testbench. It covers every modulation with every stream count, mixed
+modulations and permutations, bundles of 1, 2, 4 and 8 members with
+part-filled last bundles, single-record lists (every LLR clipped), negative
+and saturated metrics, jobs with no delivered vectors, random m_axis
+backpressure, and resets in the middle of traffic followed by traffic in the
+first cycle. The testbench counts the negative hard decisions that a floor at
+zero would have tied, and fails if there are none or if no metric saturated.
 At full rate it checks the five-cycle and two-cycle latencies and that no
-bundle start is refused at 8x8, 4x4 and 2x2. The same harness also passes
-in the simulator.
-Built with Verilator's line coverage, it covered 363 of the 377 lines of
-hx_llr, hx_llr_slot, hx_out, the FIFO wrapper and the testbench top. The
-lines left are the constant functions that build the weight table at
-elaboration and the default arms of two case statements that no legal input
-reaches.
+bundle start is refused at 8x8, 4x4 and 2x2.
+
+Every ``hard_o`` is compared, in the cycle T + 4 only, with the least-z
+decisions that the testbench computes from this chapter. Jobs that take a
+report get their report from a queue in the testbench, which offers it
+between 1 and 13 cycles after the job's last hard decisions, or 150 to 500
+cycles after them for some jobs and for every job of one test. The report
+beat is checked bit for bit, right behind its status beat and loaded in the
+cycle the status beat is accepted, with ``report_evt_o`` and without
+``done_o`` or ``vec_evt_o``. In every cycle the testbench checks that a status
+beat that is due (see Output formatter) is loaded in that cycle. One test
+toggles ``qual_room_i`` at random and checks that ``leaf_room_o`` is never high
+while it is low and that no bundle starts after a cycle without it. The other
+tests hold it high. The same harness also passes in the simulator.
+
+Built with Verilator's line coverage (``cov-unit-llr``) and read with the
+exclusions of ``dv/coverage/exclusions.txt``, it covered 465 of the 467 lines
+and all 118 branches of hx_llr, hx_llr_hard, hx_llr_slot, hx_out and the FIFO
+wrapper. The lines left are the default arms of two case statements that no
+legal input reaches.
 
 The layouts of both units, with their cell counts after synthesis, are in
 ``doc/signoff.rst``.

@@ -42,10 +42,20 @@ bcast       hx_ctx            rot, tree, llr    hx_bcast_t, one beat per cycle, 
 dispatch    hx_ctx            hx_rot            hx_dispatch_t, one per job that holds a context, in
                                                 order, offered only after its slot is loaded
 root        hx_rot            hx_tree           one root record and its bundle sideband per bundle
+y_room      hx_qual           hx_rot, hx_tree   high while the ŷ FIFO has a free entry, and only
+                                                then does the tree take a root record or rotation
+                                                see the root's ready
 leaf        hx_tree           hx_llr            the last engine's records, one per cycle, no stall;
                                                 a bundle starts only while hx_llr offers room
+room        hx_qual           hx_llr            hx_qual can take one more report bundle, ANDed
+                                                into hx_llr's leaf room
 llr         hx_llr            hx_out            hx_llr_vec_t, one per vector in order
+hard        hx_llr            hx_qual           hx_hard_t, one pulse per bundle in order, four
+                                                cycles after its final leaf record, no stall
+report      hx_qual           hx_out            hx_report_t, one per report job in order, first
+                                                word fall-through, popped with its report beat
 done        hx_out            cfg, ctx, regs    hx_done_t, one pulse per status beat accepted
+report_evt  hx_out            hx_regs           one pulse per report beat accepted
 ==========  ================  ================  ==================================================
 
 Rejected jobs travel the chan, qr_order, qr_res and ctx boundaries so that
