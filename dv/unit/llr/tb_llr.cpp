@@ -23,9 +23,12 @@ using hx::Words;
 constexpr uint64_t kSeed = 20261220;
 constexpr int kMaxReported = 20;
 constexpr int kLlrLatency = 5;
+constexpr int kHardLatency = 4;  // final record to hard decisions
 constexpr int kOutLatency = 2;
 constexpr int kDescLead = 2;  // cycles from a BcDesc beat to the first record of its slot
 constexpr uint64_t kTimeout = 2000000;
+constexpr int kStatusBeat = -1;  // ExpectedBeat::vector of a status beat
+constexpr int kReportBeat = -2;  // and of a report beat
 
 // PORT ACCESS
 template <std::size_t N>
@@ -147,19 +150,67 @@ std::vector<hx::LlrVec> reference_llr(const hx::SlotDesc& desc, const std::vecto
   return out;
 }
 
+// Hard decisions of doc/quality.rst: for each member the path positions of the
+// record whose candidate has the least z, the lower record index winning a
+// tie, and zero above members * levels.
+hx::HardDec reference_hard(const hx::SlotDesc& desc, const std::vector<hx::Record>& records,
+                           const hx::Bundle& bundle) {
+  const int n = desc.streams;
+  const int levels = 2 * n;
+  const int64_t factor = int64_t(desc.inv_sigma2) * desc.llr_scale;
+  hx::HardDec hard;
+  hard.slot = bundle.slot;
+  hard.tag = bundle.tag;
+  hard.first_index = bundle.first_index;
+  hard.members = bundle.members;
+  hard.levels = bundle.levels;
+  hard.job_end = bundle.job_end;
+  hard.report = desc.report;
+  for (int member = 0; member < bundle.members; ++member) {
+    const bool last = member == bundle.members - 1;
+    int best = -1;
+    int64_t best_z = 0;
+    for (int x = 0; x < int(records.size()); ++x) {
+      const hx::Record& rec = records[x];
+      if (!(last ? rec.live : ((rec.pass_live >> member) & 1))) continue;
+      int64_t weight = 0;
+      for (int column = 0; column < n; ++column) {
+        const int pam = 2 << desc.mod_det[column];
+        for (int axis = 0; axis < 2; ++axis) {
+          const int64_t symbol = 2 * (rec.path[member * levels + levels - 1 - (2 * column + axis)] % pam) - (pam - 1);
+          weight += symbol * symbol * kEnergyRecip[desc.mod_det[column]];
+        }
+      }
+      const int64_t ped = last ? rec.ped : rec.pass_ped[member];
+      const int64_t z =
+          std::min<int64_t>(floor_divide(ped * factor - weight * desc.llr_scale, int64_t(1) << 24), (1 << 20) - 1);
+      if (best < 0 || z < best_z) {
+        best = x;
+        best_z = z;
+      }
+    }
+    if (best < 0) continue;
+    for (int e = member * levels; e < (member + 1) * levels; ++e) hard.path[e] = records[best].path[e];
+  }
+  return hard;
+}
+
 // STIMULUS
 struct BundleItem {
   int job = 0;
   hx::Bundle bnd;
   std::vector<hx::Record> records;
+  hx::HardDec hard;  // expected, slot filled in when the bundle is driven
 };
 
 struct Job {
   bool rejected = false;
   hx::SlotDesc desc;
   hx::Eoj eoj;
+  hx::Report report;  // offered when eoj.report is set
   int slot = -1;
   int64_t loaded_at = -1;  // cycle of the BcDesc beat
+  int64_t report_at = -1;  // first cycle the report is at the queue head
   bool done = false;
 };
 
@@ -174,13 +225,27 @@ struct ExpectedVector {
 struct ExpectedBeat {
   hx::OutBeat beat;
   bool packet_head = false;
-  int vector = -1;  // serial of the vector, -1 for a status beat
+  int vector = kStatusBeat;  // serial of the vector, or a beat kind
   hx::Eoj eoj;
 };
 
+// report beat of interface.rst: byte k is SNR_k, byte 8 + k is EVM_k
+hx::OutBeat report_beat(const hx::Report& report) {
+  hx::OutBeat beat;
+  for (int k = 0; k < 8; ++k) {
+    beat.tdata[k / 4] |= uint32_t(report.snr[k]) << (8 * (k % 4));
+    beat.tdata[2 + k / 4] |= uint32_t(report.evm[k]) << (8 * (k % 4));
+  }
+  beat.tkeep = 0xFFFF;
+  beat.tlast = true;
+  beat.tuser = uint16_t(0x8000 | report.tag);
+  return beat;
+}
+
 class Bench {
  public:
-  Bench() : context_(new VerilatedContext), dut_(new Vtb_llr_top(context_.get())), rng_(kSeed) {
+  Bench()
+      : context_(new VerilatedContext), dut_(new Vtb_llr_top(context_.get())), rng_(kSeed), report_rng_(kSeed + 1) {
     context_->fatalOnError(true);
     dut_->clk = 0;
     dut_->rst_ni = 1;
@@ -210,6 +275,12 @@ class Bench {
   double eoj_early = 1.0;  // chance that a record is offered before its vectors are out
   int fixed_interval = 0;  // cycles between bundle starts when non-zero
   bool exact_timing = false;
+  // The report choices draw from their own generator, so the stimulus of the
+  // other settings is the same with reports on or off.
+  double report_share = 0.0;  // accepted jobs that take a report
+  int report_delay = 12;  // at most this many cycles from the last hard decisions to the report
+  double late_chance = 0.0;  // a report far later than that
+  double qual_room_chance = 1.0;
 
   // JOBS
   hx::SlotDesc random_desc(int streams, int mod) {
@@ -260,6 +331,16 @@ class Bench {
     job.eoj.group = uint16_t(rng_.next());
     job.eoj.holds_ref = true;
     job.eoj.sigma2_clamped = rng_.chance(0.2);
+    if (report_share > 0.0 && report_rng_.chance(report_share)) {
+      job.eoj.report = true;
+      job.desc.report = true;
+      job.report.tag = job.eoj.tag;
+      for (int k = 0; k < 8; ++k) {
+        job.report.snr[k] = uint8_t(report_rng_.next());
+        job.report.evm[k] = uint8_t(report_rng_.next());
+      }
+      ++report_jobs;
+    }
     jobs_.push_back(job);
     const int index = int(jobs_.size()) - 1;
 
@@ -282,7 +363,8 @@ class Bench {
 
   // RUN
   bool idle() const {
-    return next_bundle_ >= bundles_.size() && !in_bundle_ && expected_beats_.empty() && next_eoj_ >= jobs_.size();
+    return next_bundle_ >= bundles_.size() && !in_bundle_ && expected_beats_.empty() && next_eoj_ >= jobs_.size() &&
+           expected_hards_.empty() && report_queue_.empty();
   }
 
   void run_until_idle() {
@@ -311,6 +393,9 @@ class Bench {
     dut_->rst_ni = 1;
     in_bundle_ = false;
     room_prev_ = false;
+    qual_room_prev_ = false;
+    report_next_ = false;
+    status_due_ = false;
     eoj_offered_ = false;
     slot_busy_.assign(8, -1);
     first_after_reset_ = true;
@@ -329,6 +414,9 @@ class Bench {
     next_load_ = 0;
     bundle_last_cycle_.clear();
     vector_take_cycle_.clear();
+    expected_hards_.clear();
+    report_queue_.clear();
+    last_report_at_ = 0;
     vector_serial_ = 0;
     head_stamped_ = false;
     beat_stamped_ = false;
@@ -341,7 +429,12 @@ class Bench {
   int out_latency_max = 0;
   int vectors_checked = 0;
   int statuses_checked = 0;
+  int hards_checked = 0;
+  int reports_checked = 0;
+  int report_jobs = 0;
+  int late_reports = 0;
   int model_disagreements = 0;
+  int room_starts = 0;  // bundle starts while the quality unit's room toggled
 
  private:
   std::vector<hx::Record> random_records(const hx::SlotDesc& desc, int members, int count, PedMode mode) {
@@ -424,6 +517,13 @@ class Bench {
       }
       fail(text);
     }
+    hx::HardDec hard = reference_hard(desc, item.records, item.bnd);
+    if (!(hard == hx::hard_dec(desc, item.records, item.bnd))) {
+      ++model_disagreements;
+      fail("model and the doc/quality.rst reference disagree on the hard decisions of bundle " + std::to_string(index));
+    }
+    bundles_[index].hard = hard;
+    expected_hards_.push_back(int(index));
     for (std::size_t m = 0; m < model.size(); ++m) {
       ExpectedVector expected;
       expected.vec = model[m];
@@ -448,6 +548,14 @@ class Bench {
     beat.packet_head = true;
     beat.eoj = jobs_[job].eoj;
     expected_beats_.push_back(beat);
+    if (jobs_[job].eoj.report) {
+      ExpectedBeat report;
+      report.beat = report_beat(jobs_[job].report);
+      report.packet_head = true;
+      report.vector = kReportBeat;
+      report.eoj = jobs_[job].eoj;
+      expected_beats_.push_back(report);
+    }
   }
 
   void drive_idle() {
@@ -457,10 +565,13 @@ class Bench {
     dut_->leaf_last = 0;
     dut_->eoj_valid = 0;
     dut_->m_axis_tready = 0;
+    dut_->qual_room = 1;
+    dut_->report_valid = 0;
   }
 
   void check_quiet() {
-    if (dut_->m_axis_tvalid || dut_->leaf_room || dut_->eoj_ready || dut_->llr_ready || dut_->llr_valid) {
+    if (dut_->m_axis_tvalid || dut_->leaf_room || dut_->eoj_ready || dut_->llr_ready || dut_->llr_valid ||
+        dut_->report_ready || dut_->hard_valid) {
       fail("a port is live while rst_ni is low");
     }
   }
@@ -514,6 +625,8 @@ class Bench {
         if (fixed_interval && bundles_started_ > 0) ++refused_starts;
       }
       if (want && room_prev_) {
+        if (!qual_room_prev_) fail("bundle started after a cycle without the quality unit's room");
+        if (qual_room_chance < 1.0) ++room_starts;
         in_bundle_ = true;
         record_ = 0;
         last_start_ = int64_t(cycle_);
@@ -562,27 +675,135 @@ class Bench {
     if (next_eoj_ < jobs_.size()) put(dut_->eoj, hx::pack(jobs_[next_eoj_].eoj));
   }
 
+  // REPORT QUEUE
+  // In order and first-word-fall-through, as the quality unit's queue. A report
+  // is queued once its job's last hard decisions have been seen.
+  void drive_report() {
+    dut_->report_valid = 0;
+    if (!report_queue_.empty() && int64_t(cycle_) >= jobs_[report_queue_.front()].report_at) {
+      dut_->report_valid = 1;
+      put(dut_->report, hx::pack(jobs_[report_queue_.front()].report));
+    } else {
+      // stale report contents on the bus must be ignored
+      hx::Report junk;
+      junk.tag = uint8_t(report_rng_.next());
+      for (auto& code : junk.snr) code = uint8_t(report_rng_.next());
+      put(dut_->report, hx::pack(junk));
+    }
+  }
+
+  void queue_report(int job) {
+    int delay = report_rng_.range(0, report_delay);
+    if (report_rng_.chance(late_chance)) {
+      delay = report_rng_.range(150, 500);
+      ++late_reports;
+    }
+    last_report_at_ = std::max<int64_t>(last_report_at_, int64_t(cycle_) + 1 + delay);
+    jobs_[job].report_at = last_report_at_;
+    report_queue_.push_back(job);
+  }
+
+  void check_hard() {
+    if (!expected_hards_.empty()) {
+      const int index = expected_hards_.front();
+      const int64_t due = index < int(bundle_last_cycle_.size()) ? bundle_last_cycle_[index] + kHardLatency : -1;
+      if (due >= 0 && int64_t(cycle_) > due) {
+        fail("no hard decisions for bundle " + std::to_string(index) + " at cycle " + std::to_string(due));
+        expected_hards_.pop_front();
+        return;
+      }
+    }
+    if (!dut_->hard_valid) return;
+    if (expected_hards_.empty()) {
+      fail("hard decisions that were not expected");
+      return;
+    }
+    const int index = expected_hards_.front();
+    expected_hards_.pop_front();
+    const BundleItem& item = bundles_[index];
+    hx::HardDec expected = item.hard;
+    expected.slot = uint8_t(jobs_[item.job].slot);
+    hx::HardDec hard = hx::unpack_as<hx::HardDec>(get(dut_->hard));
+    if (int64_t(cycle_) != bundle_last_cycle_[index] + kHardLatency) {
+      fail("hard decisions of bundle " + std::to_string(index) + " " +
+           std::to_string(int64_t(cycle_) - bundle_last_cycle_[index]) + " cycles after the final record");
+    }
+    if (!(hard == expected)) {
+      std::string text = "hard decisions differ on bundle " + std::to_string(index);
+      for (int e = 0; e < hx::kMaxLevels; ++e) {
+        if (hard.path[e] != expected.path[e]) {
+          text += ": position " + std::to_string(e) + " got " + std::to_string(hard.path[e]) + " expected " +
+                  std::to_string(expected.path[e]);
+          break;
+        }
+      }
+      if (hard.tag != expected.tag || hard.slot != expected.slot || hard.members != expected.members ||
+          hard.levels != expected.levels || hard.first_index != expected.first_index ||
+          hard.job_end != expected.job_end || hard.report != expected.report) {
+        text += " (sideband differs)";
+      }
+      fail(text);
+    }
+    ++hards_checked;
+    if (item.bnd.job_end && jobs_[item.job].eoj.report) queue_report(item.job);
+  }
+
+  // A status beat is loaded in the first cycle that it is due: its record is
+  // offered, every vector beat ahead of it is loaded, the output register is
+  // free and, for a report job, the report is at the queue head.
+  void check_status_due() {
+    if (status_due_ && !(dut_->m_axis_tvalid && (dut_->m_axis_tuser & 0x4000) &&
+                         (dut_->m_axis_tuser & 0xFF) == status_due_tag_)) {
+      fail("status beat of tag " + std::to_string(status_due_tag_) + " not sent in the cycle it was due");
+    }
+    if (report_next_ && !(dut_->m_axis_tvalid && (dut_->m_axis_tuser & 0x8000))) {
+      fail("report beat not loaded in the cycle its status beat was accepted");
+    }
+    status_due_ = false;
+    if (first_after_reset_ || !dut_->eoj_valid) return;
+    std::size_t next = 0;
+    if (dut_->m_axis_tvalid) {
+      if (!dut_->m_axis_tready) return;
+      next = 1;
+    }
+    if (next >= expected_beats_.size() || expected_beats_[next].vector != kStatusBeat) return;
+    const hx::Eoj& eoj = expected_beats_[next].eoj;
+    if (eoj.report && !dut_->report_valid) return;
+    status_due_ = true;
+    status_due_tag_ = eoj.tag;
+  }
+
   // ONE CYCLE
   void step() {
     drive_bcast();
     drive_leaf();
     drive_eoj();
+    drive_report();
     dut_->m_axis_tready = rng_.chance(ready_chance);
+    dut_->qual_room = qual_room_chance >= 1.0 || report_rng_.chance(qual_room_chance);
     dut_->clk = 0;
     dut_->eval();
 
     if (first_after_reset_) {
-      if (dut_->eoj_ready || dut_->llr_ready || dut_->leaf_room) fail("a port is live in the first cycle after reset");
-      first_after_reset_ = false;
+      if (dut_->eoj_ready || dut_->llr_ready || dut_->leaf_room || dut_->report_ready) {
+        fail("a port is live in the first cycle after reset");
+      }
     }
+    if (dut_->leaf_room && !dut_->qual_room) fail("leaf room without the quality unit's room");
+    if (dut_->report_ready && !dut_->report_valid) fail("report popped while none was offered");
 
+    check_status_due();
+    first_after_reset_ = false;
+    check_hard();
     check_llr_port();
     check_m_axis();
     if (dut_->eoj_valid && dut_->eoj_ready) {
       eoj_offered_ = false;
       ++next_eoj_;
     }
+    if (dut_->report_valid && dut_->report_ready) report_queue_.pop_front();
     room_prev_ = dut_->leaf_room;
+    qual_room_prev_ = dut_->qual_room;
 
     dut_->clk = 1;
     dut_->eval();
@@ -659,9 +880,11 @@ class Bench {
       held_ = false;
     }
 
+    report_next_ = false;
     if (!accepted) {
       if (done.valid) fail("done_o without an accepted status beat");
       if (dut_->vec_evt) fail("vec_evt_o without an accepted beat");
+      if (dut_->report_evt) fail("report_evt_o without an accepted beat");
       return;
     }
     held_ = false;
@@ -682,8 +905,14 @@ class Bench {
     if (!(beat == head.beat)) {
       fail("m_axis beat " + hx::describe(beat) + " expected " + hx::describe(head.beat));
     }
-    const bool status = head.vector < 0;
-    if (status) {
+    const bool status = head.vector == kStatusBeat;
+    const bool report = head.vector == kReportBeat;
+    if (bool(dut_->report_evt) != report) fail("report_evt_o wrong");
+    if (report) {
+      ++reports_checked;
+      if (done.valid) fail("done_o with a report beat");
+    } else if (status) {
+      report_next_ = head.eoj.report;
       ++statuses_checked;
       if (!done.valid || !(done.eoj == head.eoj)) fail("done_o missing or wrong with a status beat");
       for (Job& job : jobs_) {
@@ -696,12 +925,13 @@ class Bench {
     } else if (done.valid) {
       fail("done_o with a vector beat");
     }
-    if (bool(dut_->vec_evt) != (!status && head.beat.tlast)) fail("vec_evt_o wrong");
+    if (bool(dut_->vec_evt) != (!status && !report && head.beat.tlast)) fail("vec_evt_o wrong");
   }
 
   std::unique_ptr<VerilatedContext> context_;
   std::unique_ptr<Vtb_llr_top> dut_;
   tb::Rng rng_;
+  tb::Rng report_rng_;
   uint64_t cycle_ = 0;
   int errors_ = 0;
 
@@ -709,6 +939,9 @@ class Bench {
   std::vector<BundleItem> bundles_;
   std::deque<ExpectedVector> expected_vectors_;
   std::deque<ExpectedBeat> expected_beats_;
+  std::deque<int> expected_hards_;  // bundles in order
+  std::deque<int> report_queue_;  // report jobs in order
+  int64_t last_report_at_ = 0;
   std::vector<int64_t> bundle_last_cycle_;
   std::vector<int64_t> vector_take_cycle_;
   std::vector<int> slot_busy_ = std::vector<int>(8, -1);
@@ -720,6 +953,10 @@ class Bench {
   int vector_serial_ = 0;
   bool in_bundle_ = false;
   bool room_prev_ = false;
+  bool qual_room_prev_ = false;
+  bool report_next_ = false;  // a report job's status beat was accepted in the last cycle
+  bool status_due_ = false;  // a status beat was due in the last cycle
+  uint8_t status_due_tag_ = 0;
   bool eoj_offered_ = false;
   bool head_stamped_ = false;
   bool beat_stamped_ = false;
@@ -747,6 +984,7 @@ int main(int argc, char** argv) {
 
   // every modulation and stream count, light backpressure
   before = bench.errors();
+  bench.report_share = 0.3;
   bench.ready_chance = 0.8;
   bench.start_chance = 0.7;
   bench.eoj_early = 0.5;
@@ -802,6 +1040,7 @@ int main(int argc, char** argv) {
 
   // full rate at K = 10: one bundle every ten cycles must never be refused
   before = bench.errors();
+  bench.report_share = 0.0;
   bench.ready_chance = 1.0;
   bench.eoj_early = 1.0;
   bench.bcast_noise = 0.0;
@@ -832,6 +1071,7 @@ int main(int argc, char** argv) {
   }
   bench.fixed_interval = 0;
   bench.bcast_noise = 0.3;
+  bench.report_share = 0.3;
   failed += report("rate", bench, before);
 
   // reset in the middle of traffic, then traffic again from the first cycle
@@ -846,11 +1086,67 @@ int main(int argc, char** argv) {
   }
   failed += report("reset", bench, before);
 
+  // report jobs among others under backpressure, some reports far behind their last vector
+  before = bench.errors();
+  bench.report_share = 0.6;
+  bench.late_chance = 0.15;
+  for (double chance : {0.3, 0.8}) {
+    bench.ready_chance = chance;
+    bench.eoj_early = 0.5;
+    bench.start_chance = 0.8;
+    for (int i = 0; i < 40; ++i) {
+      if (i % 6 == 0) bench.add_rejected_job();
+      bench.add_job(bench.random_desc(1 + i % 8, -1), 1 + (i * 7) % 20, 12, PedMode::kWide);
+    }
+    bench.run_until_idle();
+  }
+  failed += report("reports", bench, before);
+
+  // m_axis always ready and every job with a late report: each status beat
+  // leaves one cycle after its report arrives, and the report beat right after
+  before = bench.errors();
+  bench.report_share = 1.0;
+  bench.late_chance = 1.0;
+  bench.ready_chance = 1.0;
+  bench.eoj_early = 1.0;
+  bench.start_chance = 1.0;
+  for (int i = 0; i < 12; ++i) {
+    bench.add_job(bench.random_desc(1 + i % 8, -1), 1 + i % 9, 8, PedMode::kModerate);
+    if (i % 4 == 1) bench.add_rejected_job();
+  }
+  bench.run_until_idle();
+  bench.late_chance = 0.0;
+  bench.report_delay = 0;
+  for (int i = 0; i < 20; ++i) bench.add_job(bench.random_desc(1 + i % 8, -1), 1 + i % 5, 8, PedMode::kModerate);
+  bench.run_until_idle();
+  bench.report_delay = 12;
+  failed += report("late reports", bench, before);
+
+  // the quality unit's room toggles at random: no bundle may start without it
+  before = bench.errors();
+  bench.report_share = 0.5;
+  bench.late_chance = 0.05;
+  bench.ready_chance = 0.7;
+  bench.eoj_early = 0.7;
+  bench.qual_room_chance = 0.5;
+  for (int i = 0; i < 60; ++i) {
+    if (i % 7 == 0) bench.add_rejected_job();
+    bench.add_job(bench.random_desc(1 + i % 8, -1), 1 + (i * 3) % 17, 10, PedMode::kModerate);
+  }
+  bench.run_until_idle();
+  bench.qual_room_chance = 1.0;
+  failed += report("room", bench, before);
+
   std::printf("vectors %d, status beats %d, LLR latency %d to %d, first-beat latency max %d, model disagreements %d\n",
               bench.vectors_checked, bench.statuses_checked, bench.llr_latency_min, bench.llr_latency_max,
               bench.out_latency_max, bench.model_disagreements);
   std::printf("metrics: %d negative, %d saturated, %d hard decisions below zero with a negative runner-up\n",
               census.negative, census.saturated, census.negative_decisions);
+  std::printf("hard decisions %d, report jobs %d, report beats %d (%d late), bundle starts with toggled room %d\n",
+              bench.hards_checked, bench.report_jobs, bench.reports_checked, bench.late_reports, bench.room_starts);
+  if (bench.reports_checked == 0 || bench.late_reports == 0 || bench.room_starts == 0) {
+    bench.fail("the stimulus reached no report beat, no late report or no start with toggled room");
+  }
   if (census.negative_decisions == 0 || census.saturated == 0) {
     bench.fail("the stimulus reached no negative hard decision or no saturated metric");
   }

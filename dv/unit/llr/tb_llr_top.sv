@@ -24,11 +24,19 @@ module tb_llr_top
     output logic [         OutWidth/8-1:0] m_axis_tkeep,
     output logic [       OutUserWidth-1:0] m_axis_tuser,
     output logic [   $bits(hx_done_t)-1:0] done,
-    output logic                           vec_evt
+    output logic                           vec_evt,
+    output logic                           hard_valid,
+    output logic [   $bits(hx_hard_t)-1:0] hard,
+    input  logic                           qual_room,
+    input  logic                           report_valid,
+    output logic                           report_ready,
+    input  logic [ $bits(hx_report_t)-1:0] report,
+    output logic                           report_evt
 );
 
   hx_llr_vec_t llr_vec;
   hx_done_t done_event;
+  hx_hard_t hard_decisions;
   logic out_room;
 
   hx_llr u_llr (
@@ -44,30 +52,38 @@ module tb_llr_top
       .llr_valid_o (llr_valid),
       .llr_ready_i (llr_ready),
       .llr_o       (llr_vec),
-      .out_room_i  (out_room)
+      .out_room_i  (out_room),
+      .hard_valid_o(hard_valid),
+      .hard_o      (hard_decisions),
+      .qual_room_i (qual_room)
   );
 
   hx_out u_out (
-      .clk          (clk),
-      .rst_ni       (rst_ni),
-      .eoj_valid_i  (eoj_valid),
-      .eoj_ready_o  (eoj_ready),
-      .eoj_i        (hx_eoj_t'(eoj)),
-      .llr_valid_i  (llr_valid),
-      .llr_ready_o  (llr_ready),
-      .llr_i        (llr_vec),
-      .out_room_o   (out_room),
-      .m_axis_tdata (m_axis_tdata),
-      .m_axis_tvalid(m_axis_tvalid),
-      .m_axis_tready(m_axis_tready),
-      .m_axis_tlast (m_axis_tlast),
-      .m_axis_tkeep (m_axis_tkeep),
-      .m_axis_tuser (m_axis_tuser),
-      .done_o       (done_event),
-      .vec_evt_o    (vec_evt)
+      .clk           (clk),
+      .rst_ni        (rst_ni),
+      .eoj_valid_i   (eoj_valid),
+      .eoj_ready_o   (eoj_ready),
+      .eoj_i         (hx_eoj_t'(eoj)),
+      .llr_valid_i   (llr_valid),
+      .llr_ready_o   (llr_ready),
+      .llr_i         (llr_vec),
+      .out_room_o    (out_room),
+      .m_axis_tdata  (m_axis_tdata),
+      .m_axis_tvalid (m_axis_tvalid),
+      .m_axis_tready (m_axis_tready),
+      .m_axis_tlast  (m_axis_tlast),
+      .m_axis_tkeep  (m_axis_tkeep),
+      .m_axis_tuser  (m_axis_tuser),
+      .done_o        (done_event),
+      .vec_evt_o     (vec_evt),
+      .report_valid_i(report_valid),
+      .report_ready_o(report_ready),
+      .report_i      (hx_report_t'(report)),
+      .report_evt_o  (report_evt)
   );
 
   assign llr  = llr_vec;
   assign done = done_event;
+  assign hard = hard_decisions;
 
 endmodule
