@@ -2,33 +2,33 @@
 module hx_detector
   import hx_pkg::*;
 (
-    input  logic                     clk,
-    input  logic                     rst_ni,
-    input  logic                     test_en,
+    input  logic                    clk,
+    input  logic                    rst_ni,
+    input  logic                    test_en,
     // input stream
     input  logic [     InWidth-1:0] s_axis_tdata,
-    input  logic                     s_axis_tvalid,
-    output logic                     s_axis_tready,
-    input  logic                     s_axis_tlast,
+    input  logic                    s_axis_tvalid,
+    output logic                    s_axis_tready,
+    input  logic                    s_axis_tlast,
     // output stream
     output logic [    OutWidth-1:0] m_axis_tdata,
-    output logic                     m_axis_tvalid,
-    input  logic                     m_axis_tready,
-    output logic                     m_axis_tlast,
+    output logic                    m_axis_tvalid,
+    input  logic                    m_axis_tready,
+    output logic                    m_axis_tlast,
     output logic [  OutWidth/8-1:0] m_axis_tkeep,
     output logic [OutUserWidth-1:0] m_axis_tuser,
     // registers
-    input  logic                     psel,
-    input  logic                     penable,
-    input  logic                     pwrite,
+    input  logic                    psel,
+    input  logic                    penable,
+    input  logic                    pwrite,
     input  logic [ApbAddrWidth-1:0] paddr,
     input  logic [ApbDataWidth-1:0] pwdata,
     input  logic [             3:0] pstrb,
     input  logic [             2:0] pprot,
     output logic [ApbDataWidth-1:0] prdata,
-    output logic                     pready,
-    output logic                     pslverr,
-    output logic                     irq
+    output logic                    pready,
+    output logic                    pslverr,
+    output logic                    irq
 );
 
   // RESET
@@ -50,29 +50,31 @@ module hx_detector
   logic hdr_evt;
   logic vec_evt;
   hx_done_t done;
+  logic report_evt;
   hx_stat_t stat;
 
   hx_regs u_regs (
-      .clk      (clk),
-      .rst_ni   (rst_n),
-      .psel     (psel),
-      .penable  (penable),
-      .pwrite   (pwrite),
-      .paddr    (paddr),
-      .pwdata   (pwdata),
-      .pstrb    (pstrb),
-      .pprot    (pprot),
-      .prdata   (prdata),
-      .pready   (pready),
-      .pslverr  (pslverr),
-      .irq_o    (irq),
-      .in_en_o  (in_en),
-      .hdr_evt_i(hdr_evt),
-      .done_i   (done),
-      .vec_evt_i(vec_evt),
-      .stat_i   (stat),
-      .cfg_req_o(cfg_req),
-      .cfg_rsp_i(cfg_rsp)
+      .clk         (clk),
+      .rst_ni      (rst_n),
+      .psel        (psel),
+      .penable     (penable),
+      .pwrite      (pwrite),
+      .paddr       (paddr),
+      .pwdata      (pwdata),
+      .pstrb       (pstrb),
+      .pprot       (pprot),
+      .prdata      (prdata),
+      .pready      (pready),
+      .pslverr     (pslverr),
+      .irq_o       (irq),
+      .in_en_o     (in_en),
+      .hdr_evt_i   (hdr_evt),
+      .done_i      (done),
+      .report_evt_i(report_evt),
+      .vec_evt_i   (vec_evt),
+      .stat_i      (stat),
+      .cfg_req_o   (cfg_req),
+      .cfg_rsp_i   (cfg_rsp)
   );
 
   hx_cfg u_cfg (
@@ -179,10 +181,19 @@ module hx_detector
   );
 
   // ROTATION
+  // The tree takes a root record only while the quality unit's ŷ FIFO has a free entry.
   logic root_valid;
   logic root_ready;
+  logic tree_root_valid;
+  logic tree_root_ready;
+  logic root_take;
+  logic y_room;
   hx_rec_t root_rec;
   hx_bnd_t root_bnd;
+
+  assign tree_root_valid = root_valid && y_room;
+  assign root_ready = tree_root_ready && y_room;
+  assign root_take = root_valid && root_ready;
 
   hx_rot u_rot (
       .clk             (clk),
@@ -213,8 +224,8 @@ module hx_detector
       .rst_ni      (rst_n),
       .test_en_i   (test_en),
       .bcast_i     (bcast),
-      .root_valid_i(root_valid),
-      .root_ready_o(root_ready),
+      .root_valid_i(tree_root_valid),
+      .root_ready_o(tree_root_ready),
       .root_rec_i  (root_rec),
       .root_bnd_i  (root_bnd),
       .leaf_valid_o(leaf_valid),
@@ -226,11 +237,17 @@ module hx_detector
       .stat_o      (stat)
   );
 
-  // LLR AND OUTPUT
+  // LLR, QUALITY AND OUTPUT
   logic llr_valid;
   logic llr_ready;
   hx_llr_vec_t llr;
   logic out_room;
+  logic qual_room;
+  logic hard_valid;
+  hx_hard_t hard;
+  logic report_valid;
+  logic report_ready;
+  hx_report_t report;
 
   hx_llr u_llr (
       .clk         (clk),
@@ -245,39 +262,75 @@ module hx_detector
       .llr_valid_o (llr_valid),
       .llr_ready_i (llr_ready),
       .llr_o       (llr),
-      .out_room_i  (out_room)
+      .out_room_i  (out_room),
+      .qual_room_i (qual_room),
+      .hard_valid_o(hard_valid),
+      .hard_o      (hard)
+  );
+
+  hx_qual u_qual (
+      .clk           (clk),
+      .rst_ni        (rst_n),
+      .bcast_i       (bcast),
+      .root_take_i   (root_take),
+      .root_rec_i    (root_rec),
+      .root_bnd_i    (root_bnd),
+      .y_room_o      (y_room),
+      .leaf_valid_i  (leaf_valid),
+      .leaf_first_i  (leaf_first),
+      .leaf_bnd_i    (leaf_bnd),
+      .room_o        (qual_room),
+      .hard_valid_i  (hard_valid),
+      .hard_i        (hard),
+      .report_valid_o(report_valid),
+      .report_ready_i(report_ready),
+      .report_o      (report)
   );
 
   hx_out u_out (
-      .clk          (clk),
-      .rst_ni       (rst_n),
-      .eoj_valid_i  (eoj_valid),
-      .eoj_ready_o  (eoj_ready),
-      .eoj_i        (eoj),
-      .llr_valid_i  (llr_valid),
-      .llr_ready_o  (llr_ready),
-      .llr_i        (llr),
-      .out_room_o   (out_room),
-      .m_axis_tdata (m_axis_tdata),
-      .m_axis_tvalid(m_axis_tvalid),
-      .m_axis_tready(m_axis_tready),
-      .m_axis_tlast (m_axis_tlast),
-      .m_axis_tkeep (m_axis_tkeep),
-      .m_axis_tuser (m_axis_tuser),
-      .done_o       (done),
-      .vec_evt_o    (vec_evt)
+      .clk           (clk),
+      .rst_ni        (rst_n),
+      .eoj_valid_i   (eoj_valid),
+      .eoj_ready_o   (eoj_ready),
+      .eoj_i         (eoj),
+      .llr_valid_i   (llr_valid),
+      .llr_ready_o   (llr_ready),
+      .llr_i         (llr),
+      .out_room_o    (out_room),
+      .report_valid_i(report_valid),
+      .report_ready_o(report_ready),
+      .report_i      (report),
+      .m_axis_tdata  (m_axis_tdata),
+      .m_axis_tvalid (m_axis_tvalid),
+      .m_axis_tready (m_axis_tready),
+      .m_axis_tlast  (m_axis_tlast),
+      .m_axis_tkeep  (m_axis_tkeep),
+      .m_axis_tuser  (m_axis_tuser),
+      .done_o        (done),
+      .report_evt_o  (report_evt),
+      .vec_evt_o     (vec_evt)
   );
 
   // ASSERTIONS
   a_in_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      s_axis_tvalid && !s_axis_tready |=> $stable(s_axis_tdata) && $stable(s_axis_tlast))
+  assert property (@(posedge clk) disable iff (!rst_n) s_axis_tvalid && !s_axis_tready |=> $stable(
+      s_axis_tdata
+  ) && $stable(
+      s_axis_tlast
+  ))
   else $error("s_axis: source changed a beat before it was accepted");
 
   a_out_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-      m_axis_tvalid && !m_axis_tready |=> m_axis_tvalid && $stable(m_axis_tdata)
-      && $stable(m_axis_tuser) && $stable(m_axis_tkeep) && $stable(m_axis_tlast))
+      m_axis_tvalid && !m_axis_tready |=> m_axis_tvalid && $stable(
+      m_axis_tdata
+  ) && $stable(
+      m_axis_tuser
+  ) && $stable(
+      m_axis_tkeep
+  ) && $stable(
+      m_axis_tlast
+  ))
   else $error("m_axis: beat changed before it was accepted");
 
   a_quiet_in_reset :
