@@ -39,7 +39,7 @@
 #define HX_SET_HTV(s)       (HX_SET_BASE(s) + 0x18u)
 #define HX_SET_LLR(s)       (HX_SET_BASE(s) + 0x1Cu)
 
-#define HX_ID_VALUE         0x48580100u
+#define HX_ID_VALUE         0x48580101u
 
 /* ID */
 #define HX_ID_NAME(v)       (((v) >> 16) & 0xFFFFu)
@@ -66,6 +66,7 @@
 #define HX_SHAPE_ANTENNAS(m)    (((unsigned)(m) & 0xFu) << 8)
 #define HX_SHAPE_KPOL(p)        (((unsigned)(p) & 0x3u) << 12)
 #define HX_SHAPE_SIC            (1u << 16)
+#define HX_SHAPE_REPORT         (1u << 17)
 
 #define HX_KPOL_FIXED       0u
 #define HX_KPOL_CHANNEL     1u
