@@ -13,6 +13,8 @@ namespace tb {
 namespace {
 
 constexpr int kMaxReportedErrors = 20;
+constexpr uint16_t kUserStatus = 1u << 14;
+constexpr uint16_t kUserReport = 1u << 15;
 
 std::string hex_beat(const hx::OutBeat& beat) {
   char text[96];
@@ -35,6 +37,7 @@ hx::Cfg cfg_from_words(const std::array<uint32_t, 8>& words) {
   cfg.antennas = (words[0] >> 8) & 0xFu;
   cfg.k_policy = (words[0] >> 12) & 0x3u;
   cfg.sic_en = (words[0] >> 16) & 1u;
+  cfg.report = (words[0] >> 17) & 1u;
   for (int stream = 0; stream < 8; ++stream) cfg.mod[stream] = (words[1] >> (3 * stream)) & 0x7u;
   cfg.k_fixed = words[2] & 0x1Fu;
   cfg.k_low = (words[2] >> 8) & 0x1Fu;
@@ -59,6 +62,7 @@ Bench::Bench(uint64_t seed, int argc, char** argv)
   for (int index = 1; index < argc; ++index) {
     trace_ |= std::string(argv[index]) == "+trace";
     keep_going_ |= std::string(argv[index]) == "+keep_going";
+    report_all_ |= std::string(argv[index]) == "+report";
   }
   dut_.reset(new Vhx_detector(context_.get()));
   // Verilator applies an asynchronous reset only on an edge of the reset net, so from a random
@@ -148,7 +152,9 @@ ApbOutcome Bench::apb_access(bool write, uint32_t addr, uint32_t data, uint8_t s
 }
 
 bool Bench::program_set(uint8_t set, const hx::Cfg& cfg) {
-  const auto words = cfg_words(cfg);
+  hx::Cfg written = cfg;
+  if (report_all_) written.report = true;
+  const auto words = cfg_words(written);
   for (int word = 0; word < 8; ++word) apb_write(HX_STG_SHAPE + 4u * word, words[word]);
   const ApbOutcome commit = apb_write(HX_COMMIT, set);
   return !commit.pslverr;
@@ -159,7 +165,8 @@ void Bench::run(uint64_t cycles) {
 }
 
 bool Bench::busy() const {
-  return !source_.empty() || header_taken_.has_value() || model_.out_pending() || !jobs_.empty();
+  return !source_.empty() || header_taken_.has_value() || model_.out_pending() || !jobs_.empty() ||
+         report_pending_.has_value();
 }
 
 void Bench::drain(uint64_t limit) {
@@ -178,6 +185,8 @@ void Bench::drain(uint64_t limit) {
 
 // RESET
 
+void Bench::send_at_release(JobSpec job) { release_traffic_.push_back(std::move(job)); }
+
 void Bench::reset(int low_cycles, bool access_after, bool write_after,
                   std::optional<bool> test_en_in_reset) {
   dut_->rst_ni = 0;
@@ -187,6 +196,8 @@ void Bench::reset(int low_cycles, bool access_after, bool write_after,
   // drop everything in flight, as the block does
   source_.clear();
   jobs_.clear();
+  report_pending_.reset();
+  previous_report_ = -1;
   model_.reset();
   next_tag_ = 0;
   for (auto& set : shadow_) set = hx::Cfg{};
@@ -202,6 +213,10 @@ void Bench::reset(int low_cycles, bool access_after, bool write_after,
     if (test_en_in_reset && count == low_cycles / 2) set_test_en(*test_en_in_reset);
     tick();
   }
+
+  // the source offers these from the first cycle after the release
+  for (JobSpec& job : release_traffic_) send(std::move(job));
+  release_traffic_.clear();
 
   // release between edges; the internal reset ends on the second edge after this
   dut_->rst_ni = 1;
@@ -326,7 +341,12 @@ void Bench::tick() {
   }
   out_hold_ = !power_on_ && dut_->m_axis_tvalid && !sink_ready_;
   if (out_hold_ && in_stall_burst_) note_burst_hold();
+  if (out_hold_ && (out_beat.tuser & kUserReport)) {
+    ++report_held_cycles_;
+    cover_.hit("report_held");
+  }
   out_held_ = out_beat;
+  if (!sink_ready_ && !jobs_.empty()) jobs_.front().ready_after_last_vector = false;
 
   ApbOutcome apb_seen{dut_->prdata, static_cast<bool>(dut_->pslverr)};
   if (!in_internal_reset && !model_.out_pending() && jobs_.empty() && dut_->m_axis_tvalid) {
@@ -354,15 +374,22 @@ void Bench::tick() {
 
   // The header taken in the previous cycle is accepted now, ahead of this cycle's APB access. A
   // STATUS or SET_LOCK read in this cycle may show the registers before or after it, so the value
-  // before it is kept as the other acceptable answer.
-  apb_alternative_valid_ = false;
+  // before it is kept as another acceptable answer.
+  apb_alternatives_.clear();
+  const uint32_t apb_word = apb_addr_ & 0xFFCu;
+  const bool apb_reads_status = apb_fire && !apb_write_ && apb_word == HX_STATUS;
   if (header_taken_) {
-    const uint32_t word = apb_addr_ & 0xFFCu;
-    if (apb_fire && !apb_write_ && (word == HX_STATUS || word == HX_SET_LOCK)) {
+    if (apb_fire && !apb_write_ && (apb_word == HX_STATUS || apb_word == HX_SET_LOCK)) {
       hx::Detector before = model_;
       const hx::ApbResult result = before.apb_read(apb_addr_);
-      apb_alternative_ = {result.prdata, result.pslverr};
-      apb_alternative_valid_ = true;
+      apb_alternatives_.push_back({{result.prdata, result.pslverr}, "apb_read_meets_input"});
+      // a status or report beat taken in the same cycle may come first as well
+      if (apb_reads_status && out_fire && early_.empty() && before.out_pending()) {
+        before.pop_out();
+        const hx::ApbResult after_beat = before.apb_read(apb_addr_);
+        apb_alternatives_.push_back(
+            {{after_beat.prdata, after_beat.pslverr}, "apb_read_meets_input"});
+      }
     }
     const SourceBeat header = *header_taken_;
     header_taken_.reset();
@@ -379,9 +406,26 @@ void Bench::tick() {
       on_input(beat);
     }
   }
+  // STATUS read and a beat taken in one cycle: the value before or after the beat
+  if (apb_reads_status && out_fire && early_.empty() && model_.out_pending() &&
+      (out_beat.tuser & (kUserStatus | kUserReport))) {
+    hx::Detector after = model_;
+    after.pop_out();
+    const hx::ApbResult result = after.apb_read(apb_addr_);
+    apb_alternatives_.push_back({{result.prdata, result.pslverr}, "apb_read_meets_output"});
+  }
   if (apb_fire) on_apb_complete(apb_seen);
   if (apb_phase_ == ApbPhase::kSetup && !in_reset_) apb_phase_ = ApbPhase::kAccess;
   if (out_fire) on_output(out_beat);
+
+  // with m_axis_tready high, a report beat follows its status beat in the next cycle
+  if (report_pending_ && cycle_ == report_status_cycle_ + 1 && sink_ready_ && !out_fire) {
+    char text[120];
+    std::snprintf(text, sizeof(text),
+                  "job tag %u: no report beat in the cycle after its status beat with tready high",
+                  report_pending_->tag);
+    fail(text);
+  }
 
   // watchdog
   if (in_fire || out_fire || !busy()) last_progress_ = cycle_;
@@ -473,6 +517,8 @@ void Bench::on_input(const SourceBeat& beat) {
     job.cfg = shadow_[set];
     job.set = set;
     job.status = expected_status(job.cfg, job.spec->options);
+    job.report = job.cfg.report && !hx::rejected(job.status);
+    if (job.cfg.report && hx::rejected(job.status)) cover_.hit("report_set_rejected");
     if (hx::rejected(job.status)) {
       job.delivered = 0;
     } else if (job.status == hx::kStTruncated) {
@@ -485,7 +531,12 @@ void Bench::on_input(const SourceBeat& beat) {
       fail("test error: job built for another version of set " + std::to_string(set));
     }
     job_index_[beat.job] = job_timing_.size();
-    job_timing_.push_back({cycle_, 0, set});
+    JobTiming timing;
+    timing.header_cycle = cycle_;
+    timing.set = set;
+    timing.cfg = job.cfg;
+    timing.report = job.report;
+    job_timing_.push_back(timing);
     if (trace_) {
       std::printf("trace %" PRIu64 ": header job %" PRIu64 " tag %u set %u status %u word0 %08x\n",
                   cycle_, beat.job, job.tag, set, job.status, beat.beat.data[0]);
@@ -520,7 +571,9 @@ void Bench::on_apb_complete(ApbOutcome seen) {
     uint32_t early_packets = 0;
     for (const EarlyBeat& early : early_) early_packets += early.beat.tlast && !early.cleared_after;
     expected.prdata = expected.prdata - vector_skew_ + early_packets;
-    apb_alternative_.prdata = apb_alternative_.prdata - vector_skew_ + early_packets;
+    for (auto& other : apb_alternatives_) {
+      other.first.prdata = other.first.prdata - vector_skew_ + early_packets;
+    }
   }
   if (apb_write_ && (apb_addr_ & 0xFFCu) == HX_CTRL && apb_strb_ == 0xF && !seen.pslverr &&
       (apb_data_ & HX_CTRL_CNT_CLR)) {
@@ -541,9 +594,12 @@ void Bench::on_apb_complete(ApbOutcome seen) {
                   apb_write_ ? "write" : "read", apb_addr_, seen.pslverr, expected.pslverr);
     fail(text);
   }
-  const bool alternative = apb_alternative_valid_ && seen.prdata == apb_alternative_.prdata &&
-                           seen.pslverr == apb_alternative_.pslverr;
-  if (alternative && seen.prdata != expected.prdata) cover_.hit("apb_read_meets_input");
+  bool alternative = false;
+  for (const auto& [other, point] : apb_alternatives_) {
+    if (seen.prdata != other.prdata || seen.pslverr != other.pslverr) continue;
+    if (!alternative && seen.prdata != expected.prdata) cover_.hit(point);
+    alternative = true;
+  }
   if (!apb_write_ && apb_compare_ && seen.prdata != expected.prdata && !alternative) {
     std::snprintf(text, sizeof(text), "APB read 0x%03x: 0x%08x, the model gives 0x%08x", apb_addr_,
                   seen.prdata, expected.prdata);
@@ -596,29 +652,80 @@ void Bench::on_output(const hx::OutBeat& beat) {
 
   // The model decides the whole beat. It detects a job when the job's TLAST arrives, so vectors
   // that leave earlier wait until it has produced them.
-  const bool status_beat = beat.tuser & (1u << 14);
+  const bool status_beat = beat.tuser & kUserStatus;
+  const bool report_beat = beat.tuser & kUserReport;
   if (early_.empty() && model_.out_pending()) {
     compare_with_model(beat);
-  } else if (!status_beat && !jobs_.empty() && !jobs_.front().closed) {
+  } else if (!status_beat && !report_beat && !jobs_.empty() && !jobs_.front().closed) {
     early_.push_back({beat, false});
     cover_.hit("vector_before_job_end");
   } else {
     fail("m_axis beat the model does not expect: " + hex_beat(beat));
   }
 
-  // the testbench's own reading of the packet rules
+  // the testbench's own reading of the packet rules: a report beat comes right after the status
+  // beat of every accepted job on a report set, and nowhere else
+  if (report_pending_) {
+    const ExpectedJob reported = *report_pending_;
+    report_pending_.reset();
+    if (report_beat) {
+      check_report_beat(reported, beat);
+      return;
+    }
+    char text[200];
+    std::snprintf(text, sizeof(text), "job tag %u: %s after its status beat, where its report beat "
+                  "belongs", reported.tag, hex_beat(beat).c_str());
+    fail(text);
+  }
+  if (report_beat) {
+    fail("report beat with no status beat of a report job before it: " + hex_beat(beat));
+    return;
+  }
   if (jobs_.empty()) {
     fail("m_axis beat with no job in flight");
     return;
   }
   ExpectedJob& job = jobs_.front();
-  const bool status = beat.tuser & (1u << 14);
-  if (status) {
+  if (status_beat) {
     check_status_beat(job, beat);
-    job_timing_[job_index_[job.sequence]].status_cycle = cycle_;
+    note_status_timing(job);
+    if (job.report) {
+      report_pending_ = job;
+      report_status_cycle_ = cycle_;
+    }
     jobs_.pop_front();
   } else {
     check_vector_beat(job, beat);
+  }
+}
+
+void Bench::note_status_timing(ExpectedJob& job) {
+  JobTiming& timing = job_timing_[job_index_[job.sequence]];
+  timing.status_cycle = cycle_;
+  if (hx::rejected(job.status)) return;
+
+  // report and plain jobs side by side
+  if (previous_report_ >= 0 && previous_report_ != static_cast<int>(job.report)) {
+    cover_.hit(job.report ? "plain_then_report" : "report_then_plain");
+  }
+  previous_report_ = job.report;
+
+  // Cycles without a beat from the last vector packet to the status beat, taken only where
+  // m_axis_tready stayed high and the job's TLAST was already in, so that only the block can
+  // have held the status beat back
+  if (job.delivered == 0 || !job.ready_after_last_vector || !job.closed_at_last_vector) return;
+  const int idle = static_cast<int>(cycle_ - job.last_vector_cycle - 1);
+  timing.idle_before_status = idle;
+  if (!job.report) return;
+  const bool qpsk = std::all_of(job.cfg.mod.begin(), job.cfg.mod.begin() + job.cfg.streams,
+                                [](uint8_t mod) { return mod == hx::kQpsk; });
+  if (job.cfg.streams == 8 && job.cfg.antennas == 8 && qpsk) cover_.hit("idle_gap_8x8_qpsk");
+  if (idle > kReportIdleLimit) {
+    char text[160];
+    std::snprintf(text, sizeof(text),
+                  "job tag %u (%s): %d cycles without a beat before its status beat, limit %d",
+                  job.tag, cfg_name(job.cfg).c_str(), idle, kReportIdleLimit);
+    fail(text);
   }
 }
 
@@ -707,6 +814,11 @@ void Bench::check_vector_beat(ExpectedJob& job, const hx::OutBeat& beat) {
     vector_timing_.back().out_last = cycle_;
     job.next_beat = 0;
     ++job.next_vector;
+    if (job.next_vector == job.delivered) {
+      job.last_vector_cycle = cycle_;
+      job.ready_after_last_vector = true;
+      job.closed_at_last_vector = job.closed;
+    }
     cover_.hit("vector_out");
     if (test_en_) cover_.hit("vector_out_test_en");
   } else {
@@ -759,6 +871,47 @@ void Bench::check_status_beat(ExpectedJob& job, const hx::OutBeat& beat) {
   cover_.hit("status_out");
 }
 
+void Bench::check_report_beat(const ExpectedJob& job, const hx::OutBeat& beat) {
+  char text[240];
+  const int streams = job.cfg.streams;
+  const uint32_t expected_user = job.tag | kUserReport;
+  bool unused_clear = true;
+  for (int stream = streams; stream < 8; ++stream) {
+    unused_clear &= field(beat.tdata, 8 * stream, 8) == 0;
+    unused_clear &= field(beat.tdata, 64 + 8 * stream, 8) == 0;
+  }
+  if (beat.tuser != expected_user || !beat.tlast || beat.tkeep != 0xFFFF || !unused_clear) {
+    std::snprintf(text, sizeof(text),
+                  "report beat %s; expected tuser %04x, tlast, all of tkeep and zero bytes for "
+                  "streams %d to 7",
+                  hex_beat(beat).c_str(), expected_user, streams);
+    fail(text);
+  }
+
+  // a zero column gives r_dd no more than σ, so its stream's SNR saturates low
+  const JobSpec& spec = *job.spec;
+  if (spec.zero_column >= 0 && spec.zero_column < streams) {
+    const uint32_t snr = field(beat.tdata, 8 * spec.zero_column, 8);
+    if (snr != 0) {
+      std::snprintf(text, sizeof(text), "job tag %u: SNR code %u for the zero column of stream %d",
+                    job.tag, snr, spec.zero_column);
+      fail(text);
+    }
+  }
+
+  cover_.hit("report_out");
+  cover_.hit("report_after_status_" + std::to_string(job.status));
+  cover_.hit("report_streams_" + std::to_string(streams));
+  for (int stream = 0; stream < streams; ++stream) {
+    const uint32_t snr = field(beat.tdata, 8 * stream, 8);
+    const uint32_t evm = field(beat.tdata, 64 + 8 * stream, 8);
+    if (snr == 0) cover_.hit("snr_code_0");
+    if (snr == 255) cover_.hit("snr_code_255");
+    if (evm == 0) cover_.hit("evm_code_0");
+    if (evm == 255) cover_.hit("evm_code_255");
+  }
+}
+
 // END OF TEST
 
 void Bench::final_checks() {
@@ -767,6 +920,7 @@ void Bench::final_checks() {
   }
   if (!early_.empty()) fail(std::to_string(early_.size()) + " beats the model never produced");
   if (!jobs_.empty()) fail(std::to_string(jobs_.size()) + " jobs never sent a status beat");
+  if (report_pending_) fail("a report job never sent its report beat");
   if (errors_ == 0) check_stall_schedule();
 
   // with traffic drained, the timing-dependent registers must agree as well

@@ -31,6 +31,11 @@ struct JobTiming {
   uint64_t header_cycle = 0;
   uint64_t status_cycle = 0;
   uint8_t set = 0;
+  hx::Cfg cfg;          // set contents at header acceptance
+  bool report = false;  // accepted on a set with the report option
+  // cycles without a beat between the last vector packet and the status beat, with
+  // m_axis_tready high throughout, or -1 where that did not hold
+  int idle_before_status = -1;
 };
 
 struct ApbOutcome {
@@ -61,6 +66,9 @@ class Bench {
   uint64_t out_stall_burst = 0;  // cycles of tready low still to come
   uint64_t watchdog_limit = 20000;
 
+  // at most this many cycles without a beat before the status beat of a report job
+  static constexpr int kReportIdleLimit = 8;
+
   // OUTPUT STALL SCHEDULE
   // Holds m_axis_tready low for the given cycles from the first cycle in which a beat of the job
   // is offered, so that a burst armed while jobs are only being queued still meets their output.
@@ -82,7 +90,9 @@ class Bench {
   void run(uint64_t cycles);
   void drain(uint64_t limit = 400000);  // until every packet has left and every beat was checked
   // access_after starts an APB access in the first cycle after rst_ni rises; test_en_in_reset
-  // changes test_en while rst_ni is low
+  // changes test_en while rst_ni is low. Jobs handed to send_at_release are offered on s_axis
+  // from the first cycle after rst_ni rises.
+  void send_at_release(JobSpec job);
   void reset(int low_cycles, bool access_after, bool write_after = false,
              std::optional<bool> test_en_in_reset = std::nullopt);
   // test_en may change only while the block is idle or in reset
@@ -93,6 +103,12 @@ class Bench {
   const hx::Cfg& shadow(uint8_t set) const { return shadow_[set]; }
   bool test_en() const { return test_en_; }
   bool source_idle() const { return source_.empty(); }
+  bool report_all() const { return report_all_; }  // +report: every set takes the report option
+  // a report job's status beat has been taken and its report beat not yet
+  bool report_waiting() const { return report_pending_.has_value(); }
+  uint64_t report_held_cycles() const { return report_held_cycles_; }
+  // jobs whose header was accepted and whose last beat (status or report) has not left
+  size_t jobs_in_flight() const { return jobs_.size() + (report_pending_ ? 1 : 0); }
   size_t expected_jobs() const { return jobs_.size(); }
   const std::vector<VectorTiming>& vector_timing() const { return vector_timing_; }
   const std::vector<JobTiming>& job_timing() const { return job_timing_; }
@@ -119,7 +135,11 @@ class Bench {
     int next_beat = 0;
     bool closed = false;  // its TLAST was accepted
     uint8_t set = 0;
+    bool report = false;  // accepted, and its set has the report option
     std::vector<uint64_t> in_cycles;
+    uint64_t last_vector_cycle = 0;
+    bool ready_after_last_vector = false;  // m_axis_tready high in every cycle since
+    bool closed_at_last_vector = false;    // TLAST was in when the last vector left
   };
 
   ApbOutcome apb_access(bool write, uint32_t addr, uint32_t data, uint8_t strb, bool compare);
@@ -132,6 +152,8 @@ class Bench {
   void match_early_beats();
   void check_vector_beat(ExpectedJob& job, const hx::OutBeat& beat);
   void check_status_beat(ExpectedJob& job, const hx::OutBeat& beat);
+  void check_report_beat(const ExpectedJob& job, const hx::OutBeat& beat);
+  void note_status_timing(ExpectedJob& job);
   void on_apb_complete(ApbOutcome seen);
   void on_counter_clear();
   void start_scheduled_stall();
@@ -182,8 +204,8 @@ class Bench {
   bool apb_compare_ = true;
   bool apb_done_ = false;
   ApbOutcome apb_seen_;
-  ApbOutcome apb_alternative_;
-  bool apb_alternative_valid_ = false;
+  // other answers that a read may give in free order (interface.rst, Requests that meet)
+  std::vector<std::pair<ApbOutcome, const char*>> apb_alternatives_;  // with its cover point
 
   // A header beat is accepted in the cycle after s_axis takes it
   std::optional<SourceBeat> header_taken_;
@@ -201,6 +223,12 @@ class Bench {
 
   // scoreboard
   std::deque<ExpectedJob> jobs_;
+  std::optional<ExpectedJob> report_pending_;  // status beat taken, report beat still to come
+  uint64_t report_status_cycle_ = 0;
+  uint64_t report_held_cycles_ = 0;
+  int previous_report_ = -1;  // report option of the last accepted job at the output
+  bool report_all_ = false;
+  std::vector<JobSpec> release_traffic_;
   std::map<uint64_t, size_t> job_index_;  // sequence number to position in job_timing_
   uint8_t next_tag_ = 0;
   std::array<hx::Cfg, 8> shadow_;

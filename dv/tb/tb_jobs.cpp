@@ -90,7 +90,8 @@ int beats_per_vector(const hx::Cfg& cfg) { return (llr_count(cfg) + 15) / 16; }
 std::array<uint32_t, 8> cfg_words(const hx::Cfg& cfg) {
   std::array<uint32_t, 8> words{};
   words[0] = (cfg.enable ? 1u : 0u) | ((cfg.streams & 0xFu) << 4) | ((cfg.antennas & 0xFu) << 8) |
-             ((cfg.k_policy & 0x3u) << 12) | ((cfg.sic_en ? 1u : 0u) << 16);
+             ((cfg.k_policy & 0x3u) << 12) | ((cfg.sic_en ? 1u : 0u) << 16) |
+             ((cfg.report ? 1u : 0u) << 17);
   for (int stream = 0; stream < 8; ++stream) words[1] |= (cfg.mod[stream] & 0x7u) << (3 * stream);
   words[2] = (cfg.k_fixed & 0x1Fu) | ((cfg.k_low & 0x1Fu) << 8) | ((cfg.k_high & 0x1Fu) << 16);
   words[3] = (cfg.k_gamma_low & 0x1Fu) | ((cfg.k_gamma_mid & 0x1Fu) << 8) |
@@ -152,6 +153,7 @@ JobSpec make_job(Rng& rng, const hx::Cfg& cfg, const JobOptions& options) {
   // CHANNEL
   std::vector<std::vector<Complex>> h(streams, std::vector<Complex>(antennas));
   const int zero_column = rng.range(0, streams - 1);
+  if (options.channel == ChannelKind::kZeroColumn) job.zero_column = zero_column;
   for (int column = 0; column < streams; ++column) {
     for (int antenna = 0; antenna < antennas; ++antenna) {
       switch (options.channel) {
@@ -255,7 +257,8 @@ std::string cfg_name(const hx::Cfg& cfg) {
   for (int stream = 0; stream < cfg.streams && stream < 8; ++stream) {
     text << (stream ? "," : " ") << kModNames[cfg.mod[stream] & 7];
   }
-  text << " kpol " << int(cfg.k_policy) << " k " << int(cfg.k_fixed) << " sic " << cfg.sic_en;
+  text << " kpol " << int(cfg.k_policy) << " k " << int(cfg.k_fixed) << " sic " << cfg.sic_en
+       << " report " << cfg.report;
   return text.str();
 }
 

@@ -54,6 +54,7 @@ struct JobSpec {
   int sent_vectors = 0;              // vector beats in the packet
   std::vector<std::vector<int>> pam;  // per vector, per stream: I index then Q index
   int llr_count = 0;                 // LLRs per vector under cfg
+  int zero_column = -1;              // original stream of the zero column, if the channel has one
 };
 
 // Gray label of a PAM index, most significant bit first

@@ -61,10 +61,16 @@ void require_held_bursts(Bench& bench) {
   }
 }
 
-bool measure(const char* name, double value, const char* unit, const char* relation, double limit) {
+// Target figures of a run with +report carry the suffix _report
+std::string target_name(Bench& bench, const std::string& name) {
+  return bench.report_all() ? name + "_report" : name;
+}
+
+bool measure(const std::string& name, double value, const char* unit, const char* relation,
+             double limit) {
   const bool ok = std::string(relation) == ">=" ? value >= limit : value <= limit;
-  std::printf("MEASURE %s %.3f %s (target %s %.3f) %s\n", name, value, unit, relation, limit,
-              ok ? "PASS" : "FAIL");
+  std::printf("MEASURE %s %.3f %s (target %s %.3f) %s\n", name.c_str(), value, unit, relation,
+              limit, ok ? "PASS" : "FAIL");
   return ok;
 }
 
@@ -662,10 +668,12 @@ bool target_throughput(Bench& bench, int streams, int vectors_total, double cycl
   for (int job = 0; job < vectors_total / 16; ++job) send_jobs(bench, 0, 1, vectors(16));
   bench.drain(40ull * vectors_total + 20000);
   const auto& timing = bench.vector_timing();
-  if (timing.size() < 2) return measure(name, 0.0, "of target rate", ">=", 0.95);
+  if (timing.size() < 2) {
+    return measure(target_name(bench, name), 0.0, "of target rate", ">=", 0.95);
+  }
   const double span = static_cast<double>(timing.back().out_first - timing.front().out_first);
   const double rate = (timing.size() - 1) * cycles_per_vector / span;
-  return measure(name, rate, "of target rate", ">=", 0.95);
+  return measure(target_name(bench, name), rate, "of target rate", ">=", 0.95);
 }
 
 void test_perf_t1_8x8(Bench& bench, bool full) {
@@ -710,9 +718,11 @@ void test_perf_t2_latency(Bench& bench, bool full) {
       resident = std::max(resident, timing[index].out_first - timing[index].in_cycle);
     }
   }
-  std::printf("MEASURE target2_first_after_idle %llu cycles (reported, no target)\n",
+  std::printf("MEASURE %s %llu cycles (reported, no target)\n",
+              target_name(bench, "target2_first_after_idle").c_str(),
               static_cast<unsigned long long>(first_after_idle));
-  if (!measure("target2_resident", static_cast<double>(resident), "cycles", "<=", 240.0)) {
+  if (!measure(target_name(bench, "target2_resident"), static_cast<double>(resident), "cycles",
+               "<=", 240.0)) {
     bench.fail("target 2 missed");
   }
 }
@@ -750,10 +760,12 @@ void test_perf_t4_switch(Bench& bench, bool full) {
     for (int job = 0; job < jobs; ++job) alternating.push_back(static_cast<uint8_t>(job % 2));
     const uint64_t mixed = run_span(bench, alternating);
     const double cost = (static_cast<double>(mixed) - 0.5 * (same_a + same_b)) / (jobs - 1);
-    std::printf("MEASURE target4_%s %.2f bubble cycles per switch (reported)\n", pair.name, cost);
+    std::printf("MEASURE %s %.2f bubble cycles per switch (reported)\n",
+                target_name(bench, std::string("target4_") + pair.name).c_str(), cost);
     worst = std::max(worst, cost);
   }
-  if (!measure("target4_worst", worst, "bubble cycles per switch", "<=", 16.0)) {
+  if (!measure(target_name(bench, "target4_worst"), worst, "bubble cycles per switch", "<=",
+               16.0)) {
     bench.fail("target 4 missed");
   }
 }
