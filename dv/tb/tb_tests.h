@@ -30,4 +30,13 @@ void test_slot_switch_dense(Bench& bench, bool full);
 void test_slot_reuse(Bench& bench, bool full);
 void test_reset_then_switch(Bench& bench, bool full);
 
+// quality reports, in tb_qual_tests.cpp
+void test_qual_shapes(Bench& bench, bool full);
+void test_qual_alternate(Bench& bench, bool full);
+void test_qual_stall(Bench& bench, bool full);
+void test_qual_least_z(Bench& bench, bool full);
+void test_qual_busy(Bench& bench, bool full);
+void test_qual_reset(Bench& bench, bool full);
+void test_qual_idle(Bench& bench, bool full);
+
 }  // namespace tb
