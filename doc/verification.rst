@@ -34,9 +34,10 @@ Every cycle the testbench:
   cycle is refused if the header names its set;
 - compares irq with the model after the previous cycle's events;
 - accepts either the value before or after the header for a STATUS or
-  SET_LOCK read that completes in a header's acceptance cycle, which is the
-  one case the interface leaves in free order. Every other read must match
-  the model exactly;
+  SET_LOCK read that completes in a header's acceptance cycle, and either
+  the value before or after the beat for a STATUS read that completes in the
+  cycle a status or report beat is taken. These are the cases the interface
+  leaves in free order. Every other read must match the model exactly;
 - checks that s_axis_tready, m_axis_tvalid, pready and irq are low while
   rst_ni is low and until the second rising edge after it rises;
 - drives test_en low from power-on, except in the test-mode tests, which
@@ -76,6 +77,24 @@ watchdog fails the test when no beat moves for 20,000 cycles while traffic is
 pending, and the end of every test reads STATUS, SET_LOCK, the counters, the
 error log and IRQ_STATUS once traffic has drained.
 
+Report beats are compared with the model like every other beat. The
+testbench's own reading places them too: one report beat right after the
+status beat of every accepted job whose set had the report option when its
+header was accepted, and none after a rejected job or a job on a set without
+the option. It checks the report beat's tuser, tlast and tkeep, the zero
+bytes of streams at and beyond the job's stream count, and SNR code 0 for
+the stream of a zero column. With m_axis_tready high in the cycle after a
+report job's status beat, the report beat must be taken in that cycle.
+
+For every accepted job the testbench counts the cycles without a beat
+between its last vector packet and its status beat. It counts only where
+m_axis_tready was high in every one of those cycles and the job's TLAST was
+in before the last vector packet left, so that only the block can have held
+the status beat back. A report job fails above 8 cycles, in every test.
+
+With ``+report`` on the command line, every set that the testbench commits
+through its set helper takes the report option.
+
 Channels are Rayleigh (unit-variance entries), diagonally dominant (for the
 noise-free checks), full scale, or Rayleigh with one zero column. Lanes above
 the antenna count, the unused bits of the noise beat and the data of idle
@@ -94,7 +113,8 @@ uses read data outside that cycle shows up as a mismatch with the model.
 
 The selection is smoke, shapes, joblen, errors, reconfig, reset_mid, random,
 case_backlog, case_backlog_full and idle_gaps on the seeds of the main
-suite, and test_mode on seeds 1 and 2. ``make test`` runs it as one of its
+suite, test_mode on seeds 1 and 2, and qual_stall on seed 1, whose ŷ FIFO
+and R store of the quality unit sit behind the RAM wrappers. ``make test`` runs it as one of its
 unit targets, beside the normal build, with logs in ``build/tb-macro/``.
 
 Tests
@@ -207,7 +227,46 @@ perf_t1_4x4          target 1 at 4x4
 perf_t2_latency      target 2 with the context resident, and the first vector of
                      a job after an idle period
 perf_t4_switch       target 4 for 8x8, 4x4, 2x2, 1x2 and 8x8 1024-QAM to 1x2 QPSK
+qual_shapes          every shape n x m with n ≤ m and reports on, one modulation
+                     on every stream (all five in turn) or one per stream, a
+                     job of several bundles and one of: truncated, overlong, a
+                     zero column, a noise code of 0 to 15, noiseless vectors, a
+                     single vector. Then at every modulation a 1x1 job with
+                     h = 4, σ² code 16 and noiseless vectors, 2x2 jobs at
+                     −10 dB and with clipped vectors, for the ends of the codes
+qual_alternate       report and plain sets alternating between adjacent jobs
+                     (8x8 1024-QAM and 1x2 QPSK, each with and without the
+                     option, a 4x4 γ-K set and a 3x5 set), tready low in 50%
+                     of cycles and in bursts, with rejected jobs on report sets
+                     between them: header faults, a disabled set and a set
+                     whose antennas are below its streams. Then new versions of
+                     two sets with the option flipped
+qual_stall           16-vector 16-QAM jobs at 8x8 and 2x2, K = 2 and K = 10,
+                     alone and mixed, with tready held low for 400 to 700
+                     cycles from the first offered beat of the first job and of
+                     a job in the middle, so that the tree drains in a burst
+qual_least_z         low-SNR (−3 to 8 dB) 16-QAM jobs at 1x1, 2x2, 4x4 and 8x8.
+                     The model rebuilds each job and counts the vectors whose
+                     least-z candidate is not the first record, and the test
+                     fails if there are none or if a model LLR sign disagrees
+                     with the hard decision
+qual_busy            a report job's report beat held by a burst after its
+                     status beat, alone or with jobs behind it. STATUS must
+                     read BUSY with a count of at least one, and zero once the
+                     report beat has left with nothing behind it
+qual_reset           resets in mid-traffic on report sets, every second one
+                     while a report beat waits behind backpressure, with a job
+                     header and an APB access in the first cycle after each.
+                     It fails unless a reset met a waiting report beat
+qual_idle            every shape n x m with n ≤ m at QPSK and 1024-QAM, reports
+                     on, jobs of 1, M + 1 and 16 vectors (M the bundle size)
+                     back to back with tready always high. It prints the
+                     worst idle count before the status beat per shape and
+                     fails if a shape was not measured
 ===================  ==============================================================
+
+The target tests run again with ``+report`` on seed 2, in ``make test`` and
+in ``make perf``.
 
 Target measurements
 -------------------
@@ -227,6 +286,11 @@ The figures come from port activity only.
 - Target 4 runs 16-vector jobs on set A alone, on set B alone and alternating
   between them, and reports the extra cycles of the alternating run per
   switch against the mean of the other two. It must be at most 16.
+- Each target is measured again with ``+report``, so that every set takes the
+  report option, against the same limits. These figures end in ``_report``.
+- The idle cycles before a report job's status beat are counted in every
+  test as described under Testbench. ``qual_idle`` reports the largest count
+  over every shape as ``qual_idle_worst``, against the limit of 8.
 
 - The tree idle bound after a backlog is taken from ``backlog_1x2_then_8x8``
   driven back to back with no backpressure. The handover is the distance
@@ -344,6 +408,18 @@ the suite into ``build/tb/test/cover.txt`` and names every point of
 - ``slot_reuse_new_shape``: a slot loaded for a job whose stream or antenna
   count differs from that of the slot's previous job since the same reset,
   where the k-th accepted job takes slot k mod 8 (``context.rst``);
+- ``report_out``, ``report_after_status_0`` to ``report_after_status_2``
+  (a report beat after an OK, TRUNCATED and OVERLONG status beat) and
+  ``report_streams_1`` to ``report_streams_8``;
+- ``report_held``: a cycle in which an offered report beat waits for tready;
+- ``plain_then_report`` and ``report_then_plain``: consecutive accepted jobs
+  at the output, one with the report option and one without;
+- ``report_set_rejected``: a rejected job on a set with the report option;
+- ``snr_code_0``, ``snr_code_255``, ``evm_code_0`` and ``evm_code_255``: a
+  report code of a used stream at either end of its range;
+- ``idle_gap_8x8_qpsk``: the idle count measured for an 8x8 QPSK report job;
+- ``least_z_not_first``: a vector of ``qual_least_z`` whose hard decision is
+  not the first record;
 - ``slot_switch_after_reset``: a reset that met jobs in flight, followed by
   a first and a second job on different sets.
 
@@ -391,6 +467,13 @@ zero column looks well conditioned                 case_zero_column, zero_column
 preprocessing at 4x4 with a new channel each job   perf_t1_4x4
 raw buffer hiding 8x8 preprocessing behind 1x2     case_backlog_full, case_backlog,
                                                    reconfig
+quality unit outrun after a long stall             qual_stall
+tree's rounded R sets an EVM floor                 qual_shapes (model comparison),
+                                                   ``make qual-accuracy``
+first record is not the hard decision              qual_least_z
+report late after the status beat                  qual_idle, target tests with
+                                                   ``+report``
+BUSY falls before the report beat                  qual_busy, qual_reset
 =================================================  ==================================
 
 Running
