@@ -165,10 +165,14 @@ in context order and sends done pulses in that order. A rejected job may
 finish before its context arrives (at most 63 such jobs), and an accepted
 job only after its dispatch was taken.
 
-- The watched entry is never written while its job holds it.
+- The watched entry is never written while its job holds it, except for
+  its own fraction word (word 14), which the store writes once from its
+  holding register after taking the context and before taking the next
+  accepted one.
 - No broadcast beat is sent to a slot that a loaded, unfinished job holds.
 - The n-th dispatch carries the n-th accepted context's ring index and the
-  slot that context was loaded into, after the load.
+  slot that context was loaded into, no earlier than the cycle of the load's
+  last beat.
 - No more than eight loads are open, and the dispatch FIFO neither overflows
   nor underflows.
 
@@ -185,5 +189,9 @@ context writes and two loads, so it does not reach slot reuse: a copy of the
 store that starts a load on a busy slot passes it and fails the ``slot`` task.
 
 The simulation run fills the ring to 64 entries and reuses every slot with
-rejected jobs mixed in. It checks all four properties, the dispatch tag, and
-that the queue records each job's kind as sent.
+rejected jobs mixed in. It checks all four properties, the dispatch tag,
+that the queue records each job's kind as sent, and that the watched entry's
+fraction word is written before the next accepted context is taken. The
+proofs leave that last point to simulation, because the bound comes from the
+loader's read schedule and the writer's pace, which the induction does not
+track.

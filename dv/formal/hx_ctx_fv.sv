@@ -17,6 +17,7 @@ module hx_ctx_fv
   localparam int unsigned SlotWidth = $clog2(NumSlots);
   localparam int unsigned MacroSelWidth = 2;  // contexts interleave over four macros
   localparam int unsigned WordIndexWidth = 4;  // sixteen words a context
+  localparam int unsigned FracWord = 14;  // written from a holding register after the take
 
   typedef logic [SeqWidth-1:0] seq_t;
   typedef logic [RingIndexWidth-1:0] ring_index_t;
@@ -266,13 +267,34 @@ module hx_ctx_fv
   end
 
   // RING WRITES
+  // A context is held from its take, and only its own fraction word may be written after
+  // that, once, before the next accepted context is taken.
   logic [3:0] watch_written;
+  logic [3:0] watch_frac;
+  logic frac_open_q;  // the watched entry was the last taken and its fraction word is due
+  logic frac_written;
+  logic frac_ok;
 
   for (genvar m = 0; m < 4; m++) begin : g_macro
     assign watch_written[m] = u_dut.g_ram[m].ram_write
         && MacroSelWidth'(m) == watch_q[MacroSelWidth-1:0]
         && u_dut.g_ram[m].ram_addr[WordIndexWidth+:RingIndexWidth-MacroSelWidth]
             == watch_q[RingIndexWidth-1:MacroSelWidth];
+    assign watch_frac[m] = watch_written[m] && frac_open_q
+        && u_dut.g_ram[m].ram_addr[WordIndexWidth-1:0] == WordIndexWidth'(FracWord);
+  end
+
+  assign frac_written = watch_frac != '0;
+  assign frac_ok = !(push && !ctx_rejected && frac_open_q && !frac_written);
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      frac_open_q <= 1'b0;
+    end else if (push && !ctx_rejected) begin
+      frac_open_q <= ring_index_t'(ring_seq_q) == watch_q;
+    end else if (frac_written) begin
+      frac_open_q <= 1'b0;
+    end
   end
 
   logic ring_ok;
@@ -281,11 +303,12 @@ module hx_ctx_fv
   logic loads_ok;
   seq_t loads_open;
 
-  assign ring_ok = !(watch_held_q && watch_written != '0);
+  assign ring_ok = !(watch_held_q && (watch_written & ~watch_frac) != '0);
   assign slot_ok = !(bcast.valid && slot_held_q[bcast.slot]);
+  // A dispatch is offered from the cycle of its load's last beat.
   assign dispatch_ok = dispatch.ctx == ring_index_t'(dispatch_seq_q)
-      && dispatch.slot == slot_of_q[SlotWidth'(dispatch_seq_q)]
-      && dispatch_seq_q != load_seq_q;
+      && (dispatch_seq_q != load_seq_q ? dispatch.slot == slot_of_q[SlotWidth'(dispatch_seq_q)]
+                                       : load_done && dispatch.slot == bcast.slot);
   assign loads_open = load_seq_q - free_seq_q;
   assign loads_ok = 32'(loads_open) <= NumSlots;
 
@@ -324,6 +347,9 @@ module hx_ctx_fv
       assert (u_dut.rejected_q == '0 && !ctx_rejected_q);
       assert (u_dut.queue_count == u_dut.ring_count);
       assert (32'(done_lead) <= MaxAhead || done_lead[SeqWidth-1]);
+      assert (frac_open_q == (u_dut.frac_pending_q && u_dut.frac_ctx_q == watch_q));
+      assert (!u_dut.frac_pending_q
+          || 32'(u_dut.frac_ctx_q) == 32'(ring_index_t'(ring_seq_q - 1'b1)));
     end
   end
 `endif
@@ -347,20 +373,31 @@ module hx_ctx_fv
   logic beat_expected;
 
   logic started_q;  // a load has started since reset
+  logic finish_q;  // the loader finished a load in the cycle before, whose last beat is out now
+  logic [SlotWidth-1:0] beat_slot;
+  seq_t pushed_seq;  // loads pushed into the dispatch FIFO
 
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
       started_q <= 1'b0;
-    end else if (u_dut.start) begin
-      started_q <= 1'b1;
+      finish_q  <= 1'b0;
+    end else begin
+      if (u_dut.start) begin
+        started_q <= 1'b1;
+      end
+      finish_q <= u_dut.finish;
     end
   end
+
+  assign beat_slot = finish_q && u_dut.load_busy_q ? u_dut.current_slot_q - 1'b1
+                                                   : u_dut.current_slot_q;
+  assign pushed_seq = load_seq_q + seq_t'(finish_q);
 
   assign loads_started = u_dut.load_ctx_q;
   assign slots_open = loads_started - free_seq_q[RingIndexWidth:0];
   assign held_open = load_seq_q[RingIndexWidth:0] - free_seq_q[RingIndexWidth:0];
-  assign dispatch_count = (SlotWidth + 1)'(load_seq_q - dispatch_seq_q);
-  assign beat_expected = u_dut.load_busy_q && u_dut.load_step_q >= 5'd3;
+  assign dispatch_count = (SlotWidth + 1)'(pushed_seq - dispatch_seq_q);
+  assign beat_expected = (u_dut.load_busy_q && u_dut.load_step_q >= 5'd3) || finish_q;
 
   always_comb begin
     for (int s = 0; s < NumSlots; s++) begin
@@ -382,22 +419,22 @@ module hx_ctx_fv
       assert (loads_ok);
       assert (u_dut.load_slot_q == SlotWidth'(loads_started));
       assert (u_dut.free_slot_q == SlotWidth'(free_seq_q));
-      assert (loads_started == load_seq_q[RingIndexWidth:0] + 7'(u_dut.load_busy_q));
+      assert (loads_started == load_seq_q[RingIndexWidth:0] + 7'(u_dut.load_busy_q) + 7'(finish_q));
       assert (!u_dut.load_busy_q || u_dut.load_step_q <= 5'd19);
+      assert (!finish_q || !u_dut.load_busy_q || u_dut.load_step_q == 5'd0);
       assert (bcast.valid == beat_expected);
-      assert (!bcast.valid || (bcast.slot == u_dut.current_slot_q
-          && bcast.last == (u_dut.load_step_q == 5'd19)));
+      assert (!bcast.valid || (bcast.slot == beat_slot && bcast.last == finish_q));
       assert (!started_q || (u_dut.current_slot_q == SlotWidth'(loads_started - 1'b1)
           && u_dut.current_ctx_q == ring_index_t'(loads_started - 1'b1)));
       assert (32'(slots_open) <= NumSlots);
-      assert (started_q || (loads_started == '0 && !u_dut.load_busy_q));
+      assert (started_q || (loads_started == '0 && !u_dut.load_busy_q && !finish_q));
       assert (u_dut.slot_busy_q == busy_expected);
       assert (slot_held_q == held_expected);
       assert (slot_of_ok == '1);
       assert (u_dut.u_dispatch.count_q == dispatch_count);
       assert (u_dut.u_dispatch.rd_ptr_q == SlotWidth'(dispatch_seq_q));
-      assert (u_dut.u_dispatch.wr_ptr_q == SlotWidth'(load_seq_q));
-      assert (seq_t'(dispatch_seq_q - free_seq_q) <= seq_t'(load_seq_q - free_seq_q));
+      assert (u_dut.u_dispatch.wr_ptr_q == SlotWidth'(pushed_seq));
+      assert (seq_t'(dispatch_seq_q - free_seq_q) <= seq_t'(pushed_seq - free_seq_q));
       assert (entry_ok == '1);
       assert (u_dut.load_ptr_q - u_dut.head_q == slots_open);
       assert (u_dut.load_ctx_q - u_dut.free_ctx_q == slots_open);
@@ -427,6 +464,10 @@ module hx_ctx_fv
   a_ring_owner :
   assert property (@(posedge clk) disable iff (!rst_ni) watch_written != '0 |-> ring_ok)
   else $error("hx_ctx_fv: ring entry %0d written while referenced", watch_q);
+
+  a_frac_in_time :
+  assert property (@(posedge clk) disable iff (!rst_ni) frac_ok)
+  else $error("hx_ctx_fv: fraction word of entry %0d not written before the next take", watch_q);
 
   a_slot_owner :
   assert property (@(posedge clk) disable iff (!rst_ni) bcast.valid |-> slot_ok)
