@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# Usage: draw.sh [--add N]
+# Usage: draw.sh [--add N [FILE...]]
 set -euo pipefail
 
 cd "$(dirname "${BASH_SOURCE[0]}")/../.."
@@ -7,9 +7,12 @@ table=dv/mutants/table.csv
 work=build/mutants/draw
 count=30
 mode=new
+only=()
 if [[ "${1:-}" == "--add" ]]; then
   mode=old
   count="${2:?draw.sh --add needs a count}"
+  # an added draw may be limited to the files of a new unit
+  only=("${@:3}")
 elif [[ -e "${table}" ]]; then
   echo "draw: ${table} exists; rows are only added (draw.sh --add N)" >&2
   exit 1
@@ -36,7 +39,9 @@ for stream in control data operator; do source_bytes "${stream}-${draw_round}"; 
 
 # CANDIDATE LINES
 units=()
-for file in rtl/hx_*.sv; do
+files=(rtl/hx_*.sv)
+((${#only[@]})) && files=("${only[@]}")
+for file in "${files[@]}"; do
   case "${file}" in
     *_pkg.sv | rtl/hx_detector.sv) ;;
     *) units+=("${file}") ;;
@@ -75,6 +80,7 @@ test_for() {
   case "$(basename "${file}" .sv)" in
     hx_out* | hx_regs* | hx_cfg* | hx_front*) echo "top:errors/1" ;;
     hx_llr*) echo "top:noise_free/1" ;;
+    hx_qual*) echo "top:qual_shapes/1" ;;
     hx_ctx* | hx_rot*) echo "top:reconfig/1" ;;
     *) echo "top:random/1" ;;
   esac
