@@ -100,7 +100,7 @@ the hx_slot_desc_t in the low bits of the payload and keeps, for the beat's
 slot, n = ``streams``, ``mod_det``, ``perm``, ``inv_sigma2``, ``llr_scale``,
 ``llr_clip`` and ``report``. Other beats are ignored. The derived fields
 below are ready two cycles after the BcDesc beat, so a bundle of the slot
-must not reach hx_llr earlier than that (the broadcast's other 16 beats give
+must not reach hx_llr earlier than that (the broadcast's other 17 beats give
 far more).
 
 With b_i = ``mod_det[i]`` + 1 the bits per axis of detection column i, for

@@ -32,8 +32,12 @@ been added, and the report goes into a queue to the output formatter.
 The tree's records and the LLR generator are unchanged except for the hard
 decisions that the LLR generator now hands on. A job whose set has the option
 off pushes nothing into the FIFO, reserves no room and gets no report, so with
-no set using the option every port of the block behaves as in release 1.0,
-cycle for cycle.
+no set using the option the output is that of release 1.0, bit for bit. The
+cycles are those of release 1.0 too, with one exception. The loader's read of
+the fraction word can cost the context store's writer one cycle when the
+context being written is a multiple of four ahead of the one being loaded,
+which shows at the ports only while the ring or the descriptor queue is full
+(``context.rst``).
 
 Structure
 ---------

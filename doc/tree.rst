@@ -285,10 +285,10 @@ BcRcol beat (the real column is formed in one cycle and the multiples of rr in
 the next), so a root of the slot may be taken from the third cycle after the
 slot's last broadcast beat. The first engine reads the table for a root in the
 cycle after the root is taken, so the rule leaves a cycle to spare. The context
-store pushes the job into its dispatch FIFO in the cycle of that beat, and
-rotation then takes the job, pops its first vector and forms the root before
-offering it. In the top-level suite the
-shortest distance from the last beat to the root being taken was 5 cycles.
+store pushes the job into its dispatch FIFO in the cycle before that beat
+(the last beat carries the fraction bits that only the quality unit uses),
+and rotation then takes the job, pops its first vector and forms the root
+before offering it.
 ``hx_tree`` asserts the rule on every root it takes.
 
 Engines

@@ -305,7 +305,8 @@ The figures come from port activity only.
   preprocessing delays it at the output of the tree. It must be at most 16
   cycles.
 
-  We traced the case in a copy of the RTL with ``$display`` on every unit
+  We traced the case in a copy of the RTL of release 1.0, before the
+  context broadcast gained its fraction beat, with ``$display`` on every unit
   boundary and engine output. The 8x8 job went through these steps (cycles
   of the testbench, each step's cycles counted from the step above):
 
