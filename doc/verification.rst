@@ -614,6 +614,7 @@ id    file                    fault                                 outcome
 35    hx_cond.sv              sign bit of a grid scale factor       killed by ``test-cond``
 36    hx_ctx.sv               ring head pointer ``+`` to ``-``      killed by ``test-ctx``
 37    hx_llr.sv               used-bit plane ``|`` to ``&``         killed by ``test-llr``
+41    hx_qual_err.sv          saturation bound ``>`` to ``>=``      proved on ``hx_qual_err``
 ====  ======================  ====================================  ==================================================
 
 ``run.sh 1 4 5 6 16 23 24 30 34`` ran the tests and then the six proofs, all
@@ -658,6 +659,8 @@ What each proof shows:
   because the channel now waits a cycle in the unit's port register before
   the Gram stage takes it. Both proofs on ``hx_qr`` were run again on the
   sources of release 1.0 and pass.
+- Mutant 41. No register is kept apart, as for mutant 4. At a scaled error
+  equal to the upper bound both branches select the square of the bound.
 - Mutant 4. No register is kept apart. The step shows that both comparisons
   return the same word, since at a rounded value equal to the bound both
   branches return the bound.
