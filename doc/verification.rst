@@ -659,8 +659,6 @@ What each proof shows:
   because the channel now waits a cycle in the unit's port register before
   the Gram stage takes it. Both proofs on ``hx_qr`` were run again on the
   sources of release 1.0 and pass.
-- Mutant 41. No register is kept apart, as for mutant 4. At a scaled error
-  equal to the upper bound both branches select the square of the bound.
 - Mutant 4. No register is kept apart. The step shows that both comparisons
   return the same word, since at a rounded value equal to the bound both
   branches return the bound.
@@ -689,6 +687,8 @@ What each proof shows:
   proof assumes the input rule that ``hx_qr_factor`` asserts, that a channel
   is loaded only in the idle state, which ``hx_qr`` keeps by loading the
   factor stage only when it is idle.
+- Mutant 41. No register is kept apart, as for mutant 4. At a scaled error
+  equal to the upper bound both branches select the square of the bound.
 
 ``run.sh 5 24`` ran both tests on copies of the sources at commit 773992b,
 and both mutants survived them as before. The proof of row 24 then passed in
