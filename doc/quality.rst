@@ -143,15 +143,23 @@ bias-corrected metric z, the lower record index winning a tie (the
 candidate that the LLR signs encode). Positions at and above members·L are
 zero. Decisions of a bundle whose ``report`` is low are ignored.
 
+The decisions of a report bundle are registered in its entry as they arrive,
+and members issue from that register only, one a cycle in member order. A
+bundle whose entry is at the head when its decisions arrive therefore issues
+member 0 in the next cycle (T + 5 in the timing table). No path runs from
+``hard_i`` into the error datapath in the same cycle.
+
 ``room_o`` is high when fewer than two report bundles hold a decision entry,
 counting a report bundle whose first record is on the leaf inputs in that
 cycle and not counting an entry freed in that cycle. A report bundle holds an
 entry from its first record until its last member has entered the error
-datapath. The last engine samples the LLR generator's room one cycle before
-a first record, so the decisions of a report bundle always find a free entry
-and nothing is overwritten when the tree drains in a burst after m_axis
-backpressure. A bundle of a job without the option never holds an entry, so
-with the option off ``room_o`` stays high.
+datapath, at T + 5 + (M − 1) at the latest while the report queue has room.
+The LLR generator frees the bundle's buffer in that cycle at the earliest, so
+this room never falls before the LLR generator's own. The last engine samples
+the LLR generator's room one cycle before a first record, so the decisions of
+a report bundle always find a free entry and nothing is overwritten when the
+tree drains in a burst after m_axis backpressure. A bundle of a job without
+the option never holds an entry, so with the option off ``room_o`` stays high.
 
 Error
 -----
@@ -192,6 +200,13 @@ datapath only when a place is promised to its report, counting the reports
 still in the code stage, so the EVM stage never waits. While the queue is
 full the member waits with its decision entry, the room falls, and the tree
 stops behind it. Earlier bundles are never held.
+
+A report that leaves the code stage while the queue is empty is the head at
+once. It is offered on ``report_o`` in that same cycle and enters the queue
+only if it is not taken then. Otherwise it enters behind the reports already
+queued. The output formatter takes a report only on the report beat, at least
+one cycle after the status beat that waited for it, so in the block the report
+always waits in the queue for at least one cycle.
 
 Logarithm
 ---------
@@ -263,8 +278,8 @@ With T the cycle of a bundle's final record on the leaf inputs:
 step                                         cycle
 ===========================================  =========
 hard decisions on ``hard_i``                 T + 4
-member m enters the error datapath           T + 4 + m
-last member's w added into the job sums      T + 9 + (M − 1) at the latest
+member m enters the error datapath           T + 5 + m
+last member's w added into the job sums      T + 10 + (M − 1) at the latest
 report at the head of the report queue       T + 14 + (M − 1) at the latest
 status beat on m_axis                        one cycle after
 ===========================================  =========
@@ -293,6 +308,9 @@ Assertions
 * Decisions of a report bundle always find a held entry.
 * A report bundle's slot has its SNR entry formed, and no broadcast beat
   writes a slot while a report job on it is unfinished.
+* The number of reports promised a place equals the number of job-closing
+  members in the error datapath and of reports in the code stage and the
+  queue.
 * The report queue never overflows, and a report is not withdrawn or changed
   while it is offered.
 * Room is never taken by a first record in a cycle after one with

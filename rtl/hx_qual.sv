@@ -225,11 +225,10 @@ module hx_qual
 
   // DECISION QUEUE
   // A report bundle reserves an entry with its first leaf record and fills it with its
-  // decisions. The head entry issues one member a cycle, and decisions that find the head
-  // empty issue their first member straight from hard_i.
+  // decisions. The head entry issues one member a cycle from the entry's registers, so
+  // decisions that find the head empty issue their first member in the next cycle.
   logic start;
   logic fill;
-  logic bypass;
   logic issue;
   logic closing;
   logic head_last;
@@ -248,14 +247,13 @@ module hx_qual
   assign head = dec_q[head_ptr_q];
   assign start = leaf_valid_i && leaf_first_i && slot_report_q[leaf_bnd_i.slot];
   assign fill = hard_valid_i && hard_i.report;
-  assign bypass = fill && !filled_q[head_ptr_q];
   assign head_last = ({1'b0, member_q} + 4'd1 == head.members);
   assign closing = head_last && head.job_end;
 
   // The last member of a job enters only with a place in the report queue promised, so the
   // EVM launch never waits and the sums never hold. A full report queue therefore stops the
   // datapath at its input, then the decision entries, then the room.
-  assign issue = (filled_q[head_ptr_q] || bypass) && (!closing || owed_q < 3'(ReportDepth));
+  assign issue = filled_q[head_ptr_q] && (!closing || owed_q < 3'(ReportDepth));
   assign release_entry = issue && head_last;
 
   always_ff @(posedge clk or negedge rst_ni) begin
@@ -325,7 +323,7 @@ module hx_qual
     span = 4'(({1'b0, member_q} + 4'd1) * streams);
     pair_shift = 3'(4'(Pairs) - span);
 
-    sym_pairs = filled_q[head_ptr_q] ? dec_path_q[head_ptr_q] : hard_i.path;
+    sym_pairs = dec_path_q[head_ptr_q];
     res_pairs = y_rdata.res;
     for (int unsigned level = 0; level < 3; level++) begin
       if (pair_shift[level]) begin
@@ -440,9 +438,14 @@ module hx_qual
   );
 
   // REPORT QUEUE
+  // A report that finds the queue empty is offered in the cycle it leaves the code unit,
+  // and enters the queue only if it is not taken in that cycle.
   logic report_full;
   logic report_empty;
+  logic report_push;
   logic report_pop;
+  logic report_take;
+  hx_report_t report_head;
   logic [$clog2(ReportDepth+1)-1:0] report_count;
 
   hx_fifo #(
@@ -451,23 +454,26 @@ module hx_qual
   ) u_reports (
       .clk   (clk),
       .rst_ni(rst_ni),
-      .push  (code_valid),
+      .push  (report_push),
       .wdata (code_report),
       .full  (report_full),
       .pop   (report_pop),
-      .rdata (report_o),
+      .rdata (report_head),
       .empty (report_empty),
       .count (report_count)
   );
 
-  assign report_valid_o = !report_empty;
-  assign report_pop = report_valid_o && report_ready_i;
+  assign report_valid_o = !report_empty || code_valid;
+  assign report_o = report_empty ? code_report : report_head;
+  assign report_take = report_valid_o && report_ready_i;
+  assign report_pop = report_take && !report_empty;
+  assign report_push = code_valid && !(report_take && report_empty);
 
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
       owed_q <= '0;
     end else begin
-      owed_q <= owed_q + 3'(issue && closing) - 3'(report_pop);
+      owed_q <= owed_q + 3'(issue && closing) - 3'(report_take);
     end
   end
 
@@ -479,6 +485,14 @@ module hx_qual
   logic [CodeLatency-1:0] launch_q;
   logic [2:0] in_code_q;
   hx_tag_t [NumSlots-1:0] slot_tag_q;
+  logic [4:0] reports_ahead;  // closing members, launch, code stage and queue
+
+  always_comb begin
+    reports_ahead = 5'(close_q) + 5'(in_code_q) + 5'(report_count);
+    for (int unsigned stage = 0; stage < ErrLatency; stage++) begin
+      reports_ahead = reports_ahead + 5'(pipe_close_q[stage]);
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (desc_write) begin
@@ -585,6 +599,10 @@ module hx_qual
   a_owed_bound :
   assert property (@(posedge clk) disable iff (!rst_ni) owed_q <= 3'(ReportDepth))
   else $error("hx_qual: more reports promised than the queue holds");
+
+  a_owed_count :
+  assert property (@(posedge clk) disable iff (!rst_ni) 5'(owed_q) == reports_ahead)
+  else $error("hx_qual: promised report places differ from the reports on their way");
 
   a_report_stable :
   assert property (@(posedge clk) disable iff (!rst_ni)
