@@ -53,27 +53,27 @@ hx_qual_log2  pipelined base-2 logarithm (leading-one position and a table)
 Ports
 -----
 
-=============  ===  ============  =================================================
-port           dir  type          meaning
-=============  ===  ============  =================================================
-clk            in   logic
-rst_ni         in   logic         asynchronous reset, active low
-bcast_i        in   hx_bcast_t    context broadcast; BcDesc, BcRcol and BcRfrac
-                                  beats are used
-root_take_i    in   logic         the tree takes the root record in this cycle
-root_rec_i     in   hx_rec_t      root record offered by rotation
-root_bnd_i     in   hx_bnd_t      its sideband
-y_room_o       out  logic         the ŷ FIFO has a free entry
-leaf_valid_i   in   logic         a record of the last engine
-leaf_first_i   in   logic         first record of a bundle
-leaf_bnd_i     in   hx_bnd_t      sideband of the leaf records
-room_o         out  logic         hx_qual can take one more report bundle
-hard_valid_i   in   logic         a finished bundle's hard decisions
-hard_i         in   hx_hard_t
-report_valid_o out  logic         a report is at the head of the report queue
-report_ready_i in   logic         the report is popped when both are high
-report_o       out  hx_report_t
-=============  ===  ============  =================================================
+==============  ===  ============  =================================================
+port            dir  type          meaning
+==============  ===  ============  =================================================
+clk             in   logic
+rst_ni          in   logic         asynchronous reset, active low
+bcast_i         in   hx_bcast_t    context broadcast; BcDesc, BcRcol and BcRfrac
+                                   beats are used
+root_take_i     in   logic         the tree takes the root record in this cycle
+root_rec_i      in   hx_rec_t      root record offered by rotation
+root_bnd_i      in   hx_bnd_t      its sideband
+y_room_o        out  logic         the ŷ FIFO has a free entry
+leaf_valid_i    in   logic         a record of the last engine
+leaf_first_i    in   logic         first record of a bundle
+leaf_bnd_i      in   hx_bnd_t      sideband of the leaf records
+room_o          out  logic         hx_qual can take one more report bundle
+hard_valid_i    in   logic         a finished bundle's hard decisions
+hard_i          in   hx_hard_t
+report_valid_o  out  logic         a report is at the head of the report queue
+report_ready_i  in   logic         the report is popped when both are high
+report_o        out  hx_report_t
+==============  ===  ============  =================================================
 
 The top level joins hx_qual to the root boundary: the tree sees a root record
 only while ``y_room_o`` is high, and rotation sees ``root_ready`` only while
