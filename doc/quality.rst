@@ -143,11 +143,13 @@ bias-corrected metric z, the lower record index winning a tie (the
 candidate that the LLR signs encode). Positions at and above members·L are
 zero. Decisions of a bundle whose ``report`` is low are ignored.
 
-The decisions of a report bundle are registered in its entry as they arrive,
-and members issue from that register only, one a cycle in member order. A
-bundle whose entry is at the head when its decisions arrive therefore issues
-member 0 in the next cycle (T + 5 in the timing table). No path runs from
-``hard_i`` into the error datapath in the same cycle.
+The decisions of a report bundle are decoded to the odd symbols s of the next
+section as they arrive, with the modulation of the column that each position
+holds for the entry's stream count, and registered in its entry. Members issue
+from that register only, one a cycle in member order, so a bundle whose entry
+is at the head when its decisions arrive issues member 0 in the next cycle
+(T + 5 in the timing table). No path runs from ``hard_i`` into the error
+datapath in the same cycle.
 
 ``room_o`` is high when fewer than two report bundles hold a decision entry,
 counting a report bundle whose first record is on the leaf inputs in that

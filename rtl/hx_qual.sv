@@ -39,11 +39,14 @@ module hx_qual
   localparam int unsigned ErrLatency = 5;
   localparam int unsigned CodeLatency = 3;
   localparam int unsigned Pairs = MaxStreams;  // I and Q positions of one detection column
+  localparam int unsigned SymbolWidth = 6;  // odd symbol, -31 to 31
 
   typedef logic [RqEntries-1:0][RqWidth-1:0] rword_t;
   typedef logic [MaxStreams-1:0][SumWidth-1:0] sums_t;
   typedef logic [MaxStreams-1:0][PowerWidth-1:0] powers_t;
-  typedef hx_sym_t [Pairs-1:0][1:0] sym_pairs_t;  // [pair][1] is the I position
+  typedef logic signed [SymbolWidth-1:0] symbol_t;
+  typedef hx_sym_t [Pairs-1:0][1:0] index_pairs_t;  // [pair][1] is the I position
+  typedef symbol_t [Pairs-1:0][1:0] sym_pairs_t;
   typedef hx_res_t [Pairs-1:0][1:0] res_pairs_t;
 
   // one report bundle's root residuals
@@ -63,6 +66,15 @@ module hx_qual
     logic [4:0] levels;
     logic job_end;
   } dec_entry_t;
+
+  // odd symbol 2*(u mod P) - (P - 1) of PAM index u
+  function automatic symbol_t odd_symbol(input hx_sym_t index, input hx_mod_e mod);
+    logic [SymWidth-1:0] masked;
+    logic [SymbolWidth-1:0] pam;
+    pam = SymbolWidth'(hx_pam_size(mod));
+    masked = index & SymWidth'(pam - 1'b1);
+    return symbol_t'({masked, 1'b1}) - symbol_t'(pam);
+  endfunction
 
   logic active_q;
 
@@ -240,7 +252,7 @@ module hx_qual
   logic head_ptr_q;
   logic [2:0] member_q;
   dec_entry_t [DecDepth-1:0] dec_q;
-  hx_sym_t [DecDepth-1:0][MaxLevels-1:0] dec_path_q;
+  sym_pairs_t [DecDepth-1:0] dec_sym_q;
   dec_entry_t head;
   logic [2:0] owed_q;  // reports promised to the report queue and not yet popped
 
@@ -283,6 +295,41 @@ module hx_qual
     end
   end
 
+  // DECISION DECODE
+  // Decisions are decoded to odd symbols on their way into the entry, each pair with the
+  // modulation of the column that it holds for the entry's stream count. Slot and shape
+  // come from the entry's own registers, so the decode is the only logic after hard_i.
+  logic [3:0] fill_streams;
+  hx_mod_e [MaxStreams-1:0] fill_mod;
+  index_pairs_t fill_index;
+  sym_pairs_t fill_symbols;
+
+  assign fill_streams = dec_q[fill_ptr_q].levels[4:1];
+  assign fill_mod = slot_mod_q[dec_q[fill_ptr_q].slot];
+  assign fill_index = hard_i.path;
+
+  always_comb begin
+    hx_mod_e [Pairs-1:0] pair_mod;
+    for (int unsigned pair = 0; pair < Pairs; pair++) begin
+      pair_mod[pair] = ModQpsk;
+    end
+
+    // pair m n + n - 1 - c holds column c
+    for (int unsigned count = 1; count <= MaxStreams; count++) begin
+      if (32'(fill_streams) == count) begin
+        for (int unsigned pair = 0; pair < Pairs; pair++) begin
+          pair_mod[pair] = fill_mod[count-1-(pair%count)];
+        end
+      end
+    end
+
+    for (int unsigned pair = 0; pair < Pairs; pair++) begin
+      for (int unsigned axis = 0; axis < 2; axis++) begin
+        fill_symbols[pair][axis] = odd_symbol(fill_index[pair][axis], pair_mod[pair]);
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (start) begin
       dec_q[res_ptr_q].slot <= leaf_bnd_i.slot;
@@ -293,7 +340,7 @@ module hx_qual
       dec_q[res_ptr_q].job_end <= leaf_bnd_i.job_end;
     end
     if (fill) begin
-      dec_path_q[fill_ptr_q] <= hard_i.path;
+      dec_sym_q[fill_ptr_q] <= fill_symbols;
     end
   end
 
@@ -313,7 +360,7 @@ module hx_qual
   logic [2:0] pair_shift;
   sym_pairs_t sym_pairs;
   res_pairs_t res_pairs;
-  hx_sym_t [MaxStreams-1:0][1:0] err_sym;
+  symbol_t [MaxStreams-1:0][1:0] err_sym;
   hx_res_t [MaxStreams-1:0][1:0] err_y;
 
   assign streams = head.levels[4:1];
@@ -323,11 +370,11 @@ module hx_qual
     span = 4'(({1'b0, member_q} + 4'd1) * streams);
     pair_shift = 3'(4'(Pairs) - span);
 
-    sym_pairs = dec_path_q[head_ptr_q];
+    sym_pairs = dec_sym_q[head_ptr_q];
     res_pairs = y_rdata.res;
     for (int unsigned level = 0; level < 3; level++) begin
       if (pair_shift[level]) begin
-        sym_pairs = sym_pairs << ($bits(hx_sym_t) * 2 * (1 << level));
+        sym_pairs = sym_pairs << ($bits(symbol_t) * 2 * (1 << level));
         res_pairs = res_pairs << ($bits(hx_res_t) * 2 * (1 << level));
       end
     end
@@ -349,7 +396,6 @@ module hx_qual
       .rst_ni   (rst_ni),
       .valid_i  (issue),
       .streams_i(streams),
-      .mod_i    (slot_mod_q[head.slot]),
       .sym_i    (err_sym),
       .y_i      (err_y),
       .rq_i     (r_rdata),
@@ -558,6 +604,13 @@ module hx_qual
   assert property (@(posedge clk) disable iff (!rst_ni)
       hard_valid_i |-> hard_i.report == slot_report_q[hard_i.slot])
   else $error("hx_qual: decisions carry another report option than their slot");
+
+  for (genvar column = 0; column < MaxStreams; column++) begin : g_mod_check
+    a_mod_known :
+    assert property (@(posedge clk) disable iff (!rst_ni)
+        fill && (column < 32'(fill_streams)) |-> fill_mod[column] <= Mod1024)
+    else $error("hx_qual: unknown modulation in column %0d", column);
+  end
 
   a_slot_ready :
   assert property (@(posedge clk) disable iff (!rst_ni) fill |-> slot_ready[hard_i.slot])

@@ -4,21 +4,20 @@ module hx_qual_err
 #(
     localparam int unsigned RqWidth = RWidth + 5,  // R entry with 16 fraction bits
     localparam int unsigned RqEntries = MaxStreams * MaxStreams,
+    localparam int unsigned SymbolWidth = 6,  // odd symbol, -31 to 31
     localparam int unsigned PowerWidth = 40  // e_re^2 + e_im^2, 24 fraction bits
 ) (
-    input  logic                                     clk,
-    input  logic                                     rst_ni,
-    input  logic                                     valid_i,
-    input  logic    [           3:0]                 streams_i,
-    input  hx_mod_e [MaxStreams-1:0]                 mod_i,      // per detection column
-    input  hx_sym_t [MaxStreams-1:0][           1:0] sym_i,      // [column][axis], axis 0 is I
-    input  hx_res_t [MaxStreams-1:0][           1:0] y_i,        // [row][part], part 0 is real
-    input  logic    [ RqEntries-1:0][   RqWidth-1:0] rq_i,       // column b, field j at b*b + j
-    output logic                                     valid_o,
-    output logic    [MaxStreams-1:0][PowerWidth-1:0] w_o
+    input logic clk,
+    input logic rst_ni,
+    input logic valid_i,
+    input logic [3:0] streams_i,
+    input logic [MaxStreams-1:0][1:0][SymbolWidth-1:0] sym_i,  // [column][axis], I at 0
+    input hx_res_t [MaxStreams-1:0][1:0] y_i,  // [row][part], real at 0
+    input logic [RqEntries-1:0][RqWidth-1:0] rq_i,  // column b, field j at b*b + j
+    output logic valid_o,
+    output logic [MaxStreams-1:0][PowerWidth-1:0] w_o
 );
 
-  localparam int unsigned SymbolWidth = 6;  // odd symbol, -31 to 31
   localparam int unsigned ProductWidth = RqWidth + SymbolWidth - 1;
   localparam int unsigned Terms = 2 * MaxStreams;  // y term and products of one row part
   localparam int unsigned Groups = 4;
@@ -44,13 +43,9 @@ module hx_qual_err
   localparam square_t SquareHigh = square_t'(EMax * EMax);
   localparam square_t SquareLow = square_t'((EMax + 1) * (EMax + 1));
 
-  // odd symbol 2*(u mod P) - (P - 1) of PAM index u
-  function automatic symbol_t odd_symbol(input hx_sym_t index, input hx_mod_e mod);
-    logic [SymWidth-1:0] masked;
-    logic [SymbolWidth-1:0] pam;
-    pam = SymbolWidth'(hx_pam_size(mod));
-    masked = index & SymWidth'(pam - 1'b1);
-    return symbol_t'({masked, 1'b1}) - symbol_t'(pam);
+  // -s of an odd symbol s, whose bits above bit 0 it inverts
+  function automatic symbol_t odd_negate(input logic [SymbolWidth-1:1] upper);
+    return symbol_t'({~upper, 1'b1});
   endfunction
 
   // rq * s by radix-4 recoding of the symbol: three shifted terms of 0, +-rq or +-2rq
@@ -81,10 +76,10 @@ module hx_qual_err
     return (row == column) ? column * column : column * column + 2 * row + 1 + part;
   endfunction
 
-  // STAGE 1: SYMBOLS AND PRODUCTS
+  // STAGE 1: PRODUCTS
   // Products are formed with the negated symbol where E subtracts them, so the adder trees
-  // only add. Negating an odd symbol is the complement of its index inside the PAM size.
-  // Rows of e at and above the stream count see no y and no symbol, so their w is zero.
+  // only add. Rows of e at and above the stream count see no y and no symbol, so their w
+  // is zero.
   product_t [MaxStreams-1:0][Parts-1:0][Terms-1:0] term_d;
 
   always_comb begin
@@ -96,9 +91,9 @@ module hx_qual_err
 
     for (int unsigned column = 0; column < MaxStreams; column++) begin
       if (column < 32'(streams_i)) begin
-        neg_i[column] = odd_symbol(~sym_i[column][0], mod_i[column]);
-        neg_q[column] = odd_symbol(~sym_i[column][1], mod_i[column]);
-        pos_q[column] = odd_symbol(sym_i[column][1], mod_i[column]);
+        neg_i[column] = odd_negate(sym_i[column][0][SymbolWidth-1:1]);
+        neg_q[column] = odd_negate(sym_i[column][1][SymbolWidth-1:1]);
+        pos_q[column] = symbol_t'(sym_i[column][1]);
       end else begin
         neg_i[column] = '0;
         neg_q[column] = '0;
@@ -289,11 +284,11 @@ module hx_qual_err
       valid_i |-> streams_i >= 4'd1 && streams_i <= 4'(MaxStreams))
   else $error("hx_qual_err: stream count out of range");
 
-  for (genvar column = 0; column < MaxStreams; column++) begin : g_mod_check
-    a_mod_known :
+  for (genvar column = 0; column < MaxStreams; column++) begin : g_odd_check
+    a_symbols_odd :
     assert property (@(posedge clk) disable iff (!rst_ni)
-        valid_i && (column < 32'(streams_i)) |-> mod_i[column] <= Mod1024)
-    else $error("hx_qual_err: unknown modulation in column %0d", column);
+        valid_i && (column < 32'(streams_i)) |-> sym_i[column][0][0] && sym_i[column][1][0])
+    else $error("hx_qual_err: even symbol in column %0d", column);
   end
 
   // verilator lint_on SYNCASYNCNET
