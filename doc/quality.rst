@@ -57,27 +57,27 @@ hx_qual_log2  pipelined base-2 logarithm (leading-one position and a table)
 Ports
 -----
 
-=============  ===  ============  =================================================
-port           dir  type          meaning
-=============  ===  ============  =================================================
-clk            in   logic
-rst_ni         in   logic         asynchronous reset, active low
-bcast_i        in   hx_bcast_t    context broadcast; BcDesc, BcRcol and BcRfrac
-                                  beats are used
-root_take_i    in   logic         the tree takes the root record in this cycle
-root_rec_i     in   hx_rec_t      root record offered by rotation
-root_bnd_i     in   hx_bnd_t      its sideband
-y_room_o       out  logic         the ŷ FIFO has a free entry
-leaf_valid_i   in   logic         a record of the last engine
-leaf_first_i   in   logic         first record of a bundle
-leaf_bnd_i     in   hx_bnd_t      sideband of the leaf records
-room_o         out  logic         hx_qual can take one more report bundle
-hard_valid_i   in   logic         a finished bundle's hard decisions
-hard_i         in   hx_hard_t
-report_valid_o out  logic         a report is at the head of the report queue
-report_ready_i in   logic         the report is popped when both are high
-report_o       out  hx_report_t
-=============  ===  ============  =================================================
+==============  ===  ============  =================================================
+port            dir  type          meaning
+==============  ===  ============  =================================================
+clk             in   logic
+rst_ni          in   logic         asynchronous reset, active low
+bcast_i         in   hx_bcast_t    context broadcast; BcDesc, BcRcol and BcRfrac
+                                   beats are used
+root_take_i     in   logic         the tree takes the root record in this cycle
+root_rec_i      in   hx_rec_t      root record offered by rotation
+root_bnd_i      in   hx_bnd_t      its sideband
+y_room_o        out  logic         the ŷ FIFO has a free entry
+leaf_valid_i    in   logic         a record of the last engine
+leaf_first_i    in   logic         first record of a bundle
+leaf_bnd_i      in   hx_bnd_t      sideband of the leaf records
+room_o          out  logic         hx_qual can take one more report bundle
+hard_valid_i    in   logic         a finished bundle's hard decisions
+hard_i          in   hx_hard_t
+report_valid_o  out  logic         a report is at the head of the report queue
+report_ready_i  in   logic         the report is popped when both are high
+report_o        out  hx_report_t
+==============  ===  ============  =================================================
 
 The top level joins hx_qual to the root boundary: the tree sees a root record
 only while ``y_room_o`` is high, and rotation sees ``root_ready`` only while
@@ -147,15 +147,25 @@ bias-corrected metric z, the lower record index winning a tie (the
 candidate that the LLR signs encode). Positions at and above members·L are
 zero. Decisions of a bundle whose ``report`` is low are ignored.
 
+The decisions of a report bundle are decoded to the odd symbols s of the next
+section as they arrive, with the modulation of the column that each position
+holds for the entry's stream count, and registered in its entry. Members issue
+from that register only, one a cycle in member order, so a bundle whose entry
+is at the head when its decisions arrive issues member 0 in the next cycle
+(T + 5 in the timing table). No path runs from ``hard_i`` into the error
+datapath in the same cycle.
+
 ``room_o`` is high when fewer than two report bundles hold a decision entry,
 counting a report bundle whose first record is on the leaf inputs in that
 cycle and not counting an entry freed in that cycle. A report bundle holds an
 entry from its first record until its last member has entered the error
-datapath. The last engine samples the LLR generator's room one cycle before
-a first record, so the decisions of a report bundle always find a free entry
-and nothing is overwritten when the tree drains in a burst after m_axis
-backpressure. A bundle of a job without the option never holds an entry, so
-with the option off ``room_o`` stays high.
+datapath, at T + 5 + (M − 1) at the latest while the report queue has room.
+The LLR generator frees the bundle's buffer in that cycle at the earliest, so
+this room never falls before the LLR generator's own. The last engine samples
+the LLR generator's room one cycle before a first record, so the decisions of
+a report bundle always find a free entry and nothing is overwritten when the
+tree drains in a burst after m_axis backpressure. A bundle of a job without
+the option never holds an entry, so with the option off ``room_o`` stays high.
 
 Error
 -----
@@ -196,6 +206,13 @@ datapath only when a place is promised to its report, counting the reports
 still in the code stage, so the EVM stage never waits. While the queue is
 full the member waits with its decision entry, the room falls, and the tree
 stops behind it. Earlier bundles are never held.
+
+A report that leaves the code stage while the queue is empty is the head at
+once. It is offered on ``report_o`` in that same cycle and enters the queue
+only if it is not taken then. Otherwise it enters behind the reports already
+queued. The output formatter takes a report only on the report beat, at least
+one cycle after the status beat that waited for it, so in the block the report
+always waits in the queue for at least one cycle.
 
 Logarithm
 ---------
@@ -267,8 +284,8 @@ With T the cycle of a bundle's final record on the leaf inputs:
 step                                         cycle
 ===========================================  =========
 hard decisions on ``hard_i``                 T + 4
-member m enters the error datapath           T + 4 + m
-last member's w added into the job sums      T + 9 + (M − 1) at the latest
+member m enters the error datapath           T + 5 + m
+last member's w added into the job sums      T + 10 + (M − 1) at the latest
 report at the head of the report queue       T + 14 + (M − 1) at the latest
 status beat on m_axis                        one cycle after
 ===========================================  =========
@@ -297,6 +314,9 @@ Assertions
 * Decisions of a report bundle always find a held entry.
 * A report bundle's slot has its SNR entry formed, and no broadcast beat
   writes a slot while a report job on it is unfinished.
+* The number of reports promised a place equals the number of job-closing
+  members in the error datapath and of reports in the code stage and the
+  queue.
 * The report queue never overflows, and a report is not withdrawn or changed
   while it is offered.
 * Room is never taken by a first record in a cycle after one with

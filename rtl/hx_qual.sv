@@ -39,11 +39,14 @@ module hx_qual
   localparam int unsigned ErrLatency = 5;
   localparam int unsigned CodeLatency = 3;
   localparam int unsigned Pairs = MaxStreams;  // I and Q positions of one detection column
+  localparam int unsigned SymbolWidth = 6;  // odd symbol, -31 to 31
 
   typedef logic [RqEntries-1:0][RqWidth-1:0] rword_t;
   typedef logic [MaxStreams-1:0][SumWidth-1:0] sums_t;
   typedef logic [MaxStreams-1:0][PowerWidth-1:0] powers_t;
-  typedef hx_sym_t [Pairs-1:0][1:0] sym_pairs_t;  // [pair][1] is the I position
+  typedef logic signed [SymbolWidth-1:0] symbol_t;
+  typedef hx_sym_t [Pairs-1:0][1:0] index_pairs_t;  // [pair][1] is the I position
+  typedef symbol_t [Pairs-1:0][1:0] sym_pairs_t;
   typedef hx_res_t [Pairs-1:0][1:0] res_pairs_t;
 
   // one report bundle's root residuals
@@ -63,6 +66,15 @@ module hx_qual
     logic [4:0] levels;
     logic job_end;
   } dec_entry_t;
+
+  // odd symbol 2*(u mod P) - (P - 1) of PAM index u
+  function automatic symbol_t odd_symbol(input hx_sym_t index, input hx_mod_e mod);
+    logic [SymWidth-1:0] masked;
+    logic [SymbolWidth-1:0] pam;
+    pam = SymbolWidth'(hx_pam_size(mod));
+    masked = index & SymWidth'(pam - 1'b1);
+    return symbol_t'({masked, 1'b1}) - symbol_t'(pam);
+  endfunction
 
   logic active_q;
 
@@ -225,11 +237,10 @@ module hx_qual
 
   // DECISION QUEUE
   // A report bundle reserves an entry with its first leaf record and fills it with its
-  // decisions. The head entry issues one member a cycle, and decisions that find the head
-  // empty issue their first member straight from hard_i.
+  // decisions. The head entry issues one member a cycle from the entry's registers, so
+  // decisions that find the head empty issue their first member in the next cycle.
   logic start;
   logic fill;
-  logic bypass;
   logic issue;
   logic closing;
   logic head_last;
@@ -241,21 +252,20 @@ module hx_qual
   logic head_ptr_q;
   logic [2:0] member_q;
   dec_entry_t [DecDepth-1:0] dec_q;
-  hx_sym_t [DecDepth-1:0][MaxLevels-1:0] dec_path_q;
+  sym_pairs_t [DecDepth-1:0] dec_sym_q;
   dec_entry_t head;
   logic [2:0] owed_q;  // reports promised to the report queue and not yet popped
 
   assign head = dec_q[head_ptr_q];
   assign start = leaf_valid_i && leaf_first_i && slot_report_q[leaf_bnd_i.slot];
   assign fill = hard_valid_i && hard_i.report;
-  assign bypass = fill && !filled_q[head_ptr_q];
   assign head_last = ({1'b0, member_q} + 4'd1 == head.members);
   assign closing = head_last && head.job_end;
 
   // The last member of a job enters only with a place in the report queue promised, so the
   // EVM launch never waits and the sums never hold. A full report queue therefore stops the
   // datapath at its input, then the decision entries, then the room.
-  assign issue = (filled_q[head_ptr_q] || bypass) && (!closing || owed_q < 3'(ReportDepth));
+  assign issue = filled_q[head_ptr_q] && (!closing || owed_q < 3'(ReportDepth));
   assign release_entry = issue && head_last;
 
   always_ff @(posedge clk or negedge rst_ni) begin
@@ -285,6 +295,41 @@ module hx_qual
     end
   end
 
+  // DECISION DECODE
+  // Decisions are decoded to odd symbols on their way into the entry, each pair with the
+  // modulation of the column that it holds for the entry's stream count. Slot and shape
+  // come from the entry's own registers, so the decode is the only logic after hard_i.
+  logic [3:0] fill_streams;
+  hx_mod_e [MaxStreams-1:0] fill_mod;
+  index_pairs_t fill_index;
+  sym_pairs_t fill_symbols;
+
+  assign fill_streams = dec_q[fill_ptr_q].levels[4:1];
+  assign fill_mod = slot_mod_q[dec_q[fill_ptr_q].slot];
+  assign fill_index = hard_i.path;
+
+  always_comb begin
+    hx_mod_e [Pairs-1:0] pair_mod;
+    for (int unsigned pair = 0; pair < Pairs; pair++) begin
+      pair_mod[pair] = ModQpsk;
+    end
+
+    // pair m n + n - 1 - c holds column c
+    for (int unsigned count = 1; count <= MaxStreams; count++) begin
+      if (32'(fill_streams) == count) begin
+        for (int unsigned pair = 0; pair < Pairs; pair++) begin
+          pair_mod[pair] = fill_mod[count-1-(pair%count)];
+        end
+      end
+    end
+
+    for (int unsigned pair = 0; pair < Pairs; pair++) begin
+      for (int unsigned axis = 0; axis < 2; axis++) begin
+        fill_symbols[pair][axis] = odd_symbol(fill_index[pair][axis], pair_mod[pair]);
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (start) begin
       dec_q[res_ptr_q].slot <= leaf_bnd_i.slot;
@@ -295,7 +340,7 @@ module hx_qual
       dec_q[res_ptr_q].job_end <= leaf_bnd_i.job_end;
     end
     if (fill) begin
-      dec_path_q[fill_ptr_q] <= hard_i.path;
+      dec_sym_q[fill_ptr_q] <= fill_symbols;
     end
   end
 
@@ -315,7 +360,7 @@ module hx_qual
   logic [2:0] pair_shift;
   sym_pairs_t sym_pairs;
   res_pairs_t res_pairs;
-  hx_sym_t [MaxStreams-1:0][1:0] err_sym;
+  symbol_t [MaxStreams-1:0][1:0] err_sym;
   hx_res_t [MaxStreams-1:0][1:0] err_y;
 
   assign streams = head.levels[4:1];
@@ -325,11 +370,11 @@ module hx_qual
     span = 4'(({1'b0, member_q} + 4'd1) * streams);
     pair_shift = 3'(4'(Pairs) - span);
 
-    sym_pairs = filled_q[head_ptr_q] ? dec_path_q[head_ptr_q] : hard_i.path;
+    sym_pairs = dec_sym_q[head_ptr_q];
     res_pairs = y_rdata.res;
     for (int unsigned level = 0; level < 3; level++) begin
       if (pair_shift[level]) begin
-        sym_pairs = sym_pairs << ($bits(hx_sym_t) * 2 * (1 << level));
+        sym_pairs = sym_pairs << ($bits(symbol_t) * 2 * (1 << level));
         res_pairs = res_pairs << ($bits(hx_res_t) * 2 * (1 << level));
       end
     end
@@ -351,7 +396,6 @@ module hx_qual
       .rst_ni   (rst_ni),
       .valid_i  (issue),
       .streams_i(streams),
-      .mod_i    (slot_mod_q[head.slot]),
       .sym_i    (err_sym),
       .y_i      (err_y),
       .rq_i     (r_rdata),
@@ -440,9 +484,14 @@ module hx_qual
   );
 
   // REPORT QUEUE
+  // A report that finds the queue empty is offered in the cycle it leaves the code unit,
+  // and enters the queue only if it is not taken in that cycle.
   logic report_full;
   logic report_empty;
+  logic report_push;
   logic report_pop;
+  logic report_take;
+  hx_report_t report_head;
   logic [$clog2(ReportDepth+1)-1:0] report_count;
 
   hx_fifo #(
@@ -451,23 +500,26 @@ module hx_qual
   ) u_reports (
       .clk   (clk),
       .rst_ni(rst_ni),
-      .push  (code_valid),
+      .push  (report_push),
       .wdata (code_report),
       .full  (report_full),
       .pop   (report_pop),
-      .rdata (report_o),
+      .rdata (report_head),
       .empty (report_empty),
       .count (report_count)
   );
 
-  assign report_valid_o = !report_empty;
-  assign report_pop = report_valid_o && report_ready_i;
+  assign report_valid_o = !report_empty || code_valid;
+  assign report_o = report_empty ? code_report : report_head;
+  assign report_take = report_valid_o && report_ready_i;
+  assign report_pop = report_take && !report_empty;
+  assign report_push = code_valid && !(report_take && report_empty);
 
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
       owed_q <= '0;
     end else begin
-      owed_q <= owed_q + 3'(issue && closing) - 3'(report_pop);
+      owed_q <= owed_q + 3'(issue && closing) - 3'(report_take);
     end
   end
 
@@ -479,6 +531,14 @@ module hx_qual
   logic [CodeLatency-1:0] launch_q;
   logic [2:0] in_code_q;
   hx_tag_t [NumSlots-1:0] slot_tag_q;
+  logic [4:0] reports_ahead;  // closing members, launch, code stage and queue
+
+  always_comb begin
+    reports_ahead = 5'(close_q) + 5'(in_code_q) + 5'(report_count);
+    for (int unsigned stage = 0; stage < ErrLatency; stage++) begin
+      reports_ahead = reports_ahead + 5'(pipe_close_q[stage]);
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (desc_write) begin
@@ -545,6 +605,13 @@ module hx_qual
       hard_valid_i |-> hard_i.report == slot_report_q[hard_i.slot])
   else $error("hx_qual: decisions carry another report option than their slot");
 
+  for (genvar column = 0; column < MaxStreams; column++) begin : g_mod_check
+    a_mod_known :
+    assert property (@(posedge clk) disable iff (!rst_ni)
+        fill && (column < 32'(fill_streams)) |-> fill_mod[column] <= Mod1024)
+    else $error("hx_qual: unknown modulation in column %0d", column);
+  end
+
   a_slot_ready :
   assert property (@(posedge clk) disable iff (!rst_ni) fill |-> slot_ready[hard_i.slot])
   else $error("hx_qual: report bundle on a slot whose SNR entry is not formed");
@@ -585,6 +652,10 @@ module hx_qual
   a_owed_bound :
   assert property (@(posedge clk) disable iff (!rst_ni) owed_q <= 3'(ReportDepth))
   else $error("hx_qual: more reports promised than the queue holds");
+
+  a_owed_count :
+  assert property (@(posedge clk) disable iff (!rst_ni) 5'(owed_q) == reports_ahead)
+  else $error("hx_qual: promised report places differ from the reports on their way");
 
   a_report_stable :
   assert property (@(posedge clk) disable iff (!rst_ni)
