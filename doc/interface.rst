@@ -208,11 +208,11 @@ bits      field         meaning
 Bytes of streams at and beyond the job's stream count are zero. For a stream
 k detected in column d of the sorted QR:
 
-* SNR_k stands for 10·log10(|r_dd|²/σ² − 1) dB, with r_dd the real diagonal
+* SNR_k stands for 10·log10(r_dd²/σ² − 1) dB, with r_dd the real diagonal
   of R of [H; σI] and σ² the job's clamped noise variance, the unbiased
   post-detection SINR of the stream. The code is 4·(SNR + 10), so code 0 is
   −10 dB or less and code 255 is +53.75 dB or more.
-* EVM_k stands for 10·log10(Σ_v |e_v|² / (N·|r_dd|²)) dB over the N vectors
+* EVM_k stands for 10·log10(Σ_v ‖e_v‖² / (N·r_dd²)) dB over the N vectors
   the job delivered, with e_v = ŷ_v − R ŝ_v the error of vector v's hard
   decision ŝ_v (the candidate that the LLR signs encode) in the stream's row,
   in unit-energy units. The code is 4·(EVM + 60), so code 0 is −60 dB or less

@@ -110,7 +110,7 @@ bits, 11 fraction bits) and x, the unit forms the entry it computes with:
     rq = 32·t + 2·x − 15        signed 23 bits, 16 fraction bits
 
 rq is the middle of the interval of width 2^-15 that t and x pin down, so it
-carries no bias. Column scaling keeps |t| below 0.71·2^17, so rq always fits
+carries no bias. Column scaling keeps the magnitude of t below 0.71·2^17, so rq always fits
 its 23 bits, and rq is odd, so rq² is never zero.
 
 The entries are held in a register file behind the RAM wrapper (one word of
@@ -249,7 +249,7 @@ with 32 fraction bits:
     SNR_d   = 0 when D_d ≤ 0, else min(255, max(0, q + 40))
     O_d     = LOG2(P_d) − LOG2(G2[mod_det[d]]) + 24·1024
 
-P_d/S_d is |r_dd|²/σ² of the unscaled R, so Δ/1024 is log2(|r_dd|²/σ² − 1)
+P_d/S_d is r_dd²/σ² of the unscaled R, so Δ/1024 is log2(r_dd²/σ² − 1)
 and q is 4·10·log10 of it (12330/1024 is 4·10·log10 2 to five digits). The
 codes are kept per original stream (SNR_d under perm[d]) and O_d per
 detection column, in the slot's entry, until the job's report. Three
@@ -269,7 +269,7 @@ and N its member count:
     q      = floor((Δe · 12330 + 2^19) / 2^20)
     EVM_d  = 0 when Σ_d = 0, else min(255, max(0, q + 240))
 
-Δe/1024 is log2(Σ|e|² / (N·|r_dd|²)) with e in unit-energy units and r_dd
+Δe/1024 is log2(Σ‖e‖² / (N·r_dd²)) with e in unit-energy units and r_dd
 unscaled. The report holds the job's tag, snr[k] = SNR_d and evm[k] = EVM_d
 for k = perm[d] and d < n, and zero for k ≥ n. The four logarithms per column
 run on eight log units, one per column, so the report takes a fixed number
