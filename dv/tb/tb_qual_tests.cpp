@@ -340,7 +340,9 @@ void test_qual_alternate(Bench& bench, bool full) {
     if (rng.chance(0.2)) set = round % 2 == 0 ? 4 : 5;
     const int length = round % 3 == 0 ? 1 : rng.range(1, 8);
     send_on(bench, set, job_of(bench, length, 25.0));
-    if (round % 6 == 5) bench.stall_output_at(bench.last_sent_job(), rng.range(100, 400));
+    if ((set == 0 || set == 2) && rng.chance(0.4)) {
+      bench.stall_output_at(bench.last_sent_job(), rng.range(100, 400));
+    }
     if (rng.chance(0.3)) {
       const int choice = rng.range(0, 4);
       if (choice < 3) {
