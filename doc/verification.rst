@@ -237,10 +237,13 @@ qual_shapes          every shape n x m with n ≤ m and reports on, one modulati
 qual_alternate       report and plain sets alternating between adjacent jobs
                      (8x8 1024-QAM and 1x2 QPSK, each with and without the
                      option, a 4x4 γ-K set and a 3x5 set), tready low in 50%
-                     of cycles and in bursts, with rejected jobs on report sets
-                     between them: header faults, a disabled set and a set
-                     whose antennas are below its streams. Then new versions of
-                     two sets with the option flipped
+                     of cycles and held low for 100 to 400 cycles from the
+                     first offered beat of some 8x8 jobs, with rejected jobs on
+                     report sets between them: header faults, a disabled set
+                     and a set whose antennas are below its streams. Then new
+                     versions of two sets with the option flipped. It fails
+                     unless a burst held an 8x8 1024-QAM beat after a vector of
+                     a later 1x2 QPSK job was taken in
 qual_stall           16-vector 16-QAM jobs at 8x8 and 2x2, K = 2 and K = 10,
                      alone and mixed, with tready held low for 400 to 700
                      cycles from the first offered beat of the first job and of
