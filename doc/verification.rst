@@ -648,6 +648,19 @@ which ``test-ctx`` kills, and row 37 (``hx_llr.sv``, the used-bit plane
 ANDed instead of ORed), which ``test-llr`` kills. Rows 10 and 19 moved with
 the engine's announced slot and the tree's root register.
 
+The context loader's fraction beat removed the line of row 7 (``hx_ctx.sv``,
+the condition that forms a beat), so that row left the table and
+``draw.sh --add 1`` drew row 38 (``hx_rot.sv``, the row counter of a bundle
+stepping up), which ``test-ctx`` kills. The quality unit then got rows of its
+own: ``draw.sh --add 8`` with the unit's four files drew rows 39 to 46, half
+in control logic. Rows of ``hx_qual_code.sv`` and ``hx_qual_log2.sv`` go to
+``test-qual``, the unit bench that lists them, and rows of ``hx_qual.sv`` and
+``hx_qual_err.sv`` to the top-level test ``qual_shapes`` seed 1. ``run.sh 38
+39 40 41 42 43 44 45 46`` killed rows 38, 39, 40, 42, 43, 45 and 46. Row 41
+(the upper saturation bound of e, ``>`` to ``>=``) survived and is proved
+equivalent. Row 44 (the sign test of D, ``>`` to ``>=``) survived as well,
+because D = 0 gives SNR code 0 either way.
+
 The new ``test-cond`` case "words in unused lanes" fills the Gram entries of
 the lanes past the stream count with large positive words, which the
 estimator must ignore. It kills mutant 13.
