@@ -499,7 +499,9 @@ failed. It prints its own run time at the end.
 Mutants
 -------
 
-Thirty one-line faults check that the tests catch what they claim to. The
+One-line faults check that the tests catch what they claim to: thirty
+drawn across the units, and eight more drawn over the quality unit when it
+was added. The
 table ``dv/mutants/table.csv`` holds each fault as its file, line, old text,
 new text and the test that should catch it. These are deliberate test bugs,
 applied only to copies of the sources under ``build/mutants/``, never to the
