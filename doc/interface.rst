@@ -193,7 +193,8 @@ The report beat is a packet of one beat with m_axis_tlast and all of
 m_axis_tkeep set and m_axis_tuser = {1'b1, 1'b0, 6'd0, tag}. It is sent for
 every accepted job whose set has SHAPE bit 17 set when the header is
 accepted, and for no rejected job. It follows the job's status beat with no
-other beat between them. The status beat of such a job waits until the report
+other beat between them, and with m_axis_tready high it is offered in the
+cycle after the status beat is accepted. The status beat of such a job waits until the report
 is ready, and with m_axis_tready high it leaves at most 8 cycles without a
 beat after the job's last vector packet.
 
