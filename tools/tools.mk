@@ -121,7 +121,7 @@ formal-sim-4state-%:
 # past the size the flow takes whole, so the units named here are taken one by one. The
 # K controller is signed off inside the level engine's layout, which holds it, because its
 # paths run between registers of the engine (doc/signoff.rst).
-PNR_UNITS ?= hx_regs hx_cfg hx_out hx_ctx hx_front hx_rot hx_llr hx_lvl hx_cond hx_qr
+PNR_UNITS ?= hx_regs hx_cfg hx_out hx_ctx hx_front hx_rot hx_llr hx_qual hx_lvl hx_cond hx_qr
 PNR_CORES ?= 4
 LAYPNR ?= laypnr
 EQCHECK ?= eqcheck
