@@ -65,10 +65,14 @@ def main():
                     run = bits[start:k]
                     low, high = run[0][0], run[-1][0]
                     full = len(body["netnames"][name]["bits"])
-                    piece = name if (low, high) == (0, full - 1) else f"{name}[{high}:{low}]"
+                    # A port with a generated name ("$...") stays private in Yosys, where the
+                    # Verilog tops cannot connect it, and would read as a free value there. A
+                    # ROM's read register has only such a name, so the "$" is dropped.
+                    label = name.lstrip("$")
+                    piece = label if (low, high) == (0, full - 1) else f"{label}[{high}:{low}]"
                     if piece in registers:
                         sys.exit(f"evert: {piece} is driven by two cells")
-                    registers[piece] = {"owner": name, "low": low, "owner_width": full, "bits": run}
+                    registers[piece] = {"owner": label, "low": low, "owner_width": full, "bits": run}
                     start = k
         del body["cells"][cell_name]
 
