@@ -47,9 +47,12 @@ compile of the instrumented top level (about 5 minutes alone).
 Results
 -------
 
-The figures below are from the coverage stage of ``.ci/run`` on a fresh
-clone of commit 049f2b9, whose RTL is that of 6640b23, with the exclusions
-of the next section applied. Cover points: 58 of 58 hit. On release 1.0
+The figures below are from ``make coverage`` on commit 867d1cd, whose RTL
+is that of the quality reports as they landed, with the exclusions of the
+next section applied. Cover points: 80 of 80 hit. Before the reports, the
+coverage stage of ``.ci/run`` on a fresh clone of commit 049f2b9 (RTL of
+6640b23) gave 5,602 of 5,629 lines and 1,000 of 1,008 branches with 58 of
+58 cover points. On release 1.0
 (commit 30ced35) ``make coverage`` gave 5,575 of 5,602 lines and 980 of 988
 branches with 54 cover points, and the same figures came from fresh clones
 of commits fd86968 and b3bb7e4. On fd86968 the coverage build and run of the
@@ -60,15 +63,15 @@ compiled in small files, and on b3bb7e4 the same target took 147 s.
 ========================  ==============  =============
 file                      lines           branches
 ========================  ==============  =============
-hx_cfg.sv                 76/76           8/8
-hx_cond.sv                127/132         48/48
+hx_cfg.sv                 78/78           8/8
+hx_cond.sv                143/148         54/54
 hx_cond_chol.sv           207/207         76/76
 hx_cond_kappa.sv          125/125         44/44
 hx_cond_power.sv          144/144         42/42
 hx_cond_rsqrt.sv          28/28           6/6
 hx_cond_seed.sv           149/149         0/0
-hx_ctx.sv                 168/168         42/42
-hx_front.sv               179/179         54/54
+hx_ctx.sv                 202/202         48/48
+hx_front.sv               180/180         54/54
 hx_front_rawbuf.sv        13/13           6/6
 hx_kctl.sv                56/56           14/14
 hx_lib/hx_clkgate.sv      3/3             2/2
@@ -77,13 +80,14 @@ hx_lib/hx_rf_1r1w.sv      6/6             4/4
 hx_lib/hx_rst_sync.sv     5/5             2/2
 hx_lib/hx_sram_sp.sv      6/6             4/4
 hx_llr.sv                 254/254         56/56
-hx_llr_slot.sv            52/52           14/14
+hx_llr_hard.sv            56/56           16/16
+hx_llr_slot.sv            53/53           14/14
 hx_lvl.sv                 165/165         70/70
 hx_lvl_bank.sv            65/65           31/31
 hx_lvl_fc.sv              110/110         28/28
 hx_lvl_out.sv             45/45           24/24
 hx_lvl_param.sv           74/74           20/20
-hx_out.sv                 78/78           22/22
+hx_out.sv                 88/88           22/22
 hx_qr.sv                  73/73           32/32
 hx_qr_factor.sv           156/159         54/56
 hx_qr_givens.sv           187/195         69/72
@@ -100,11 +104,15 @@ hx_qr_out.sv              52/52           10/10
 hx_qr_rsqrt.sv            26/26           4/4
 hx_qr_schur.sv            15/15           10/10
 hx_qr_tables.sv           2309/2309       0/0
-hx_regs.sv                150/150         44/44
+hx_qual.sv                165/165         56/56
+hx_qual_code.sv           135/138         39/40
+hx_qual_err.sv            125/125         26/26
+hx_qual_log2.sv           19/19           8/8
+hx_regs.sv                156/156         46/46
 hx_rot.sv                 115/115         52/52
 hx_rot_row.sv             40/40           8/8
 hx_tree.sv                41/41           16/16
-**total**                 5602/5629       1000/1008
+**total**                 6172/6202       1159/1168
                           (99.5%)         (99.2%)
 ========================  ==============  =============
 
@@ -114,7 +122,10 @@ Without them the line figure is 3,117 of 3,144 (99.1%).
 Most of what is left uncovered in the QR unit is the saturation of the
 Givens array's rotated rows and rounded sums (``hx_qr_grot.sv``), which no
 channel of the tests reaches, and the default arms of its state machines.
-The points are listed in ``build/coverage/report.txt``.
+The points are listed in ``build/coverage/report.txt``. In the quality
+unit, three lines and one branch of the code clamp in ``hx_qual_code.sv``
+are counted as not run. Its unit bench (``make test-qual``), which drives
+both ends of the clamp, is not part of the coverage run.
 
 Exclusions
 ----------
