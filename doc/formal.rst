@@ -50,21 +50,23 @@ with ``-j2``.
 Results
 -------
 
-Run times are wall-clock from one ``make -j2 formal`` on a 2-core machine,
-which took 4 minutes 7 seconds in all. The tasks of one file run in parallel,
-so the times include waiting for a core.
+Run times are wall-clock from one ``make -j4 formal`` on commit c6dd29b,
+on an 8-core machine shared with layouts and builds. The tasks of one file
+run in parallel, so the times include waiting for a core. The proof of
+``hx_out`` runs k-induction and PDR side by side and ends when the first
+engine passes, which was k-induction.
 
 ======================  =====  ============  =========  =====  ======
 File                    Task   Engine        Depth      Time   Result
 ======================  =====  ============  =========  =====  ======
-hx_fifo                 prove  abc pdr       unbounded  10 s   PASS
-hx_cfg                  prove  abc pdr       unbounded  26 s   PASS
-hx_front_rawbuf         prove  abc pdr       unbounded  8 s    PASS
-hx_front_rawbuf_order   bmc    abc bmc3      16         14 s   PASS
-hx_out                  prove  abc pdr       unbounded  235 s  PASS
+hx_fifo                 prove  abc pdr       unbounded  9 s    PASS
+hx_cfg                  prove  abc pdr       unbounded  67 s   PASS
+hx_front_rawbuf         prove  abc pdr       unbounded  6 s    PASS
+hx_front_rawbuf_order   bmc    abc bmc3      16         9 s    PASS
+hx_out                  prove  smtbmc yices  k = 3      4 s    PASS
 hx_ctx                  ring   smtbmc yices  k = 4      5 s    PASS
-hx_ctx                  slot   smtbmc yices  k = 4      35 s   PASS
-hx_ctx                  bmc    abc bmc3      64         59 s   PASS
+hx_ctx                  slot   smtbmc yices  k = 4      25 s   PASS
+hx_ctx                  bmc    abc bmc3      64         42 s   PASS
 ======================  =====  ============  =========  =====  ======
 
 Every file but ``hx_front_rawbuf_order`` also has a cover task (smtbmc, 8 s to
