@@ -10,11 +10,12 @@ propagates back to s_axis with no deadlock.
 
 .. code-block:: text
 
-    s_axis ─► hx_front ─┬─ chan ─► hx_qr ─ qr_res ─► hx_cond ─ ctx ─► hx_ctx ─┬─ bcast ─► rot, tree, llr
+    s_axis ─► hx_front ─┬─ chan ─► hx_qr ─ qr_res ─► hx_cond ─ ctx ─► hx_ctx ─┬─ bcast ─► rot, tree, llr, qual
                         │                                                     └─ dispatch ─► hx_rot
                         ├─ vec (raw vector buffer, 512 entries) ─────────────────────────► hx_rot
                         └─ eoj ───────────────────────────────────────────────────────────► hx_out
     hx_rot ─ root ─► hx_tree (16 × hx_lvl + hx_kctl) ─ leaf ─► hx_llr ─ llr ─► hx_out ─► m_axis
+    root (ŷ) and leaf (first record) ─► hx_qual ◄─ hard ─ hx_llr,  hx_qual ─ report ─► hx_out
     hx_out ─ done ─► hx_cfg (release), hx_ctx (free), hx_regs (counters, log, irq)
     APB ─► hx_regs ◄─► hx_cfg ─ sets ─► hx_front
 
@@ -38,7 +39,8 @@ qr_order    hx_qr             hx_cond           hx_qr_order_t (job, perm, gram),
 qr_res      hx_qr             hx_cond           hx_qr_res_t, one per job in order, offered after
                                                 the job's qr_order and taken no earlier
 ctx         hx_cond           hx_ctx            hx_ctx_t, one per job in order
-bcast       hx_ctx            rot, tree, llr    hx_bcast_t, one beat per cycle, no stall
+bcast       hx_ctx            rot, tree, llr,   hx_bcast_t, one beat per cycle, no stall
+                              qual
 dispatch    hx_ctx            hx_rot            hx_dispatch_t, one per job that holds a context, in
                                                 order, offered only after its slot is loaded
 root        hx_rot            hx_tree           one root record and its bundle sideband per bundle
