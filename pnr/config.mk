@@ -64,9 +64,12 @@ endif
 
 # The condition-number estimator is synthesized as its three estimate units and the rest,
 # each alone, and laid out with that hierarchy. Its 11,273 pins did not fit round the die of
-# 40% utilization, so the core is made a little larger.
+# 40% utilization, so the core is made a little larger. At the default density, hold
+# buffers on the paths from order_valid_i into the slot register's load enable left setup
+# 17.8 ps short at the slow corner, and the lower density gives them room.
 ifeq ($(DESIGN_NAME),hx_cond)
 export SYNTH_HIERARCHICAL = 1
 export OPENROAD_HIERARCHICAL = 1
 export CORE_UTILIZATION = 38
+export PLACE_DENSITY = 0.50
 endif
