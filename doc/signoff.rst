@@ -68,7 +68,9 @@ Flow settings
   and the rest with them as black boxes, and laid out with that hierarchy
   (see Equivalence of hx_cond). Its synthesis keeps every register that is
   read, also constant and equal ones. Its core is placed at 38% utilization,
-  because the 11,273 pins of the unit did not fit round the die at 40%.
+  because the 11,273 pins of the unit did not fit round the die at 40%, and
+  at a placement density of 0.50, which gives room to the hold buffers on
+  its inputs.
 - ``hx_lvl`` is placed at 30% core utilization and a placement density of
   0.50. With its arrays in macros it has 15,661 µm² of cells, and its 1,264
   input bits need hold buffers (73,445 of its 366,369 routed instances). At
@@ -87,41 +89,48 @@ over all path groups, asynchronous recovery and removal included.
 unit      cells    instances  routed  DRC  setup WC  hold WC  setup BC  hold BC  equivalence
 ========  =======  =========  ======  ===  ========  =======  ========  =======  ===========
 hx_kctl   776      4,884      all     0    -62.6     52.7     141.5     7.0      pass
-hx_regs   2,859    9,357      all     0    36.9      73.6     251.8     18.9     pass
-hx_cfg    5,018    18,942     all     0    49.4      82.6     247.8     15.8     pass
-hx_out    10,386   34,519     all     0    79.4      80.9     272.4     18.2     pass
-hx_ctx    5,672    74,565     all     0    187.2     36.7     321.1     17.0     pass
-hx_front  45,430   169,577    all     0    47.6      56.1     252.2     17.3     pass
+hx_regs   2,933    9,524      all     0    76.3      58.5     271.2     19.5     pass
+hx_cfg    5,035    18,971     all     0    56.1      86.1     248.8     16.1     pass
+hx_out    10,634   34,264     all     0    123.0     66.5     293.7     19.7     pass
+hx_ctx    7,477    83,343     all     0    136.2     58.8     294.5     17.9     pass
+hx_front  45,590   167,294    all     0    37.9      40.1     247.8     16.9     pass
 hx_rot    23,961   73,032     all     0    49.9      44.5     271.1     15.7     pass
-hx_llr    82,432   219,712    all     0    113.4     90.1     290.9     14.8     pass
+hx_llr    85,178   228,001    all     0    181.6     92.0     324.0     16.3     pass
+hx_qual   105,587  308,447    all     0    60.8      27.4     264.2     13.3     pass
 hx_lvl    97,689   366,369    all     0    -23.9     41.1     218.9     11.4     pass
-hx_cond   221,688  623,684    all     0    7.9       72.7     348.8     13.9     pass
+hx_cond   223,445  659,103    all     0    54.2      75.8     377.5     14.4     pass
 hx_qr     921,038  3,069,684  all     0    25.8      58.6     832.6     10.7     pass
 ========  =======  =========  ======  ===  ========  =======  ========  =======  ===========
 
 ``hx_ctx`` holds four fakeram7_256x256 macros, ``hx_front`` two,
-``hx_rot`` four fakeregfile_64x64 and ``hx_lvl`` (position 0) fourteen
-fakeregfile_32x46 macros, nine for the parent array and five for the
-passengers. The equivalence
+``hx_rot`` four fakeregfile_64x64, ``hx_qual`` six fakeregfile_64x64 for
+the ŷ FIFO and 32 fakeregfile_32x46 for the R store, and ``hx_lvl``
+(position 0) fourteen fakeregfile_32x46 macros, nine for the parent array
+and five for the passengers. The equivalence
 check compares them at their pins.
 
-The RTL changed while these runs were made. The rows of ``hx_kctl`` and
-``hx_llr`` were measured on commit 1cd3617, the row of ``hx_cond`` on
-773992b, the row of ``hx_lvl`` on fae2ba6, the row of ``hx_front`` on
-0859f2a, the row of ``hx_qr`` on fff521f (whose QR sources are those of
-e8c2df4), the row of ``hx_rot`` on 02769e0, the row of ``hx_regs`` on
-9867c9d and the rows of ``hx_cfg``, ``hx_out`` and ``hx_ctx`` on 63bdcca.
-The files each unit is built from are the same on its commit as on the
-final commit of this work, 6640b23, but for comments and formatting in the
-RAM wrappers since e16e230 and a parameter of the register-file wrapper that
+The RTL changed while these runs were made. The quality reports changed
+``hx_regs``, ``hx_cfg``, ``hx_out``, ``hx_ctx``, ``hx_front``, ``hx_llr``
+and ``hx_cond`` and added ``hx_qual``. The rows of the first six were
+measured again on commit 5c722a7, whose sources of those units are those of
+the final commit, and the row of ``hx_qual`` on 842d476, whose quality unit
+is final. The row of ``hx_cond`` was measured on 5c722a7 at a placement
+density of 0.50. Its first layout on that commit, at the default density of
+0.60, missed setup at the slow corner by 17.8 ps, on paths from
+``order_valid_i`` through about 24 hold buffers into the load enable of the
+slot register, so ``pnr/config.mk`` now lowers the unit's density.
+
+The other rows come from the work before the reports, and the files those
+units are built from have not changed since. The row of ``hx_kctl`` was
+measured on commit 1cd3617, the row of ``hx_lvl`` on fae2ba6, the row of
+``hx_qr`` on fff521f (whose QR sources are those of e8c2df4) and the row of
+``hx_rot`` on 02769e0, with comments and formatting in the RAM wrappers
+changed since e16e230 and a parameter of the register-file wrapper that
 only ``hx_lvl`` sets. ``hx_lvl`` on fae2ba6 announces the slot a cycle
 ahead, forces the slicer's comparisons to the constellation and sizes the
-parent array by position (``doc/tree.rst``). ``hx_regs`` on 9867c9d lets the
-output and job events enable its counters. The run of ``hx_rot`` on 02769e0
-gave the same figures as the one before it on 046d021, because the RTL
-between them only gives the read enable of the Q1^H table a name, and the
-runs of ``hx_cfg`` and ``hx_ctx`` on 63bdcca gave the same figures as their
-runs on earlier commits.
+parent array by position (``doc/tree.rst``). The run of ``hx_rot`` on
+02769e0 gave the same figures as the one before it on 046d021, because the
+RTL between them only gives the read enable of the Q1^H table a name.
 
 K controller
 ~~~~~~~~~~~~
