@@ -4,14 +4,16 @@ Hexham-MIMO is a soft-output K-best MIMO detector in SystemVerilog for up to
 eight spatial streams on eight receive antennas. It takes jobs (a channel, a
 noise variance and 1 to 64 received vectors) on a 256-bit AXI4-Stream and
 returns 8-bit max-log LLRs on a 128-bit AXI4-Stream, with registers on APB4
-and one level interrupt. It targets about 400 MHz on ASAP7. This is release
-1.0, and the ID register reads 0x48580100.
+and one level interrupt. It targets about 400 MHz on ASAP7. This is version
+1.1, release 1.0 with per-stream SNR and EVM reports for link adaptation,
+and the ID register reads 0x48580101.
 
 ```
  s_axis ─► hx_front ─┬─► hx_qr ─► hx_cond ─► hx_ctx (64 contexts) ─┐ context broadcast
  (256b)              │                                             ▼
                      └─► raw vector buffer ─► hx_rot ─► hx_tree (16 × hx_lvl) ─► hx_llr ─► hx_out ─► m_axis
-                                                                                                    (128b)
+                                                │ ŷ                                │ hard    ▲     (128b)
+                                                └─────────────────────────────► hx_qual ─────┘ reports
  APB4 ─► hx_regs ◄─► hx_cfg (8 configuration sets)                                          irq ◄──┘
 ```
 
@@ -28,6 +30,9 @@ and one level interrupt. It targets about 400 MHz on ASAP7. This is release
 - eight configuration sets written through staging registers and one commit,
   with every vector detected under the set version its job was accepted with
 - per-job status beats, counters, an error log and interrupts
+- per-stream SNR and EVM reports, one beat after the status beat of every
+  job whose set asks for them (SHAPE bit 17), formed by the quality unit
+  from R, σ² and the detector's own hard decisions
 - RAMs on the PDK's one-port macros and register files above 4,096 bits on
   its 1R1W macros, with a test-mode input for the clock gates
 
@@ -41,6 +46,7 @@ make lint test elab     # the quick checks
 make coverage           # line and branch coverage, see doc/coverage.rst
 make -j2 formal         # the proofs, see doc/formal.rst
 make perf               # full-length target measurements
+make qual-accuracy      # the model's quality reports against double precision
 make test-macro         # the top-level testbench on the macro models (part of make test)
 make test-sim           # the top-level testbench under the simulator
 make synth              # full-size synthesis at the slow corner
@@ -56,14 +62,16 @@ and the versions, are in `tools/README.rst`. `make test` ends with a line
 ## Measured results
 
 Every figure below was measured by the make target named beside it. The
-rate, latency, switch, backlog, coverage, mutant, synthesis and gate-level
-figures were measured on the RTL of commit 6640b23. The QR, κ and BER
-figures were measured on release 1.0, whose QR and condition-number RTL and
-whose model are unchanged since. The rate, latency,
-switch and backlog figures come from port activity only. The BER and κ
-figures of the model were measured on the model of release 1.0. Coverage and
-proof results are in `doc/coverage.rst` and `doc/formal.rst`, and the layout
-of each unit in `doc/signoff.rst`.
+rate, latency, switch, report, coverage and synthesis figures were measured
+on the RTL of version 1.1 (commits 867d1cd and c6dd29b, whose RTL is the
+same), and the accuracy of the reports on the model of commit 8a3ea77, which
+forms them as 1.1 does. The backlog and gate-level figures were measured on
+commit 6640b23, before the reports. The QR, κ and BER figures were measured
+on release 1.0, whose QR RTL, κ estimate and model of the detection path
+are unchanged since. The rate, latency, switch, backlog and idle figures come
+from port activity only. Coverage and proof results are in
+`doc/coverage.rst` and `doc/formal.rst`, and the layout of each unit in
+`doc/signoff.rst`.
 
 | figure | target | measured | make target |
 |---|---|---|---|
@@ -72,6 +80,11 @@ of each unit in `doc/signoff.rst`.
 | 8x8 first LLR after the vector's last input beat, context resident | ≤ 240 cycles | 223 cycles | `make perf` (perf_t2_latency) |
 | first vector of a job after an idle period | reported | 502 cycles | `make perf` (perf_t2_latency) |
 | bubble cycles per switch between two sets (8x8, 4x4, 2x2, 1x2) | ≤ 16 | 2.04 at most | `make perf` (perf_t4_switch) |
+| targets 1, 2 and 4 with the report option on in every set | as above | 1.000 (8x8), 1.000 (4x4), 223 cycles (502 after idle), 2.04 at most | `make perf` (the `+report` runs) |
+| idle cycles before a report job's status beat, m_axis ready, every shape | ≤ 8 | 7 (8x8 QPSK) | `make test` (qual_idle) |
+| report beats of the RTL against the model | bit-exact | every report beat of `make test` equal | `make test` |
+| model SNR against double precision, 8x8 and 4x4 streams in range | ≥ 99% within 0.5 dB, none beyond 1 dB | 100.00% of 12,766 within 0.5 dB, worst 0.324 dB | `make qual-accuracy` |
+| model EVM against double precision, same decisions, streams in range | ≥ 99% within 0.5 dB, none beyond 1 dB | 99.99% of 12,768 within 0.5 dB, worst 0.730 dB | `make qual-accuracy` |
 | QR latency from the channel handshake / channel interval, 8x8 | ≤ 160 / ≤ 160 cycles | 153 / 142 cycles | `make test-qr QR_SEEDS="1 2 3 4 5 6 7 8 9 10"` |
 | QR channel interval, 4 streams | ≤ 80 cycles | 74 cycles | `make test-qr QR_SEEDS="1 2 3 4 5 6 7 8 9 10"` |
 | κ estimator latency / interval, 8x8 | ≤ 160 / ≤ 160 cycles | 133 / 119 cycles | `make test-cond` |
@@ -82,14 +95,14 @@ of each unit in `doc/signoff.rst`.
 | model BER gap to double-precision K-best, 4x4 256-QAM, K = 10 | ≤ 0.5 dB at 10^-2 | 0.03 dB | `make ber` |
 | κ within a factor of two of the SVD value, model | 95% of 10,000 8x8 channels | 99.76% | `make kappa` |
 | κ within a factor of two of the SVD value, RTL | 95% of 10,000 8x8 channels | 99.79% | `make kappa-rtl` |
-| line / branch coverage of `rtl/` | ≥ 90% / ≥ 90% | 99.5% / 99.2% | `make coverage` |
-| cover points of the test plan hit | all | 58 of 58 | `make coverage` |
+| line / branch coverage of `rtl/` | ≥ 90% / ≥ 90% | 99.5% / 99.2% (6,172 of 6,202 lines, 1,159 of 1,168 branches) | `make coverage` |
+| cover points of the test plan hit | all | 80 of 80 | `make coverage` |
 | mutants killed, proved equivalent, waived, listed | 30 rows, at most 2 waived | 20 killed, 8 proved equivalent, 2 waived, none listed | `make mutants` |
-| cells after synthesis, ASAP7 RVT slow corner | | 2,461,838 (461,669 registers); release 1.0 2,395,935 (452,293 registers) | `make synth` |
-| cell area after synthesis, macros included | | 360,340 µm²; release 1.0 354,373 µm² | `make synth` |
-| register-file macros after synthesis | | 185 fakeregfile_32x46 of the 186 that the RTL instantiates, and 4 fakeregfile_64x64; release 1.0 197 of 249, and 4 | `make synth` |
-| worst setup slack at 2.5 ns, synthesis estimate of the layout | ≥ 0 | −76 ps (see known issues) | `make synth` |
-| cells of one level engine (position 0) / of the rotation unit | | 97,689 (fae2ba6) / 23,961 (02769e0) | `make pnr-hx_lvl`, `make pnr-hx_rot` |
+| cells after synthesis, ASAP7 RVT slow corner | | 2,584,333 (473,528 registers); before the reports (6640b23) 2,461,838 (461,669 registers) | `make synth` |
+| cell area after synthesis, macros included | | 377,043 µm²; before the reports 360,340 µm² | `make synth` |
+| register-file macros after synthesis | | 217 fakeregfile_32x46 (32 of them the quality unit's R store) and 9 fakeregfile_64x64; before the reports 185 and 4 | `make synth` |
+| worst setup slack at 2.5 ns, synthesis estimate of the layout | ≥ 0 | −67 ps (see known issues) | `make synth` |
+| cells of one level engine (position 0) / of the rotation unit / of the quality unit | | 97,689 (fae2ba6) / 23,961 (02769e0) / 105,587 (842d476) | `make pnr-hx_lvl`, `make pnr-hx_rot`, `make pnr-hx_qual` |
 | gate-level: the detector netlist through the top-level tests of `pnr/gls/suite.txt` | pass | 4 of 4 pass (smoke 1–2, kfixed 1, shapes 1 in 595 s) | `make gls-top-test` |
 | gate-level: the detector netlist from X through reset and register reads | pass | pass | `make pnr-gls-top` |
 | gate-level: the register block netlist from X through reset and APB accesses | pass | pass | `make pnr-gls` |
@@ -119,7 +132,7 @@ None of these is a data corruption or a hang.
 - Place and route (`make pnr`, outside CI) was run unit by unit, each unit
   whole, as `doc/signoff.rst` records. `hx_qr` is proved equal to its RTL
   in seven parts. `hx_kctl` is signed off inside the `hx_lvl` layout.
-  Nine of the ten units of `PNR_UNITS` route with no DRC, no negative slack
+  Ten of the eleven units of `PNR_UNITS` route with no DRC, no negative slack
   at either corner and a proved equivalence. `hx_lvl` routes with no DRC and
   a proved equivalence but misses setup at the slow corner by 23.9 ps (50.6 ps
   in release 1.0), from its input `in_res_i` to a side register of a parent
@@ -129,19 +142,24 @@ None of these is a data corruption or a hang.
   placement density missed by 144.7 ps, so the miss is listed with the
   figure of the first.
   `hx_tree` and the whole detector are not laid out.
-- The synthesis estimate of the whole detector misses 2.5 ns by 76 ps, on a
-  path of the condition-number unit from the column counter of its column
-  scaling (`u_cond.scale_col_q`) through the modulation lookup and a
-  multiplier to `u_cond.scale_im_q`. That unit laid out alone meets setup.
-  The engine path of release 1.0 (`u_fc.square_q` to a bank's `down_q`, at
-  −15 ps) is no longer the latest. The latest path moves between units from
-  one RTL change to the next: 610d90d met the clock with 2 ps to spare (a
-  path in the QR unit), fae2ba6 missed by 96 ps (`m_axis_tready` into the
-  vector counter, since fixed in the RTL of 6640b23) and 6640b23 missed by
-  76 ps. After these attempts the miss is listed with the figure of the
-  final RTL. The unit's column scaling could take its scale factors from
-  registers loaded with the slot, but that would change a unit whose layout
-  has passed, and it has not been done.
+- The synthesis estimate of the whole detector misses 2.5 ns by 67 ps on
+  version 1.1 (commit 867d1cd), on a path inside the QR unit's Givens
+  parameter stage (`u_qr.u_givens.u_gparam.u_norm.leaf_q` to `norm_q`),
+  whose RTL the reports did not change and whose layout meets setup. The
+  latest path moves between units from one RTL change to the next: 610d90d
+  met the clock with 2 ps to spare (a path in the QR unit), fae2ba6 missed
+  by 96 ps (`m_axis_tready` into the vector counter, since fixed), 6640b23
+  missed by 76 ps (the condition-number unit's column scaling) and 867d1cd
+  by 67 ps. After these attempts the miss is listed with the figure of the
+  final RTL.
+- The gate-level runs (`make pnr-gls`, `make pnr-gls-top`, `make
+  gls-top-test`) were not repeated on the netlist of version 1.1. Their
+  figures are those of 6640b23, before the reports.
+- With no set using the report option the output is that of release 1.0 bit
+  for bit, and the cycles are those of release 1.0 except that the context
+  store's writer can take one cycle more for a context when it meets the
+  loader's read of the new fraction word, which shows at the ports only
+  while the context ring or its queue is full (`doc/quality.rst`).
 - `make gls-top-test` passed on the netlist of 6640b23 beside other runs
   (a layout and test builds). The simulator's build of the testbench on the
   netlist peaked at 20.4 GB. `shapes` seed 1 took 595 s, so the netlist
