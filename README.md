@@ -97,7 +97,7 @@ from port activity only. Coverage and proof results are in
 | κ within a factor of two of the SVD value, RTL | 95% of 10,000 8x8 channels | 99.79% | `make kappa-rtl` |
 | line / branch coverage of `rtl/` | ≥ 90% / ≥ 90% | 99.5% / 99.2% (6,172 of 6,202 lines, 1,159 of 1,168 branches) | `make coverage` |
 | cover points of the test plan hit | all | 80 of 80 | `make coverage` |
-| mutants killed, proved equivalent, waived, listed | 30 rows, at most 2 waived | 20 killed, 8 proved equivalent, 2 waived, none listed | `make mutants` |
+| mutants killed, proved equivalent, waived, listed | 30 rows, at most 2 waived | 38 rows (30 across the units, 8 more over the quality unit): 26 killed, 10 proved equivalent, 2 waived, none listed (commit be0d220) | `make mutants` |
 | cells after synthesis, ASAP7 RVT slow corner | | 2,584,333 (473,528 registers); before the reports (6640b23) 2,461,838 (461,669 registers) | `make synth` |
 | cell area after synthesis, macros included | | 377,043 µm²; before the reports 360,340 µm² | `make synth` |
 | register-file macros after synthesis | | 217 fakeregfile_32x46 (32 of them the quality unit's R store) and 9 fakeregfile_64x64; before the reports 185 and 4 | `make synth` |
@@ -107,17 +107,16 @@ from port activity only. Coverage and proof results are in
 | gate-level: the detector netlist from X through reset and register reads | pass | pass | `make pnr-gls-top` |
 | gate-level: the register block netlist from X through reset and APB accesses | pass | pass | `make pnr-gls` |
 | every property of the proof harnesses as concurrent SVA in the simulator, 20,000 random cycles each | no failure | no failure in the four harnesses | `make formal` (formal-sim-4state) |
-| whole CI run from a fresh clone, 8 cores | about 30 min (aim), 120 min (limit) | 41 min, every stage passed (commit 8adeeb4, release 1.0) | `.ci/run` |
+| whole CI run from a fresh clone, 8 cores | about 30 min (aim), 120 min (limit) | 15 min 31 s, every stage passed (commit be0d220: lint 0.3, test 2.8, elab 0.0, coverage 2.5, formal 0.8, mutants 9.2 min); release 1.0 41 min (8adeeb4) | `.ci/run` |
 | whole CI run from a fresh clone, pinned to 2 cores | under 100 min | 72 min 22 s, every stage passed (commit 9b7ccb3: lint 0.4, test 21.8, elab 0.1, coverage 10.2, formal 2.8, mutants 37.1 min); release 1.0 109 min 18 s (845eddf, mutants 67 min) | `taskset -c 0,1 .ci/run` |
 
 Both runs pinned to two cores shared the machine with layouts and builds on
 its other six cores. Commit 9b7ccb3 holds the build and test changes on the
-RTL and tests of release 1.0. The final commit adds the three slot tests (22
-runs of a few seconds each) and was run from a fresh clone on six shared
-cores, where lint, test, elab, coverage and formal passed in 17 minutes
-(commit 049f2b9) and `make mutants` in 19 minutes (commit d32f152). It was
-not timed on two cores. The switch figure is the extra time of a run alternating between two sets against
-the mean of runs that stay on each set, per switch. For 8x8 1024-QAM
+RTL and tests of release 1.0. Version 1.1 was not timed on two cores. Its
+8-core run from a fresh clone (be0d220) had the machine to itself.
+
+The switch figure is the extra time of a run alternating between two sets
+against the mean of runs that stay on each set, per switch. For 8x8 1024-QAM
 alternating with 1x2 QPSK the alternating run is 10.6 cycles a switch faster
 than that mean, because the two shapes overlap, so that pair bounds nothing.
 
