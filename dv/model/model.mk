@@ -24,7 +24,7 @@ $(MODEL_BUILD)/libhx_model.a: $(MODEL_SRCS) $(MODEL_HDRS)
 	ar rcs $$objs/lib.a $$objs/*.o && mv -f $$objs/lib.a $@; \
 	status=$$?; rm -rf $$objs; exit $$status
 
-$(MODEL_BUILD)/%: $(MODEL_DIR)/test/%.cpp $(MODEL_BUILD)/libhx_model.a
+$(MODEL_BUILD)/%: $(MODEL_DIR)/test/%.cpp $(MODEL_DIR)/test/check.h $(MODEL_BUILD)/libhx_model.a
 	$(MODEL_CXX) $(MODEL_CXXFLAGS) $< $(MODEL_BUILD)/libhx_model.a -o $@.$$$$ && mv -f $@.$$$$ $@
 
 $(MODEL_BUILD)/hx_model_cli: $(MODEL_DIR)/test/hx_model_cli.cpp $(MODEL_BUILD)/libhx_model.a

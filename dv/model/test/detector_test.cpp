@@ -3,21 +3,12 @@
 #include <cstdio>
 #include <random>
 
+#include "check.h"
 #include "hx_model.h"
 
 using namespace hx;
 
 namespace {
-
-int failures = 0;
-
-#define CHECK(cond)                                                    \
-  do {                                                                 \
-    if (!(cond)) {                                                     \
-      std::printf("FAIL %s:%d: %s\n", __FILE__, __LINE__, #cond);     \
-      ++failures;                                                      \
-    }                                                                  \
-  } while (0)
 
 constexpr uint32_t kCtrl = 0x004, kStatus = 0x008, kIrqStatus = 0x00C, kIrqEnable = 0x010, kSetLock = 0x014,
                    kRefused = 0x018, kCommit = 0x01C, kStgShape = 0x020, kStgMod = 0x024, kStgK = 0x028,
@@ -454,6 +445,6 @@ int main() {
   test_output_packing();
   test_random_order();
   test_noise_free();
-  std::printf("%s: detector model checks\n", failures ? "FAIL" : "PASS");
-  return failures ? 1 : 0;
+  std::printf("%s: detector model checks\n", hx_test::failures ? "FAIL" : "PASS");
+  return hx_test::failures ? 1 : 0;
 }

@@ -4,21 +4,12 @@
 #include <cstdio>
 #include <random>
 
+#include "check.h"
 #include "hx_model.h"
 
 using namespace hx;
 
 namespace {
-
-int failures = 0;
-
-#define CHECK(cond)                                                \
-  do {                                                             \
-    if (!(cond)) {                                                 \
-      std::printf("FAIL %s:%d: %s\n", __FILE__, __LINE__, #cond); \
-      ++failures;                                                  \
-    }                                                              \
-  } while (0)
 
 constexpr std::array<int64_t, 5> kGridScale = {46341, 20724, 10112, 5026, 2510};
 
@@ -556,6 +547,6 @@ int main() {
   test_noiseless();
   test_against_double(rng);
   test_detector(rng);
-  std::printf("%s: quality model checks\n", failures ? "FAIL" : "PASS");
-  return failures ? 1 : 0;
+  std::printf("%s: quality model checks\n", hx_test::failures ? "FAIL" : "PASS");
+  return hx_test::failures ? 1 : 0;
 }

@@ -3,21 +3,12 @@
 #include <cstdio>
 #include <random>
 
+#include "check.h"
 #include "hx_model.h"
 
 using namespace hx;
 
 namespace {
-
-int failures = 0;
-
-#define CHECK(cond)                                                \
-  do {                                                             \
-    if (!(cond)) {                                                 \
-      std::printf("FAIL %s:%d: %s\n", __FILE__, __LINE__, #cond); \
-      ++failures;                                                  \
-    }                                                              \
-  } while (0)
 
 struct Setup {
   Ctx ctx;
@@ -396,6 +387,6 @@ int main() {
   test_exact_distance();
   test_signed_metric();
   test_search_width(rng);
-  std::printf("%s: tree and LLR model checks\n", failures ? "FAIL" : "PASS");
-  return failures ? 1 : 0;
+  std::printf("%s: tree and LLR model checks\n", hx_test::failures ? "FAIL" : "PASS");
+  return hx_test::failures ? 1 : 0;
 }
