@@ -39,22 +39,26 @@ elab:
 	$(PYTHON) tools/check_record.py $(ELAB_DIR)/$(TOP).run.json $$status
 
 # FULL-SIZE SYNTHESIS AT THE SLOW CORNER (outside CI)
+# synth_top.tcl runs the synthesis of the command line's settings and writes, beside the netlist
+# and the cell counts, the estimate behind FLOW-040 with the latest paths of every kind
+# (hx_detector.estimate.txt). The estimate is the figure of the run; report_checks times before
+# any buffering, so its endpoint list (hx_detector.ends.txt) is only a guide.
 SYNTH_DIR := $(BUILD)/synth
 SYNTH_SDC ?= syn/$(TOP).sdc
 
 synth:
 	@mkdir -p $(SYNTH_DIR)
 	@test -f $(SYNTH_SDC) || { echo "synth: constraints $(SYNTH_SDC) are missing"; exit 1; }
-	@rm -f $(SYNTH_DIR)/$(TOP).run.json
+	@rm -f $(SYNTH_DIR)/$(TOP).run.json $(SYNTH_DIR)/$(TOP).estimate.txt
 	@status=0; \
-	$(GATESYN) --run-record $(SYNTH_DIR)/$(TOP).run.json --top $(TOP) \
-	  $(addprefix --lib ,$(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS)) \
-	  --sdc $(SYNTH_SDC) --same-polarity --threads $(JOBS) \
-	  --stat $(SYNTH_DIR)/$(TOP).stat.txt -o $(SYNTH_DIR)/$(TOP).v \
-	  -D HX_ASAP7_MACROS -D HX_ASAP7_CELLS -f $(TOP_FLIST) \
+	$(GATESYN) --run-record $(SYNTH_DIR)/$(TOP).run.json tools/synth_top.tcl $(TOP) $(SYNTH_DIR) \
+	  $(SYNTH_SDC) $(TOP_FLIST) $(JOBS) $(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS) \
 	  > $(SYNTH_DIR)/$(TOP).log 2>&1 || status=$$?; \
 	tail -n 40 $(SYNTH_DIR)/$(TOP).log; \
 	$(PYTHON) tools/check_record.py $(SYNTH_DIR)/$(TOP).run.json $$status
+	@grep -q "FLOW-040" $(SYNTH_DIR)/$(TOP).log && test -s $(SYNTH_DIR)/$(TOP).estimate.txt \
+	  || { echo "synth: no estimate in $(SYNTH_DIR)"; exit 1; }
+	@$(PYTHON) tools/estimate_slack.py $(SYNTH_DIR)/$(TOP).estimate.txt
 
 # TIMING REPORTS OF ONE UNIT (outside CI)
 # unit_paths.tcl synthesizes a unit with the settings of pnr_unit.sh and writes the estimate,

@@ -1,0 +1,40 @@
+# Full-size synthesis of the detector at the slow corner, with the reports of its estimate.
+# gatesyn synth_top.tcl TOP OUT_DIR SDC FILE_LIST THREADS LIBERTY..
+
+lassign $argv top out_dir sdc file_list threads
+set libs [lrange $argv 5 end]
+if {$threads eq "" || [llength $libs] == 0} {
+  error "usage: synth_top.tcl TOP OUT_DIR SDC FILE_LIST THREADS LIBERTY.."
+}
+file mkdir $out_dir
+
+# SOURCES
+set sources {}
+set list [open $file_list r]
+foreach line [split [read $list] "\n"] {
+  set line [string trim $line]
+  if {$line eq "" || [string match "#*" $line] || [string match "//*" $line]} {
+    continue
+  }
+  lappend sources $line
+}
+close $list
+
+# SYNTHESIS
+read_liberty {*}$libs
+read_rtl -top $top -define HX_ASAP7_MACROS=1 -define HX_ASAP7_CELLS=1 {*}$sources
+set_design_rules -same_polarity
+set_thread_count $threads
+read_sdc $sdc
+synthesize
+write_netlist $out_dir/$top.v
+
+# REPORTS
+# The estimate is the figure of the run (FLOW-040), and it gives the latest paths of each
+# module. report_checks times with ideal clocks and wires by fan-out alone, so its list of
+# endpoints below zero is longer than the estimate's.
+report_cell_usage > $out_dir/$top.stat.txt
+report_results > $out_dir/$top.results.txt
+report_estimate -path_count 4 > $out_dir/$top.estimate.txt
+report_checks -group_path_count 2000 -slack_max 0 -format end > $out_dir/$top.ends.txt
+report_checks -group_path_count 20 > $out_dir/$top.paths.txt
