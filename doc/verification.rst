@@ -563,7 +563,12 @@ once the tests of the table have run.
   solver.
 - A row with registers kept apart has a file ``dv/mutants/equiv/rowID.sv``.
   It names those registers and asserts when they may differ, with any ghost
-  registers the assertions need.
+  registers the assertions need. The file names signals of the RTL only, by
+  their hierarchical names with ``gold_`` or ``gate_`` in front, and a
+  register's next value by ``_next`` after its name. It never names a
+  register that Yosys generates, such as the read register of a ROM, because
+  Yosys numbers those differently from one version to the next, and another
+  pass may not create them at all.
 - A row whose file assumes a rule on the inputs of ``TOP`` proves that rule
   on the unit that drives ``TOP``. ``dv/mutants/equiv/rowID_rules.sv`` holds
   the rule as assertions and names the unit, its depth and its files on its
@@ -720,18 +725,38 @@ What each proof shows:
   The difference is then at most −4090 and the clamp gives code 0 in both
   copies. The flag and its four delayed copies are kept apart, each asserted
   to differ only while its stage holds such a column, and the assertions
-  follow P and S through the partial products of both multipliers. The proof
-  assumes the input rule that no column's rq is zero at a load, which
-  ``row44_rules.sv`` proves on ``hx_qual``, where every rq is
-  32 t + 2 x − 15 and so odd. No rule on σ² is needed. Without the rule the
-  copies differ: a bounded run of both copies found a load with rq = 0 and
-  σ² = 0 in every column whose report gives SNR 40 in the mutated copy and 0
-  in the original. ``run.sh 44`` ran ``test-qual``, which the mutant
-  survived, and then the proof, which passed. Both proofs took 33 s of wall
-  time under a load average of about 4, most of it in the Yosys front end of
-  ``hx_qual``. With the rule taken out, the induction on the unit fails, and
-  with the rule negated, the induction on ``hx_qual`` fails, each with a
-  counterexample.
+  follow P and S through the partial products of both multipliers. While the
+  flags of the table stage of ``u_diff_log`` differ, the next value of
+  ``diff_log`` is asserted to be 6, the code of LOG2(0). The table output
+  itself has no name in the RTL. The proof assumes the input rule that no
+  column's rq is zero at a load, which ``row44_rules.sv`` proves on
+  ``hx_qual``, where every rq is 32 t + 2 x − 15 and so odd. No rule on σ² is
+  needed. Without the rule the copies differ: a bounded run of both copies
+  found a load with rq = 0 and σ² = 0 in every column whose report gives
+  SNR 40 in the mutated copy and 0 in the original. ``run.sh 44`` ran
+  ``test-qual``, which the mutant survived, and then the proof, which passed.
+  Both proofs took 33 s of wall time under a load average of about 4, most of
+  it in the Yosys front end of ``hx_qual``. With the rule taken out, the
+  induction on the unit fails, and with the rule negated, the induction on
+  ``hx_qual`` fails, each with a counterexample.
+
+The file of row 44 first named the read register that Yosys gives the table
+of ``u_diff_log``, and now asserts on ``diff_log`` instead. ``prove.sh``
+alone was run for row 44 on Yosys 0.69, pinned to two cores under a load
+average of about 4, and both proofs passed in 58 s of wall time. We also ran
+it on scratch copies:
+
+- With ``memory -nomap -nordff`` in the front end, so that the ROMs keep an
+  asynchronous read and get no register, the row still proves. The earlier
+  file fails there, because the register it named no longer exists.
+- With the assertion on ``diff_log`` taken out, the induction on the unit
+  fails at the assertion on ``diff_log`` one stage later.
+- With the row's fault replaced by an inverted test (``power <`` instead of
+  ``power >``), which is not equivalent, the induction on the unit fails at
+  the assertion that the flags differ only for D = 0.
+
+Note that ``proc -norom`` changes nothing here, because the SystemVerilog
+front end of Yosys converts the table to a ROM by itself.
 
 ``run.sh 5 24`` ran both tests on copies of the sources at commit 773992b,
 and both mutants survived them as before. The proof of row 24 then passed in

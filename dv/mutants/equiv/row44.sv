@@ -43,10 +43,8 @@
   // POSITIVE FLAGS
   // A flag differs only for D = 0 with S at least 16. LOG2(0) is 6 and LOG2(S) is at least 4096,
   // so the numerator is negative and the clamp gives code 0 in both copies.
-  // Yosys reads the table of u_diff_log into a register of its own every cycle, named after the
-  // ROM, and the stage register takes it only when valid1_q is set.
-  wire [9:0] diff_table = gold_auto_proc_rom_cc_154_do_switch_41_9_0_;
-
+  // The table stage is checked on the next value of diff_log, not on the table's output, because
+  // Yosys may read the table into a register of its own whose name depends on its version.
   always @* begin
     if (gold_b_positive_q != gate_b_positive_q) begin
       assert (gold_b_diff_q == 45'd0);
@@ -55,7 +53,7 @@
     if ((gold_log_positive_q[0] != gate_log_positive_q[0]) && gold_u_diff_log_valid1_q) begin
       assert (gold_u_diff_log_lead1_q == 6'd0);
       assert (gold_u_diff_log_index1_q == 7'd0);
-      assert (diff_table == 10'd6);
+      assert (gold_diff_log_next == 16'd6);
       assert (gold_u_noise_log_lead1_q >= 6'd4);
     end
     if ((gold_log_positive_q[1] != gate_log_positive_q[1]) && gold_diff_log_valid) begin
