@@ -124,8 +124,10 @@ Givens array's rotated rows and rounded sums (``hx_qr_grot.sv``), which no
 channel of the tests reaches, and the default arms of its state machines.
 The points are listed in ``build/coverage/report.txt``. In the quality
 unit, three lines and one branch of the code clamp in ``hx_qual_code.sv``
-are counted as not run. Its unit bench (``make test-qual``), which drives
-both ends of the clamp, is not part of the coverage run.
+are counted as not run. The code bench of ``make test-qual``, which drives
+both ends of the clamp, is not part of the coverage run. The port bench of
+the same target joined the run as ``cov-unit-qual`` after the figures above
+were taken, and on its own it does not reach those points either.
 
 Exclusions
 ----------

@@ -10,7 +10,7 @@ COV_MAKE := $(MAKE) -f $(firstword $(MAKEFILE_LIST))
 COV_LINE_MIN ?= 90
 COV_BRANCH_MIN ?= 90
 
-COV_UNITS := cov-unit-qr cov-unit-cond cov-unit-llr cov-unit-ctx
+COV_UNITS := cov-unit-qr cov-unit-cond cov-unit-llr cov-unit-ctx cov-unit-qual
 
 .PHONY: coverage coverage-build $(COV_UNITS)
 
@@ -60,6 +60,15 @@ cov-unit-ctx:
 	  > $(COV_UNIT_DIR)/ctx/build.log 2>&1
 	cd $(COV_UNIT_DIR)/ctx && obj/Vtb_ctx_rot --seed $(CTX_UNIT_SEED) +verilator+seed+$(CTX_UNIT_SEED) \
 	  +verilator+rand+reset+2
+
+cov-unit-qual: $(MODEL_BUILD)/libhx_model.a
+	@rm -rf $(COV_UNIT_DIR)/qual && mkdir -p $(COV_UNIT_DIR)/qual
+	$(VERILATOR) $(COV_UNIT_VFLAGS) --x-assign unique --x-initial unique -CFLAGS "$(QUAL_PORT_CFLAGS)" \
+	  -LDFLAGS $(QUAL_PORT_MODEL) --top-module tb_qual_unit_top --Mdir $(COV_UNIT_DIR)/qual/obj \
+	  -o Vtb_qual_unit_top $(VLT_WAIVERS) $(QUAL_PORT_RTL) $(CURDIR)/$(QUAL_PORT_CPP) \
+	  > $(COV_UNIT_DIR)/qual/build.log 2>&1
+	cd $(COV_UNIT_DIR)/qual && for seed in $(QUAL_PORT_SEEDS); do mkdir -p $$seed && (cd $$seed && \
+	  ../obj/Vtb_qual_unit_top +seed=$$seed +verilator+seed+$$seed +verilator+rand+reset+2) || exit 1; done
 
 # the top-level suite and the coverage suite, every run writing its own data file
 $(COV_SUITE): dv/tb/suite.txt dv/coverage/suite_cov.txt
