@@ -442,6 +442,78 @@ points above count what the ports do show. Each slot test also prints a line
 beginning ``slots:`` with these counts, the slot changes between sets and
 those between two fixed values of K.
 
+Quality unit bench
+------------------
+
+``make test-qual`` runs two benches. The code bench drives ``hx_qual_code``
+and the logarithm through a flat-port wrapper against its own reading of
+``quality.rst``. The port bench (``dv/unit/qual/tb_qual_unit.cpp``) drives
+``hx_qual`` at its own ports and takes every expected report from the model's
+``qual_slot``, ``qual_add_bundle`` and ``qual_report``. It plays the units
+around hx_qual as ``units.rst`` and ``quality.rst`` give them:
+
+- every load is the model's 18 broadcast beats on consecutive cycles, with
+  no gap between loads at times, and a slot is loaded again only once its
+  previous job's done pulse could have come. For a report job that is four
+  cycles after its report was first at the head of the queue, so a slot is
+  often loaded while its last report still waits;
+- a root is taken only in a cycle with ``y_room_o`` high, at the earliest in
+  the third cycle after the slot's last beat;
+- a bundle's first leaf record follows a cycle with ``room_o`` high and comes
+  at least 20 cycles after its root. Its 1 to 16 records follow on
+  consecutive cycles, and its hard decisions come four cycles after the
+  final record, for plain and report bundles alike;
+- idle cycles carry random data on every input.
+
+Jobs have 1 to 8 streams, every modulation on every stream or one per
+stream, part-filled bundles, and 1 to 64 vectors (a truncated or overlong job
+shows at these ports only as its vector count and a part-filled last bundle).
+The residuals are those of the decisions through R plus noise, with some
+decision errors, and unused columns and rows of R carry random entries.
+
+Every report is compared, bit for bit and in order, with the model's report
+of its job, and a report offered with none due fails. An offered report must
+not change or go away before it is taken. From the issue times of the
+timing table the bench derives in every cycle how many report bundles surely
+hold and may hold a decision entry or a FIFO entry. ``room_o`` must be low
+when two surely hold one and high when fewer than two may, and ``y_room_o``
+the same against 64. A report whose job closes with an idle datapath and an
+empty queue must be at the head within T + 14 + (M − 1).
+
+==========  ==============================================================
+phase       content
+==========  ==============================================================
+shapes      every stream count with each modulation on all streams and
+            one per stream, report and plain jobs
+mixed       300 jobs, report and plain mixed, many of 1 to 3 vectors, with
+            report_ready low at random and held low in stretches
+queue_full  200 short jobs with report_ready held low for 300 to 1,500
+            cycles, so that a job's last member waits for a report place
+            and the room falls
+fifo_full   64-vector jobs while the tree holds its bundles for 400 to
+            2,000 cycles, so that the ŷ FIFO fills and roots wait for
+            ``y_room_o``
+reset       16 rounds, each with a reset at a random point of traffic, a
+            load and report_ready high in the first cycle after it, and
+            the room outputs and report_valid_o checked low in reset and in
+            that cycle
+random      400 random jobs with random stalls of the tree and of
+            report_ready
+==========  ==============================================================
+
+Each run prints what it reached and fails if it missed any of these cases: a
+full and a part-filled bundle, a single-record bundle, jobs of 1 and 64
+vectors, a plain job, back-to-back loads, a load in the first cycle after
+reset, a load while the slot's last report waited, four slots live, the FIFO
+full, a root held by ``y_room_o``, a last member held for a report place, a
+bundle held by ``room_o``, a report held, a reset that met bundles and one
+that met a waiting report, a checked report deadline, every stream count and
+every modulation. A watchdog fails the run when nothing moves for 50,000
+cycles. The run ends with the line ``tb_qual_unit: N jobs, M reports, pass``
+(or ``FAIL``) and runs on seeds 1 and 2. ``make coverage`` runs it as
+``cov-unit-qual``. The cases above are checked by the bench itself, and the
+cover points below belong to the top-level suite alone.
+
 Design review cases
 -------------------
 
@@ -471,7 +543,8 @@ zero column looks well conditioned                 case_zero_column, zero_column
 preprocessing at 4x4 with a new channel each job   perf_t1_4x4
 raw buffer hiding 8x8 preprocessing behind 1x2     case_backlog_full, case_backlog,
                                                    reconfig
-quality unit outrun after a long stall             qual_stall
+quality unit outrun after a long stall             qual_stall, ``test-qual`` (queue_full,
+                                                   fifo_full)
 tree's rounded R sets an EVM floor                 qual_shapes (model comparison),
                                                    ``make qual-accuracy``
 first record is not the hard decision              qual_least_z
