@@ -28,7 +28,13 @@ module hx_qual
 
   localparam int unsigned RqWidth = RWidth + 5;  // R entry with 16 fraction bits
   localparam int unsigned RqEntries = MaxStreams * MaxStreams;
-  localparam int unsigned RWordWidth = RqEntries * RqWidth;
+  localparam int unsigned LowColumns = MaxStreams / 2;  // every shape up to 4x4
+  localparam int unsigned LowEntries = LowColumns * LowColumns;
+  localparam int unsigned HighParts = (RqEntries - LowEntries) / LowEntries;
+  localparam int unsigned PartWidth = LowEntries * RqWidth;
+  localparam int unsigned PartIndexWidth = $clog2(HighParts);
+  localparam int unsigned FractionWidth = RqEntries * RFracExtra;
+  localparam int unsigned FractionHeldWidth = (HighParts - 1) * LowEntries * RFracExtra;
   localparam int unsigned PowerWidth = 40;
   localparam int unsigned SumWidth = 46;
   localparam int unsigned DescBits = $bits(hx_slot_desc_t);
@@ -42,6 +48,7 @@ module hx_qual
   localparam int unsigned SymbolWidth = 6;  // odd symbol, -31 to 31
 
   typedef logic [RqEntries-1:0][RqWidth-1:0] rword_t;
+  typedef logic [LowEntries-1:0][RqWidth-1:0] rpart_t;
   typedef logic [MaxStreams-1:0][SumWidth-1:0] sums_t;
   typedef logic [MaxStreams-1:0][PowerWidth-1:0] powers_t;
   typedef logic signed [SymbolWidth-1:0] symbol_t;
@@ -136,33 +143,94 @@ module hx_qual
   end
 
   // R STORE
+  // Columns 0 to 3 (the whole R of shapes up to 4x4) sit in flops and are read for every
+  // member. Columns 4 to 7 are three words per slot in the macros, written in the beat of
+  // the fraction bits and the two cycles after it, while the staging still holds the load.
   // rq = 32 t + 2 x - 15, the middle of the interval that t and x leave open
   logic r_write;
+  logic [FractionWidth-1:0] fraction_bits;
+  logic [FractionHeldWidth-1:0] fraction_held_q;
   rword_t r_wdata;
   logic next_read;
   hx_slot_t next_slot;
-  rword_t r_rdata;
+  rpart_t r_low_rdata;
+  logic store_busy_q;
+  logic [PartIndexWidth-1:0] store_part_q;
+  hx_slot_t store_slot_q;
+  logic high_write;
+  logic [PartIndexWidth-1:0] high_write_part;
+  hx_slot_t high_write_slot;
+  rpart_t high_wdata;
+  logic high_read;
+  logic [PartIndexWidth-1:0] high_read_part;
+  hx_slot_t high_read_slot;
+  rpart_t r_high_rdata;
 
   assign r_write = bcast_i.valid && (bcast_i.kind == BcRfrac);
 
   always_comb begin
+    fraction_bits = bcast_i.payload[FractionWidth-1:0];
+    if (!r_write) begin
+      fraction_bits[FractionWidth-1-:FractionHeldWidth] = fraction_held_q;
+    end
+  end
+
+  always_comb begin
     for (int unsigned entry = 0; entry < RqEntries; entry++) begin
-      r_wdata[entry] = {staging_q[entry], bcast_i.payload[RFracExtra*entry+:RFracExtra], 1'b1}
+      r_wdata[entry] = {staging_q[entry], fraction_bits[RFracExtra*entry+:RFracExtra], 1'b1}
           - RqWidth'(16);
     end
   end
 
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      store_busy_q <= 1'b0;
+      store_part_q <= '0;
+    end else if (r_write) begin
+      store_busy_q <= 1'b1;
+      store_part_q <= PartIndexWidth'(1);
+    end else if (store_busy_q) begin
+      store_busy_q <= (32'(store_part_q) != HighParts - 1);
+      store_part_q <= store_part_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (r_write) begin
+      store_slot_q <= bcast_i.slot;
+      fraction_held_q <= bcast_i.payload[FractionWidth-1-:FractionHeldWidth];
+    end
+  end
+
+  assign high_write = r_write || store_busy_q;
+  assign high_write_part = r_write ? '0 : store_part_q;
+  assign high_write_slot = r_write ? bcast_i.slot : store_slot_q;
+  assign high_wdata = r_wdata[LowEntries*(32'(high_write_part)+1)+:LowEntries];
+
   hx_rf_1r1w #(
       .Words(NumSlots),
-      .Width(RWordWidth)
-  ) u_r_store (
+      .Width(PartWidth)
+  ) u_r_low (
       .clk  (clk),
       .we   (r_write),
       .waddr(bcast_i.slot),
-      .wdata(r_wdata),
+      .wdata(r_wdata[LowEntries-1:0]),
       .re   (next_read),
       .raddr(next_slot),
-      .rdata(r_rdata)
+      .rdata(r_low_rdata)
+  );
+
+  hx_rf_1r1w #(
+      .Words(HighParts * NumSlots),
+      .Width(PartWidth)
+  ) u_r_high (
+      .clk  (clk),
+      .we   (high_write),
+      .waddr({high_write_part, high_write_slot}),
+      .wdata(high_wdata),
+      .re   (high_read),
+      .raddr({high_read_part, high_read_slot}),
+      .rdata(r_high_rdata)
   );
 
   // LOAD TO THE CODE UNIT
@@ -244,6 +312,8 @@ module hx_qual
   logic issue;
   logic closing;
   logic head_last;
+  logic head_wide;  // five or more streams, columns 4 to 7 needed
+  logic head_hit;  // the head's columns 4 to 7 are held
   logic release_entry;
   logic [1:0] held_q;
   logic [DecDepth-1:0] filled_q;
@@ -265,7 +335,8 @@ module hx_qual
   // The last member of a job enters only with a place in the report queue promised, so the
   // EVM launch never waits and the sums never hold. A full report queue therefore stops the
   // datapath at its input, then the decision entries, then the room.
-  assign issue = filled_q[head_ptr_q] && (!closing || owed_q < 3'(ReportDepth));
+  assign issue = filled_q[head_ptr_q] && (!closing || owed_q < 3'(ReportDepth))
+      && (!head_wide || head_hit);
   assign release_entry = issue && head_last;
 
   always_ff @(posedge clk or negedge rst_ni) begin
@@ -353,6 +424,76 @@ module hx_qual
   assign next_slot = release_entry ? dec_q[!head_ptr_q].slot : head.slot;
   assign y_pop = release_entry;
 
+  // HIGH COLUMNS
+  // A bundle of five or more streams has one member and takes columns 4 to 7 from r_high_q,
+  // which holds the three words of one slot. They are fetched for the head, or for the entry
+  // behind a head of four or fewer streams, from the cycle after the first record, so they
+  // are in place by the time the decisions of a one-record bundle can issue.
+  logic other_wide;
+  logic other_hit;
+  logic fetch_start;
+  hx_slot_t fetch_target;
+  logic fetch_busy_q;
+  logic [PartIndexWidth-1:0] fetch_part_q;
+  hx_slot_t fetch_slot_q;
+  logic capture_q;
+  logic [PartIndexWidth-1:0] capture_part_q;
+  logic r_high_valid_q;
+  hx_slot_t r_high_slot_q;
+  rpart_t [HighParts-1:0] r_high_q;
+
+  assign head_wide = (held_q != '0) && (head.levels[4:1] > 4'(LowColumns));
+  assign other_wide = (held_q == 2'(DecDepth)) && (dec_q[!head_ptr_q].levels[4:1] > 4'(LowColumns));
+  assign head_hit = r_high_valid_q && (r_high_slot_q == head.slot);
+  assign other_hit = r_high_valid_q && (r_high_slot_q == dec_q[!head_ptr_q].slot);
+  assign fetch_start = !fetch_busy_q && !capture_q
+      && ((head_wide && !head_hit) || (!head_wide && other_wide && !other_hit));
+  assign fetch_target = head_wide ? head.slot : dec_q[!head_ptr_q].slot;
+
+  assign high_read = fetch_start || fetch_busy_q;
+  assign high_read_part = fetch_start ? '0 : fetch_part_q;
+  assign high_read_slot = fetch_start ? fetch_target : fetch_slot_q;
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fetch_busy_q <= 1'b0;
+      fetch_part_q <= '0;
+      capture_q <= 1'b0;
+      capture_part_q <= '0;
+      r_high_valid_q <= 1'b0;
+    end else begin
+      if (fetch_start) begin
+        fetch_busy_q <= 1'b1;
+        fetch_part_q <= PartIndexWidth'(1);
+      end else if (fetch_busy_q) begin
+        fetch_busy_q <= (32'(fetch_part_q) != HighParts - 1);
+        fetch_part_q <= fetch_part_q + 1'b1;
+      end
+      capture_q <= high_read;
+      capture_part_q <= high_read_part;
+
+      if (fetch_start) begin
+        r_high_valid_q <= 1'b0;
+      end else if (capture_q && (32'(capture_part_q) == HighParts - 1)) begin
+        r_high_valid_q <= 1'b1;
+      end
+      // a new load on the slot leaves the held words stale
+      if (r_write && (bcast_i.slot == r_high_slot_q)) begin
+        r_high_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fetch_start) begin
+      fetch_slot_q  <= fetch_target;
+      r_high_slot_q <= fetch_target;
+    end
+    if (capture_q) begin
+      r_high_q[capture_part_q] <= r_high_rdata;
+    end
+  end
+
   // MEMBER ALIGNMENT
   // Member m of n streams holds pairs m n to m n + n - 1, column c at pair m n + n - 1 - c.
   // Shifting by 8 - (m + 1) n puts column c at pair 7 - c for every shape.
@@ -398,7 +539,7 @@ module hx_qual
       .streams_i(streams),
       .sym_i    (err_sym),
       .y_i      (err_y),
-      .rq_i     (r_rdata),
+      .rq_i     ({r_high_q, r_low_rdata}),
       .valid_o  (err_valid),
       .w_o      (err_w)
   );
@@ -620,6 +761,21 @@ module hx_qual
   assert property (@(posedge clk) disable iff (!rst_ni)
       bcast_i.valid |-> !slot_busy_q[bcast_i.slot])
   else $error("hx_qual: broadcast writes the slot of an unfinished report job");
+
+  a_store_quiet :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      store_busy_q |-> !(bcast_i.valid && (bcast_i.kind inside {BcRcol, BcRfrac})))
+  else $error("hx_qual: R staging changed before the high columns were written");
+
+  a_fetch_not_loading :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      high_read && high_write |-> high_read_slot != high_write_slot)
+  else $error("hx_qual: high columns fetched from the slot being loaded");
+
+  a_wide_single_member :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      issue && head_wide |-> head.members == 4'd1 && head_hit)
+  else $error("hx_qual: bundle of five or more streams issued without its high columns");
 
   a_room_taken :
   assert property (@(posedge clk) disable iff (!rst_ni) start |-> room_q)
