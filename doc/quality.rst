@@ -113,13 +113,46 @@ rq is the middle of the interval of width 2^-15 that t and x pin down, so it
 carries no bias. Column scaling keeps the magnitude of t below 0.71·2^17, so rq always fits
 its 23 bits, and rq is odd, so rq² is never zero.
 
-The entries are held in a register file behind the RAM wrapper (one word of
-64 entries per slot, written once per load). It is read in the cycle before
-each member is issued, for the bundle that is issued next. A bundle's slot
-is known from its first leaf record, so the read is made before its
-decisions arrive. The broadcast writes a slot only after the done pulse of
-the job that held it, and a report job's done pulse follows its report, so a
-load never meets a read of the same slot.
+R store
+-------
+
+The entries are kept in two register files behind the RAM wrapper, in words
+of 16 entries (368 bits):
+
+=====  ========  ================================  ===================================
+part   columns   words                             build
+=====  ========  ================================  ===================================
+low    0 to 3    8, word s for slot s              flops (2,944 bits)
+high   4 to 7    24, word 8p + s for part p of     8 fakeregfile_32x46, 24 of their
+                 slot s                            32 words used
+=====  ========  ================================  ===================================
+
+The low file stays below the wrapper's limit of 4,096 bits, so it is built
+from flops in every build. Part p (0 to 2) of the high file holds entries
+16(p + 1) to 16(p + 1) + 15.
+The low word and part 0 are written in the cycle of the BcRfrac beat, and
+parts 1 and 2 in the two cycles after it. For those two cycles the unit keeps
+the fraction bits of entries 32 to 63, and the tree codes are still in the
+staging registers because the next load's first BcRcol beat comes at least
+ten cycles after the BcRfrac beat (``context.rst``).
+
+A shape of up to four streams uses columns 0 to 3 only, so its members need
+the low word alone. The low word is read in the cycle before each member is
+issued, for the bundle that is issued next. A bundle of five or more streams
+has a single member and needs columns 4 to 7 as well. We fetch them from the
+high file into a holding register of three words, one read a cycle, and the
+register keeps the slot it holds, so the later bundles of the same job find
+them in place. A fetch starts when no other fetch runs and the bundle's entry
+is held, either at the head or behind a head of four or fewer streams. The
+member issues no earlier than four cycles after the fetch starts. That is
+T + 5 (see Timing) for a bundle whose first leaf record is also its final
+one, the cycle in which it would issue anyway. A load on the held slot
+clears the register.
+
+A bundle's slot is known from its first leaf record, so the reads are made
+before its decisions arrive. The broadcast writes a slot only after the done
+pulse of the job that held it, and a report job's done pulse follows its
+report, so a load never meets a read of the same slot.
 
 ŷ FIFO
 ------
@@ -159,9 +192,11 @@ datapath in the same cycle.
 counting a report bundle whose first record is on the leaf inputs in that
 cycle and not counting an entry freed in that cycle. A report bundle holds an
 entry from its first record until its last member has entered the error
-datapath, at T + 5 + (M − 1) at the latest while the report queue has room.
-The LLR generator frees the bundle's buffer in that cycle at the earliest, so
-this room never falls before the LLR generator's own. The last engine samples
+datapath, at T + 5 + (M − 1) at the latest while the report queue has room
+and its columns 4 to 7, where it needs them, are in place. The LLR generator
+frees the bundle's buffer in that cycle at the earliest, so apart from the
+late fetches described under Timing this room never falls before the LLR
+generator's own. The last engine samples
 the LLR generator's room one cycle before a first record, so the decisions of
 a report bundle always find a free entry and nothing is overwritten when the
 tree drains in a burst after m_axis backpressure. A bundle of a job without
@@ -290,6 +325,14 @@ report at the head of the report queue       T + 14 + (M − 1) at the latest
 status beat on m_axis                        one cycle after
 ===========================================  =========
 
+A bundle of five or more streams also waits for its fetch of columns 4 to 7
+when it stands behind another such bundle on a different slot, because the
+fetch starts only after that bundle has issued. In steady flow a bundle of
+five or more streams has at least five rows, so the next final record comes
+at least five cycles after its own and the fetch still ends by T + 5. When
+the last engine drains in a burst after backpressure, the member can enter
+up to four cycles late, and the room stays low for those cycles.
+
 The first vector of that bundle is on m_axis at T + 7 and the others follow
 one a cycle, so for single-beat vectors the status beat of a report job
 leaves at most eight idle cycles after the last vector packet, and fewer
@@ -321,6 +364,10 @@ Assertions
   while it is offered.
 * Room is never taken by a first record in a cycle after one with
   ``room_o`` low.
+* No BcRcol or BcRfrac beat arrives while parts 1 and 2 of the high file
+  are still to be written, and a fetch never reads the slot being written.
+* A bundle of five or more streams has one member and issues only with
+  its own slot's columns 4 to 7 in the holding register.
 
 Verification
 ------------
