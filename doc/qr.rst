@@ -387,6 +387,16 @@ t          stage   work
                    the row of R or Q1^H
 =========  ======  ==========================================================
 
+The parameter unit forms the partial products of the squared parts of a_k
+at t = 1. At t = 2 it sums the squares over every leaf and, straight from
+the same squares, over every level-2 node. The level-3 norms follow at
+t = 3 and the root norm at t = 4, each as one sum of two norms. We keep the
+level-2 sums in the leaf stage because that stage has time to spare, while
+a four-input sum of leaf norms in the level-3 stage missed the clock in
+synthesis of the whole detector. The reciprocal square roots take five
+cycles, so y and e of the root arrive at t = 9, and those of the other
+nodes are held one cycle to arrive with them.
+
 The next step starts in the cycle after its pivot column is written back,
 straight from the pipeline output, so a step takes 15 cycles when the next
 pivot is column 0. The next pivot goes first whenever the ordering engine
