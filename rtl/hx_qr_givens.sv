@@ -29,6 +29,7 @@ module hx_qr_givens
 
   localparam int unsigned Stages = 11;  // rotation pipeline, M1 to C2
   localparam int unsigned StR1 = 5;
+  localparam int unsigned StR2 = 6;
   localparam int unsigned StY1 = 7;
   localparam int unsigned StY2 = 8;
   localparam int unsigned StC1 = 9;
@@ -375,6 +376,16 @@ module hx_qr_givens
   assign stage_shift = node_valid ? node_shift : shift_bank_q[stage_q[StR1].step[0]];
   assign stage_coef  = coef_valid ? coef : coef_bank_q[stage_q[StC1].step[0]];
 
+  // The mantissas are read from the bank in R2 and registered, so that the multipliers of
+  // Y1 start from a register instead of the bank select, which fans out to every node.
+  logic [Nodes-1:0][YWidth-1:0] stage_mant_q;
+
+  always_ff @(posedge clk) begin
+    if (stage_q[StR2].valid) begin
+      stage_mant_q <= mant_bank_q[stage_q[StR2].step[0]];
+    end
+  end
+
   hx_qr_grot u_grot (
       .clk      (clk),
       .rst_ni   (rst_ni),
@@ -382,7 +393,7 @@ module hx_qr_givens
       .a_i      (a_q),
       .b_i      (b_q),
       .shift_i  (stage_shift),
-      .mant_i   (mant_bank_q[stage_q[StY1].step[0]]),
+      .mant_i   (stage_mant_q),
       .nonzero_i(nonzero_bank_q[stage_q[StY2].step[0]]),
       .pass_i   (pass_q),
       .coef_i   (stage_coef),
@@ -527,6 +538,11 @@ module hx_qr_givens
       write_back && !write_tag.column[3] && (next_step < streams_q) |->
       perm_known_q[next_step[2:0]])
   else $error("hx_qr_givens: H column rotated before the next pivot was known");
+
+  a_stage_mant :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      stage_q[StY1].valid |-> stage_mant_q == mant_bank_q[stage_q[StY1].step[0]])
+  else $error("hx_qr_givens: mantissa bank written between R2 and Y1");
 
   a_open_wait_short :
   assert property (@(posedge clk) disable iff (!rst_ni) open_wait_q |-> open_step)
