@@ -379,7 +379,7 @@ t          stage   work
 7 + j              level-2 and level-3 sums
 8 + j              root sum
 9 + j      R1      shift by e[v]/2, with e from the parameter unit at t = 9
-10 + j     R2      rounding and saturation to 26 bits
+10 + j     R2      rounding and saturation to 26 bits, y[v] read from its bank
 11 + j     Y1      partial products with y[v]
 12 + j     Y2      acc and leaf z, rounded and saturated to 24 bits
 13 + j     C1      partial products with cs and sn, which arrive at t = 13
