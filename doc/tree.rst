@@ -350,6 +350,11 @@ compared again, against its next contender. The survivor's deeper residuals
 are read from the parent bank in the cycle after the win and updated by
 shift-and-add in the two cycles that follow.
 
+Engine 0 loads only the root record, the single parent of its bundle, so each
+of its banks has one slot (``BankSlots`` in ``hx_lvl``) against 16 at every
+other position. That slot wins without a comparison matrix, and the bank keeps
+no first-child histogram, because SIC needs at least two parents.
+
 Each bank's contender and matrix registers, and the register that holds the
 winning survivor, run on clocks that the K controller gates through the
 clock-gate wrapper. A bank's clock runs only in cycles that load a parent into

@@ -45,6 +45,7 @@ module hx_lvl
   localparam int unsigned PassWidth = $bits(hx_pass_t) - (MaxLevels - Position) * SymWidth;
   localparam int unsigned DoneResWidth = NextPosition * ResWidth;  // this level and those above
   localparam int unsigned ParentWidth = $bits(hx_parent_t) - DoneResWidth;
+  localparam int unsigned BankSlots = (Position == 0) ? 1 : MaxK;  // a root bundle has one parent
 
   typedef struct packed {  // bundle facts kept per bank from its first record
     hx_slot_t slot;
@@ -380,7 +381,9 @@ module hx_lvl
   assign win_cand = bank_win_cand[emit_bank_q];
 
   for (genvar b = 0; b < 2; b++) begin : g_bank
-    hx_lvl_bank u_bank (
+    hx_lvl_bank #(
+        .Slots(BankSlots)
+    ) u_bank (
         .clk        (bank_clk[b]),
         .rst_ni     (rst_ni),
         .load_i     (bank_load[b]),
