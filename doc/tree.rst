@@ -578,6 +578,7 @@ commit   cells    µm²     slack (ps),        latest path of the default build
 265331d  101,283  15,777  12, 47, 33         comparison matrix (``before_q``) to
                                              a side register (``up_q``)
 a994c17  97,689   15,661  12, 26, 10         ``in_rec_i`` to ``u_fc.near_q``
+b2d80a6  49,889   8,198   55, 3, 23          ``in_rec_i`` to ``u_fc.near_q``
 =======  =======  ======  =================  ==================================
 
 On 265331d no path from ``in_bnd_i`` is among the latest, and the latest path
@@ -603,6 +604,15 @@ register with 52.7 ps to spare from ``in_rec_i`` and 63.4 ps from
 buffers (see the sign-off notes). Full-size synthesis of 6640b23 no longer
 has an engine path as its latest, and misses the clock on a path of the
 condition-number unit.
+
+On b2d80a6 engine 0 has one slot a bank and synthesizes to 9,624 registers
+(22,103 with 16 slots) and keeps its 14 fakeregfile_32x46 macros. Its latest
+register-to-register path, from the output control register to the product
+register of the residual update, has 61 ps to spare in the default build.
+Position 1 is now the largest engine. Synthesized with the same settings and
+``Position`` at 1, it gives 95,834 cells, of them 21,805 registers and 14
+macros, and 15,404 µm² (position 2 gives 95,665 cells and 13 macros), so the
+unit layout of position 0 no longer stands for the largest engine.
 
 The macros' read data arrives about 170 ps later in the cycle than a flop's.
 It feeds only the record ports, through one select, and the base register of
