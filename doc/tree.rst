@@ -350,6 +350,11 @@ compared again, against its next contender. The survivor's deeper residuals
 are read from the parent bank in the cycle after the win and updated by
 shift-and-add in the two cycles that follow.
 
+Engine 0 loads only the root record, the single parent of its bundle, so each
+of its banks has one slot (``BankSlots`` in ``hx_lvl``) against 16 at every
+other position. That slot wins without a comparison matrix, and the bank keeps
+no first-child histogram, because SIC needs at least two parents.
+
 Each bank's contender and matrix registers, and the register that holds the
 winning survivor, run on clocks that the K controller gates through the
 clock-gate wrapper. A bank's clock runs only in cycles that load a parent into
@@ -573,6 +578,7 @@ commit   cells    µm²     slack (ps),        latest path of the default build
 265331d  101,283  15,777  12, 47, 33         comparison matrix (``before_q``) to
                                              a side register (``up_q``)
 a994c17  97,689   15,661  12, 26, 10         ``in_rec_i`` to ``u_fc.near_q``
+b2d80a6  49,889   8,198   55, 3, 23          ``in_rec_i`` to ``u_fc.near_q``
 =======  =======  ======  =================  ==================================
 
 On 265331d no path from ``in_bnd_i`` is among the latest, and the latest path
@@ -598,6 +604,15 @@ register with 52.7 ps to spare from ``in_rec_i`` and 63.4 ps from
 buffers (see the sign-off notes). Full-size synthesis of 6640b23 no longer
 has an engine path as its latest, and misses the clock on a path of the
 condition-number unit.
+
+On b2d80a6 engine 0 has one slot a bank and synthesizes to 9,624 registers
+(22,103 with 16 slots) and keeps its 14 fakeregfile_32x46 macros. Its latest
+register-to-register path, from the output control register to the product
+register of the residual update, has 61 ps to spare in the default build.
+Position 1 is now the largest engine. Synthesized with the same settings and
+``Position`` at 1, it gives 95,834 cells, of them 21,805 registers and 14
+macros, and 15,404 µm² (position 2 gives 95,665 cells and 13 macros), so the
+unit layout of position 0 no longer stands for the largest engine.
 
 The macros' read data arrives about 170 ps later in the cycle than a flop's.
 It feeds only the record ports, through one select, and the base register of
