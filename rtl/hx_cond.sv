@@ -166,8 +166,22 @@ module hx_cond
   logic [ColWidth-1:0] scale_col_q;
   logic scale_write_q;
   logic [2:0] scale_write_col_q;
+  scale_t [MaxStreams-1:0] col_scale_q;  // grid constant of each column, the current one first
   scale_prod_t [MaxStreams-1:0] scale_re_q;
   scale_prod_t [MaxStreams-1:0] scale_im_q;
+
+  // Column factors
+  // The constants are looked up through the permutation when the order is taken, and move down
+  // one place a column, so the multiply stage reads its factor straight from a register.
+  always_ff @(posedge clk) begin
+    if (accept) begin
+      for (int unsigned col = 0; col < MaxStreams; col++) begin
+        col_scale_q[col] <= grid_scale(order_i.job.cfg.mod[order_i.perm[col]]);
+      end
+    end else if (scale_active_q) begin
+      col_scale_q <= {ScaleWidth'(0), col_scale_q[MaxStreams-1:1]};
+    end
+  end
 
   function automatic wide_t grid_sum(input scale_prod_t value);
     return wide_t'(value) + wide_t'(1 << 15);
@@ -187,7 +201,7 @@ module hx_cond
       for (int unsigned row = 0; row < MaxStreams; row++) begin
         hx_r_t re, im;
         scale_t factor;
-        factor = grid_scale(slot_q.job.cfg.mod[slot_q.perm[scale_col_q[2:0]]]);
+        factor = col_scale_q[0];
         re = '0;
         im = '0;
         if (3'(row) == scale_col_q[2:0]) begin
@@ -446,6 +460,10 @@ module hx_cond
   a_order_after_late :
   assert property (@(posedge clk) disable iff (!rst_ni) accept |-> !slot_full_q)
   else $error("hx_cond: order taken before the slot was handed off");
+
+  a_scale_after_order :
+  assert property (@(posedge clk) disable iff (!rst_ni) accept |-> !scale_active_q)
+  else $error("hx_cond: order taken while a column scaling runs");
 
   a_handoff_complete :
   assert property (@(posedge clk) disable iff (!rst_ni) handoff |-> slot_late_q)
