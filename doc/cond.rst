@@ -237,11 +237,13 @@ stage holds one multiplier of at most 18x19 bits, or two adds.
   unit, which start together. The job's result is taken in the same cycle
   or later, and the column scaling then runs over its R, one column a cycle, on 15
   multipliers, beside the two units or after them.
-- The grid constants C of the eight columns are looked up through perm when
+- The column scaling has three stages. The read stage copies column b out
+  of the held R, the multiply stage scales it and the round stage writes it
+  back, so the last column is written nine cycles after the first is read.
+  The grid constants C of the eight columns are looked up through perm when
   the order is taken and held in a register of eight entries, which moves
-  down one entry for every scaled column. The multiply stage of the column
-  scaling therefore reads its constant from a register, and its round
-  stage writes the column back into the slot one cycle later.
+  down one entry for every column multiplied. Neither operand of a scaling
+  multiplier passes through a select.
 - The power unit forms z one row a cycle for n > 4, and one pair of rows a
   cycle for n ≤ 4, on 32 multipliers. A row takes a multiply stage and two
   adder stages, the OR of the magnitudes is collected as rows are written,

@@ -161,11 +161,16 @@ module hx_cond
   );
 
   // COLUMN SCALING
-  // One column a cycle: the multiply stage reads column b, the round stage writes it back.
+  // One column a cycle in three stages: the read stage copies column b out of the slot, the
+  // multiply stage scales it and the round stage writes it back.
   logic scale_active_q;
   logic [ColWidth-1:0] scale_col_q;
+  logic scale_multiply_q;
+  logic [2:0] scale_multiply_col_q;
   logic scale_write_q;
   logic [2:0] scale_write_col_q;
+  hx_r_t [MaxStreams-1:0] scale_entry_re_q;  // column b, row a in entry a
+  hx_r_t [MaxStreams-1:0] scale_entry_im_q;
   scale_t [MaxStreams-1:0] col_scale_q;  // grid constant of each column, the current one first
   scale_prod_t [MaxStreams-1:0] scale_re_q;
   scale_prod_t [MaxStreams-1:0] scale_im_q;
@@ -178,7 +183,7 @@ module hx_cond
       for (int unsigned col = 0; col < MaxStreams; col++) begin
         col_scale_q[col] <= grid_scale(order_i.job.cfg.mod[order_i.perm[col]]);
       end
-    end else if (scale_active_q) begin
+    end else if (scale_multiply_q) begin
       col_scale_q <= {ScaleWidth'(0), col_scale_q[MaxStreams-1:1]};
     end
   end
@@ -196,27 +201,39 @@ module hx_cond
     return hx_rfrac_t'(grid_sum(value) >>> (16 - RFracExtra));
   endfunction
 
+  // read stage
   always_ff @(posedge clk) begin
     if (scale_active_q) begin
       for (int unsigned row = 0; row < MaxStreams; row++) begin
-        hx_r_t re, im;
-        scale_t factor;
-        factor = col_scale_q[0];
-        re = '0;
-        im = '0;
+        scale_entry_re_q[row] <= '0;
+        scale_entry_im_q[row] <= '0;
         if (3'(row) == scale_col_q[2:0]) begin
-          re = slot_q.r.diag[row];
+          scale_entry_re_q[row] <= slot_q.r.diag[row];
         end
         for (int unsigned col = row + 1; col < MaxStreams; col++) begin
           if (3'(col) == scale_col_q[2:0]) begin
-            re = slot_q.r.off[hx_off_index(row, col)].i;
-            im = slot_q.r.off[hx_off_index(row, col)].q;
+            scale_entry_re_q[row] <= slot_q.r.off[hx_off_index(row, col)].i;
+            scale_entry_im_q[row] <= slot_q.r.off[hx_off_index(row, col)].q;
           end
         end
+      end
+      scale_multiply_col_q <= scale_col_q[2:0];
+    end
+  end
+
+  // multiply stage
+  always_ff @(posedge clk) begin
+    if (scale_multiply_q) begin
+      for (int unsigned row = 0; row < MaxStreams; row++) begin
+        hx_r_t re, im;
+        scale_t factor;
+        re = scale_entry_re_q[row];
+        im = scale_entry_im_q[row];
+        factor = col_scale_q[0];
         scale_re_q[row] <= re * $signed({1'b0, factor});
         scale_im_q[row] <= im * $signed({1'b0, factor});
       end
-      scale_write_col_q <= scale_col_q[2:0];
+      scale_write_col_q <= scale_multiply_col_q;
     end
   end
 
@@ -274,7 +291,8 @@ module hx_cond
   logic out_busy_q;
 
   assign estimate_ready = slot_late_q && (slot_skip_q || (started_q && power_done && chol_done &&
-                                                           !scale_active_q && !scale_write_q));
+                                                           !scale_active_q && !scale_multiply_q &&
+                                                           !scale_write_q));
   assign handoff = slot_full_q && estimate_ready && !out_busy_q;
 
   // FINISHING PIPELINE
@@ -332,21 +350,23 @@ module hx_cond
   // CONTROL
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
-      live_q         <= 1'b0;
-      slot_full_q    <= 1'b0;
-      slot_skip_q    <= 1'b0;
-      slot_late_q    <= 1'b0;
-      norm_stage_q   <= '0;
-      started_q      <= 1'b0;
-      scale_active_q <= 1'b0;
-      scale_col_q    <= '0;
-      scale_write_q  <= 1'b0;
-      out_busy_q     <= 1'b0;
-      out_valid_q    <= 1'b0;
+      live_q           <= 1'b0;
+      slot_full_q      <= 1'b0;
+      slot_skip_q      <= 1'b0;
+      slot_late_q      <= 1'b0;
+      norm_stage_q     <= '0;
+      started_q        <= 1'b0;
+      scale_active_q   <= 1'b0;
+      scale_col_q      <= '0;
+      scale_multiply_q <= 1'b0;
+      scale_write_q    <= 1'b0;
+      out_busy_q       <= 1'b0;
+      out_valid_q      <= 1'b0;
     end else begin
-      live_q        <= 1'b1;
-      norm_stage_q  <= {norm_stage_q[1:0], accept && !hx_rejected(order_i.job.status)};
-      scale_write_q <= scale_active_q;
+      live_q           <= 1'b1;
+      norm_stage_q     <= {norm_stage_q[1:0], accept && !hx_rejected(order_i.job.status)};
+      scale_multiply_q <= scale_active_q;
+      scale_write_q    <= scale_multiply_q;
 
       if (accept) begin
         slot_full_q <= 1'b1;
@@ -462,7 +482,7 @@ module hx_cond
   else $error("hx_cond: order taken before the slot was handed off");
 
   a_scale_after_order :
-  assert property (@(posedge clk) disable iff (!rst_ni) accept |-> !scale_active_q)
+  assert property (@(posedge clk) disable iff (!rst_ni) accept |-> !scale_active_q && !scale_multiply_q)
   else $error("hx_cond: order taken while a column scaling runs");
 
   a_handoff_complete :
