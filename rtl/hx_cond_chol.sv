@@ -158,18 +158,26 @@ module hx_cond_chol
     return mant_t'(prod >>> 18);
   endfunction
 
+  cmant_t x_new;
+  exp_t   x_exp;
+
+  assign x_new = '{re: scale_mant(mw_q.re, p_q[step_q]), im: scale_mant(mw_q.im, p_q[step_q])};
+  assign x_exp = ew_q + 10'sd1 - q_q[step_q];
+
   // BACKWARD SOLVE
   cmant_t mt_q;
   exp_t   et_q;
-  cmant_t my_q;
-  exp_t   ey_q;
   exp_t   t_exp;
 
   assign t_exp = norm_exp(mag(wide_t'(acc_q[step_q].re)) | mag(wide_t'(acc_q[step_q].im)));
 
   // SOLVE LANES
   // Lane j multiplies column j of row k (forward, conjugated) or row j of column i (backward).
+  // The element just solved, x_k or y_i, is kept in its own register beside mx_q, so the lane
+  // multipliers take their scalar without a select by step.
   prod_t [Lanes-1:0][3:0] sol_prod_q;  // r.re*m.re, r.im*m.im, r.re*m.im, r.im*m.re
+  cmant_t sol_scalar_q;
+  exp_t sol_exp_q;
   logic [Lanes-1:0] sol_mask_q;
   logic sol_forward_q;
   exp_t sol_shift_q;
@@ -181,15 +189,11 @@ module hx_cond_chol
 
   logic sol_issue;
   logic sol_forward;
-  cmant_t sol_scalar;
-  exp_t sol_exp;
 
   always_comb begin
     sol_forward = (state_q == StChol);
     sol_issue = ((state_q == StChol) && (phase_q == 3'd6))
              || ((state_q == StBack) && (phase_q == 3'd2));
-    sol_scalar = sol_forward ? mx_q[step_q] : my_q;
-    sol_exp = sol_forward ? ex_q[step_q] : ey_q;
   end
 
   always_ff @(posedge clk) begin
@@ -197,16 +201,17 @@ module hx_cond_chol
       for (int unsigned lane = 0; lane < Lanes; lane++) begin
         cmant_t r;
         r = sol_forward ? r_row_q[lane] : r_col_q[lane];
-        sol_prod_q[lane][0] <= r.re * sol_scalar.re;
-        sol_prod_q[lane][1] <= r.im * sol_scalar.im;
-        sol_prod_q[lane][2] <= r.re * sol_scalar.im;
-        sol_prod_q[lane][3] <= r.im * sol_scalar.re;
+        sol_prod_q[lane][0] <= r.re * sol_scalar_q.re;
+        sol_prod_q[lane][1] <= r.im * sol_scalar_q.im;
+        sol_prod_q[lane][2] <= r.re * sol_scalar_q.im;
+        sol_prod_q[lane][3] <= r.im * sol_scalar_q.re;
         sol_mask_q[lane] <= sol_forward ? (3'(lane) > step_q) && (4'(lane) < streams_q)
                                         : (3'(lane) < step_q);
       end
       sol_forward_q <= sol_forward;
-      sol_shift_q <= sol_exp - 10'sd16;
-      square_q <= square_t'(sol_scalar.re * sol_scalar.re) + square_t'(sol_scalar.im * sol_scalar.im);
+      sol_shift_q <= sol_exp_q - 10'sd16;
+      square_q <= square_t'(sol_scalar_q.re * sol_scalar_q.re)
+          + square_t'(sol_scalar_q.im * sol_scalar_q.im);
       square_index_q <= step_q;
       square_x_q <= sol_forward;
     end
@@ -313,11 +318,12 @@ module hx_cond_chol
       mx_q <= '0;
       ex_q <= '0;
     end else if ((state_q == StChol) && (phase_q == 3'd5)) begin
-      mx_q[step_q] <= '{
-          re: scale_mant(mw_q.re, p_q[step_q]),
-          im: scale_mant(mw_q.im, p_q[step_q])
-      };
-      ex_q[step_q] <= ew_q + 10'sd1 - q_q[step_q];
+      mx_q[step_q] <= x_new;
+      ex_q[step_q] <= x_exp;
+    end
+    if ((state_q == StChol) && (phase_q == 3'd5)) begin
+      sol_scalar_q <= x_new;
+      sol_exp_q <= x_exp;
     end
     if (rsqrt_valid) begin
       p_q[step_q] <= rsqrt_y;
@@ -333,8 +339,11 @@ module hx_cond_chol
       et_q <= t_exp;
     end
     if ((state_q == StBack) && (phase_q == 3'd1)) begin
-      my_q <= '{re: scale_mant(mt_q.re, p_q[step_q]), im: scale_mant(mt_q.im, p_q[step_q])};
-      ey_q <= et_q + 10'sd1 - q_q[step_q];
+      sol_scalar_q <= '{
+          re: scale_mant(mt_q.re, p_q[step_q]),
+          im: scale_mant(mt_q.im, p_q[step_q])
+      };
+      sol_exp_q <= et_q + 10'sd1 - q_q[step_q];
       ey_o[step_q] <= et_q + 10'sd1 - q_q[step_q];
     end
 
@@ -449,14 +458,19 @@ module hx_cond_chol
       upd_write_q && (state_q == StChol) |-> upd_write_row_q > step_q || phase_q < 3'd4)
   else $error("hx_cond_chol: trailing row written after its step began");
 
+  a_scalar_solved :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      sol_issue && sol_forward |-> sol_scalar_q == mx_q[step_q] && sol_exp_q == ex_q[step_q])
+  else $error("hx_cond_chol: forward solve scalar is not x_k");
+
   a_term_shift_range :
   assert property (@(posedge clk) disable iff (!rst_ni) sol_valid_q |-> (sol_shift_q >= -10'sd32) && (sol_shift_q <= 10'sd23))
   else
     $error("hx_cond_chol: solve term shift %0d outside the range the shifter covers", sol_shift_q);
 
   a_exponent_range :
-  assert property (@(posedge clk) disable iff (!rst_ni) sol_issue |-> (sol_exp >= -10'sd16) && (sol_exp <= 10'sd39))
-  else $error("hx_cond_chol: solve exponent %0d outside its range", sol_exp);
+  assert property (@(posedge clk) disable iff (!rst_ni) sol_issue |-> (sol_exp_q >= -10'sd16) && (sol_exp_q <= 10'sd39))
+  else $error("hx_cond_chol: solve exponent %0d outside its range", sol_exp_q);
 
   a_positive_diagonal :
   assert property (@(posedge clk) disable iff (!rst_ni) row_write |=> a_q[$past(
