@@ -121,19 +121,30 @@ module hx_cond_chol
   // TRAILING UPDATE
   // Rows k+1 to n-1 are issued one a cycle from phase 6, nearest row first, so the next pivot is
   // ready at phase 8 while the farther rows are still being updated behind it.
+  // r_ki of the row being issued is picked a cycle ahead into upd_lead_q, from the new row of R0
+  // for the first row, so the lane multipliers take it without a select by row.
   logic upd_active_q;
   index_t upd_row_q;
+  cmant_t upd_lead_q;
   prod_t [Lanes-1:0][3:0] upd_prod_q;
   logic upd_write_q;
   index_t upd_write_row_q;
 
   always_ff @(posedge clk) begin
+    if (row_write) begin
+      upd_lead_q <= new_row[step_q+3'd1];
+    end else if (upd_active_q) begin
+      upd_lead_q <= r_row_q[upd_row_q+3'd1];
+    end
+  end
+
+  always_ff @(posedge clk) begin
     if (upd_active_q) begin
       for (int unsigned col = 0; col < Lanes; col++) begin
-        upd_prod_q[col][0] <= r_row_q[upd_row_q].re * r_row_q[col].re;
-        upd_prod_q[col][1] <= r_row_q[upd_row_q].im * r_row_q[col].im;
-        upd_prod_q[col][2] <= r_row_q[upd_row_q].re * r_row_q[col].im;
-        upd_prod_q[col][3] <= r_row_q[upd_row_q].im * r_row_q[col].re;
+        upd_prod_q[col][0] <= upd_lead_q.re * r_row_q[col].re;
+        upd_prod_q[col][1] <= upd_lead_q.im * r_row_q[col].im;
+        upd_prod_q[col][2] <= upd_lead_q.re * r_row_q[col].im;
+        upd_prod_q[col][3] <= upd_lead_q.im * r_row_q[col].re;
       end
       upd_write_row_q <= upd_row_q;
     end
@@ -457,6 +468,10 @@ module hx_cond_chol
   assert property (@(posedge clk) disable iff (!rst_ni)
       upd_write_q && (state_q == StChol) |-> upd_write_row_q > step_q || phase_q < 3'd4)
   else $error("hx_cond_chol: trailing row written after its step began");
+
+  a_lead_picked :
+  assert property (@(posedge clk) disable iff (!rst_ni) upd_active_q |-> upd_lead_q == r_row_q[upd_row_q])
+  else $error("hx_cond_chol: trailing update lead is not r_ki of its row");
 
   a_scalar_solved :
   assert property (@(posedge clk) disable iff (!rst_ni)
