@@ -73,7 +73,7 @@ module hx_cond_chol
   // beside it, so no multiplier operand waits on a row select.
   cmant_t [MaxStreams-1:0] pivot_row_q;
   cmant_t [MaxStreams-1:0] r_row_q;
-  cmant_t [MaxStreams-1:0] r_col_q;
+  cmant_t [MaxStreams-1:0] sol_r_q;  // row k of R0 (forward) or column i (backward)
   cmant_t [MaxStreams-1:0] new_row;
   logic signed [ProdWidth-1:0] row_prod_re_q[MaxStreams];
   logic signed [ProdWidth-1:0] row_prod_im_q[MaxStreams];
@@ -111,9 +111,15 @@ module hx_cond_chol
     if (row_write) begin
       r_row_q <= new_row;
     end
-    if ((state_q == StBack) && (phase_q == 3'd0)) begin
+
+    // The solve lanes get their own copy of the row, which the backward solve reloads with a
+    // column, so their multipliers take the operand without a select by state and the trailing
+    // update keeps r_row_q to itself.
+    if (row_write) begin
+      sol_r_q <= new_row;
+    end else if ((state_q == StBack) && (phase_q == 3'd0)) begin
       for (int unsigned row = 0; row < MaxStreams; row++) begin
-        r_col_q[row] <= a_q[row][step_q];
+        sol_r_q[row] <= a_q[row][step_q];
       end
     end
   end
@@ -210,12 +216,10 @@ module hx_cond_chol
   always_ff @(posedge clk) begin
     if (sol_issue) begin
       for (int unsigned lane = 0; lane < Lanes; lane++) begin
-        cmant_t r;
-        r = sol_forward ? r_row_q[lane] : r_col_q[lane];
-        sol_prod_q[lane][0] <= r.re * sol_scalar_q.re;
-        sol_prod_q[lane][1] <= r.im * sol_scalar_q.im;
-        sol_prod_q[lane][2] <= r.re * sol_scalar_q.im;
-        sol_prod_q[lane][3] <= r.im * sol_scalar_q.re;
+        sol_prod_q[lane][0] <= sol_r_q[lane].re * sol_scalar_q.re;
+        sol_prod_q[lane][1] <= sol_r_q[lane].im * sol_scalar_q.im;
+        sol_prod_q[lane][2] <= sol_r_q[lane].re * sol_scalar_q.im;
+        sol_prod_q[lane][3] <= sol_r_q[lane].im * sol_scalar_q.re;
         sol_mask_q[lane] <= sol_forward ? (3'(lane) > step_q) && (4'(lane) < streams_q)
                                         : (3'(lane) < step_q);
       end
@@ -472,6 +476,10 @@ module hx_cond_chol
   a_lead_picked :
   assert property (@(posedge clk) disable iff (!rst_ni) upd_active_q |-> upd_lead_q == r_row_q[upd_row_q])
   else $error("hx_cond_chol: trailing update lead is not r_ki of its row");
+
+  a_solve_row :
+  assert property (@(posedge clk) disable iff (!rst_ni) sol_issue && sol_forward |-> sol_r_q == r_row_q)
+  else $error("hx_cond_chol: forward solve lanes do not hold row k of R0");
 
   a_scalar_solved :
   assert property (@(posedge clk) disable iff (!rst_ni)
