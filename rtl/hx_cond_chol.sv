@@ -175,11 +175,14 @@ module hx_cond_chol
     return mant_t'(prod >>> 18);
   endfunction
 
+  // The root of the current pivot is also held alone, so x_k is scaled without a select by step.
+  seed_t  pivot_p_q;
+  exp_t   pivot_q_q;
   cmant_t x_new;
   exp_t   x_exp;
 
-  assign x_new = '{re: scale_mant(mw_q.re, p_q[step_q]), im: scale_mant(mw_q.im, p_q[step_q])};
-  assign x_exp = ew_q + 10'sd1 - q_q[step_q];
+  assign x_new = '{re: scale_mant(mw_q.re, pivot_p_q), im: scale_mant(mw_q.im, pivot_p_q)};
+  assign x_exp = ew_q + 10'sd1 - pivot_q_q;
 
   // BACKWARD SOLVE
   cmant_t mt_q;
@@ -343,6 +346,8 @@ module hx_cond_chol
     if (rsqrt_valid) begin
       p_q[step_q] <= rsqrt_y;
       q_q[step_q] <= rsqrt_q;
+      pivot_p_q   <= rsqrt_y;
+      pivot_q_q   <= rsqrt_q;
     end
 
     // backward solve, one element a step
@@ -485,6 +490,11 @@ module hx_cond_chol
   assert property (@(posedge clk) disable iff (!rst_ni)
       sol_issue && sol_forward |-> sol_scalar_q == mx_q[step_q] && sol_exp_q == ex_q[step_q])
   else $error("hx_cond_chol: forward solve scalar is not x_k");
+
+  a_pivot_root_held :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      (state_q == StChol) && (phase_q == 3'd5) |-> pivot_p_q == p_q[step_q] && pivot_q_q == q_q[step_q])
+  else $error("hx_cond_chol: held root is not that of the current pivot");
 
   a_term_shift_range :
   assert property (@(posedge clk) disable iff (!rst_ni) sol_valid_q |-> (sol_shift_q >= -10'sd32) && (sol_shift_q <= 10'sd23))
