@@ -73,7 +73,7 @@ module hx_cond_chol
   // beside it, so no multiplier operand waits on a row select.
   cmant_t [MaxStreams-1:0] pivot_row_q;
   cmant_t [MaxStreams-1:0] r_row_q;
-  cmant_t [MaxStreams-1:0] r_col_q;
+  cmant_t [MaxStreams-1:0] sol_r_q;  // row k of R0 (forward) or column i (backward)
   cmant_t [MaxStreams-1:0] new_row;
   logic signed [ProdWidth-1:0] row_prod_re_q[MaxStreams];
   logic signed [ProdWidth-1:0] row_prod_im_q[MaxStreams];
@@ -111,9 +111,15 @@ module hx_cond_chol
     if (row_write) begin
       r_row_q <= new_row;
     end
-    if ((state_q == StBack) && (phase_q == 3'd0)) begin
+
+    // The solve lanes get their own copy of the row, which the backward solve reloads with a
+    // column, so their multipliers take the operand without a select by state and the trailing
+    // update keeps r_row_q to itself.
+    if (row_write) begin
+      sol_r_q <= new_row;
+    end else if ((state_q == StBack) && (phase_q == 3'd0)) begin
       for (int unsigned row = 0; row < MaxStreams; row++) begin
-        r_col_q[row] <= a_q[row][step_q];
+        sol_r_q[row] <= a_q[row][step_q];
       end
     end
   end
@@ -121,19 +127,30 @@ module hx_cond_chol
   // TRAILING UPDATE
   // Rows k+1 to n-1 are issued one a cycle from phase 6, nearest row first, so the next pivot is
   // ready at phase 8 while the farther rows are still being updated behind it.
+  // r_ki of the row being issued is picked a cycle ahead into upd_lead_q, from the new row of R0
+  // for the first row, so the lane multipliers take it without a select by row.
   logic upd_active_q;
   index_t upd_row_q;
+  cmant_t upd_lead_q;
   prod_t [Lanes-1:0][3:0] upd_prod_q;
   logic upd_write_q;
   index_t upd_write_row_q;
 
   always_ff @(posedge clk) begin
+    if (row_write) begin
+      upd_lead_q <= new_row[step_q+3'd1];
+    end else if (upd_active_q) begin
+      upd_lead_q <= r_row_q[upd_row_q+3'd1];
+    end
+  end
+
+  always_ff @(posedge clk) begin
     if (upd_active_q) begin
       for (int unsigned col = 0; col < Lanes; col++) begin
-        upd_prod_q[col][0] <= r_row_q[upd_row_q].re * r_row_q[col].re;
-        upd_prod_q[col][1] <= r_row_q[upd_row_q].im * r_row_q[col].im;
-        upd_prod_q[col][2] <= r_row_q[upd_row_q].re * r_row_q[col].im;
-        upd_prod_q[col][3] <= r_row_q[upd_row_q].im * r_row_q[col].re;
+        upd_prod_q[col][0] <= upd_lead_q.re * r_row_q[col].re;
+        upd_prod_q[col][1] <= upd_lead_q.im * r_row_q[col].im;
+        upd_prod_q[col][2] <= upd_lead_q.re * r_row_q[col].im;
+        upd_prod_q[col][3] <= upd_lead_q.im * r_row_q[col].re;
       end
       upd_write_row_q <= upd_row_q;
     end
@@ -158,18 +175,29 @@ module hx_cond_chol
     return mant_t'(prod >>> 18);
   endfunction
 
+  // The root of the current pivot is also held alone, so x_k is scaled without a select by step.
+  seed_t  pivot_p_q;
+  exp_t   pivot_q_q;
+  cmant_t x_new;
+  exp_t   x_exp;
+
+  assign x_new = '{re: scale_mant(mw_q.re, pivot_p_q), im: scale_mant(mw_q.im, pivot_p_q)};
+  assign x_exp = ew_q + 10'sd1 - pivot_q_q;
+
   // BACKWARD SOLVE
   cmant_t mt_q;
   exp_t   et_q;
-  cmant_t my_q;
-  exp_t   ey_q;
   exp_t   t_exp;
 
   assign t_exp = norm_exp(mag(wide_t'(acc_q[step_q].re)) | mag(wide_t'(acc_q[step_q].im)));
 
   // SOLVE LANES
   // Lane j multiplies column j of row k (forward, conjugated) or row j of column i (backward).
+  // The element just solved, x_k or y_i, is kept in its own register beside mx_q, so the lane
+  // multipliers take their scalar without a select by step.
   prod_t [Lanes-1:0][3:0] sol_prod_q;  // r.re*m.re, r.im*m.im, r.re*m.im, r.im*m.re
+  cmant_t sol_scalar_q;
+  exp_t sol_exp_q;
   logic [Lanes-1:0] sol_mask_q;
   logic sol_forward_q;
   exp_t sol_shift_q;
@@ -181,32 +209,27 @@ module hx_cond_chol
 
   logic sol_issue;
   logic sol_forward;
-  cmant_t sol_scalar;
-  exp_t sol_exp;
 
   always_comb begin
     sol_forward = (state_q == StChol);
     sol_issue = ((state_q == StChol) && (phase_q == 3'd6))
              || ((state_q == StBack) && (phase_q == 3'd2));
-    sol_scalar = sol_forward ? mx_q[step_q] : my_q;
-    sol_exp = sol_forward ? ex_q[step_q] : ey_q;
   end
 
   always_ff @(posedge clk) begin
     if (sol_issue) begin
       for (int unsigned lane = 0; lane < Lanes; lane++) begin
-        cmant_t r;
-        r = sol_forward ? r_row_q[lane] : r_col_q[lane];
-        sol_prod_q[lane][0] <= r.re * sol_scalar.re;
-        sol_prod_q[lane][1] <= r.im * sol_scalar.im;
-        sol_prod_q[lane][2] <= r.re * sol_scalar.im;
-        sol_prod_q[lane][3] <= r.im * sol_scalar.re;
+        sol_prod_q[lane][0] <= sol_r_q[lane].re * sol_scalar_q.re;
+        sol_prod_q[lane][1] <= sol_r_q[lane].im * sol_scalar_q.im;
+        sol_prod_q[lane][2] <= sol_r_q[lane].re * sol_scalar_q.im;
+        sol_prod_q[lane][3] <= sol_r_q[lane].im * sol_scalar_q.re;
         sol_mask_q[lane] <= sol_forward ? (3'(lane) > step_q) && (4'(lane) < streams_q)
                                         : (3'(lane) < step_q);
       end
       sol_forward_q <= sol_forward;
-      sol_shift_q <= sol_exp - 10'sd16;
-      square_q <= square_t'(sol_scalar.re * sol_scalar.re) + square_t'(sol_scalar.im * sol_scalar.im);
+      sol_shift_q <= sol_exp_q - 10'sd16;
+      square_q <= square_t'(sol_scalar_q.re * sol_scalar_q.re)
+          + square_t'(sol_scalar_q.im * sol_scalar_q.im);
       square_index_q <= step_q;
       square_x_q <= sol_forward;
     end
@@ -313,15 +336,18 @@ module hx_cond_chol
       mx_q <= '0;
       ex_q <= '0;
     end else if ((state_q == StChol) && (phase_q == 3'd5)) begin
-      mx_q[step_q] <= '{
-          re: scale_mant(mw_q.re, p_q[step_q]),
-          im: scale_mant(mw_q.im, p_q[step_q])
-      };
-      ex_q[step_q] <= ew_q + 10'sd1 - q_q[step_q];
+      mx_q[step_q] <= x_new;
+      ex_q[step_q] <= x_exp;
+    end
+    if ((state_q == StChol) && (phase_q == 3'd5)) begin
+      sol_scalar_q <= x_new;
+      sol_exp_q <= x_exp;
     end
     if (rsqrt_valid) begin
       p_q[step_q] <= rsqrt_y;
       q_q[step_q] <= rsqrt_q;
+      pivot_p_q   <= rsqrt_y;
+      pivot_q_q   <= rsqrt_q;
     end
 
     // backward solve, one element a step
@@ -333,8 +359,11 @@ module hx_cond_chol
       et_q <= t_exp;
     end
     if ((state_q == StBack) && (phase_q == 3'd1)) begin
-      my_q <= '{re: scale_mant(mt_q.re, p_q[step_q]), im: scale_mant(mt_q.im, p_q[step_q])};
-      ey_q <= et_q + 10'sd1 - q_q[step_q];
+      sol_scalar_q <= '{
+          re: scale_mant(mt_q.re, p_q[step_q]),
+          im: scale_mant(mt_q.im, p_q[step_q])
+      };
+      sol_exp_q <= et_q + 10'sd1 - q_q[step_q];
       ey_o[step_q] <= et_q + 10'sd1 - q_q[step_q];
     end
 
@@ -449,14 +478,32 @@ module hx_cond_chol
       upd_write_q && (state_q == StChol) |-> upd_write_row_q > step_q || phase_q < 3'd4)
   else $error("hx_cond_chol: trailing row written after its step began");
 
+  a_lead_picked :
+  assert property (@(posedge clk) disable iff (!rst_ni) upd_active_q |-> upd_lead_q == r_row_q[upd_row_q])
+  else $error("hx_cond_chol: trailing update lead is not r_ki of its row");
+
+  a_solve_row :
+  assert property (@(posedge clk) disable iff (!rst_ni) sol_issue && sol_forward |-> sol_r_q == r_row_q)
+  else $error("hx_cond_chol: forward solve lanes do not hold row k of R0");
+
+  a_scalar_solved :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      sol_issue && sol_forward |-> sol_scalar_q == mx_q[step_q] && sol_exp_q == ex_q[step_q])
+  else $error("hx_cond_chol: forward solve scalar is not x_k");
+
+  a_pivot_root_held :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      (state_q == StChol) && (phase_q == 3'd5) |-> pivot_p_q == p_q[step_q] && pivot_q_q == q_q[step_q])
+  else $error("hx_cond_chol: held root is not that of the current pivot");
+
   a_term_shift_range :
   assert property (@(posedge clk) disable iff (!rst_ni) sol_valid_q |-> (sol_shift_q >= -10'sd32) && (sol_shift_q <= 10'sd23))
   else
     $error("hx_cond_chol: solve term shift %0d outside the range the shifter covers", sol_shift_q);
 
   a_exponent_range :
-  assert property (@(posedge clk) disable iff (!rst_ni) sol_issue |-> (sol_exp >= -10'sd16) && (sol_exp <= 10'sd39))
-  else $error("hx_cond_chol: solve exponent %0d outside its range", sol_exp);
+  assert property (@(posedge clk) disable iff (!rst_ni) sol_issue |-> (sol_exp_q >= -10'sd16) && (sol_exp_q <= 10'sd39))
+  else $error("hx_cond_chol: solve exponent %0d outside its range", sol_exp_q);
 
   a_positive_diagonal :
   assert property (@(posedge clk) disable iff (!rst_ni) row_write |=> a_q[$past(
