@@ -353,7 +353,8 @@ shift-and-add in the two cycles that follow.
 Engine 0 loads only the root record, the single parent of its bundle, so each
 of its banks has one slot (``BankSlots`` in ``hx_lvl``) against 16 at every
 other position. That slot wins without a comparison matrix, and the bank keeps
-no first-child histogram, because SIC needs at least two parents.
+no first-child histogram, because SIC needs at least two parents. Its parent
+and passenger arrays hold one word a bank for the same reason.
 
 Each bank's contender and matrix registers, and the register that holds the
 winning survivor, run on clocks that the K controller gates through the
@@ -367,10 +368,19 @@ Parent and passenger arrays
 ---------------------------
 
 Each engine keeps its parents in one array and its passengers in another, both
-behind the register-file wrapper (``hx_rf_1r1w``) with 32 words, the two banks
-of 16 entries side by side (address bit 4 is the bank). An incoming record is
-written at its record index in stage 2, into the passenger array always and
-into the parent array when it is a parent or belongs to a pass-through bundle.
+behind the register-file wrapper (``hx_rf_1r1w``), with the two banks side by
+side and the bank as the top address bit. At positions 1 to 15 a bank has 16
+words, one for each record index, so the arrays have 32 words. An incoming
+record is written at its record index in stage 2, into the passenger array
+always and into the parent array when it is a parent or belongs to a
+pass-through bundle.
+
+Engine 0 takes only the root record, so each of its banks has one word
+(``BankWords`` in ``hx_lvl``) and its arrays have two words, addressed by the
+bank alone. Every record that engine 0 emits reads the bank's word, because
+every survivor has the root as its parent, and records after the first carry
+no passenger. ``hx_lvl`` asserts that engine 0 receives bundles of one record.
+
 The two arrival stages carry the record without its residuals. The residual
 of position e goes to the slicer on arrival, and the deeper ones arrive on
 ``in_res_i`` in stage 2.
@@ -386,16 +396,18 @@ reads as zero:
   e-1, which is 200 + 5e bits, because a passenger's path is read only below
   its member's first engine.
 
-Under ``HX_ASAP7_MACROS`` both arrays map to fakeregfile_32x46 macros, tiled
-across the width in 46-bit columns. The parent arrays of positions 14 and 15
-(32 x 125 and 32 x 105) are below the wrapper's flop limit of 4,096 bits, so
-the engine sets the wrapper's ``ForceMacro`` to keep them on macros, which
-take less area than flops.
+Under ``HX_ASAP7_MACROS`` the arrays of positions 1 to 15 map to
+fakeregfile_32x46 macros, tiled across the width in 46-bit columns. The parent
+arrays of positions 14 and 15 (32 x 125 and 32 x 105) are below the wrapper's
+flop limit of 4,096 bits, so the engine sets the wrapper's ``ForceMacro`` to
+keep them on macros, which take less area than flops. The arrays of engine 0
+(2 x 405 and 2 x 200) stay in flops. A macro holds 32 words, so its parent
+array would still take nine macros for two words.
 
 ========  ===========  ======  ==============  ======
 position  parent bits  macros  passenger bits  macros
 ========  ===========  ======  ==============  ======
-0         405          9       200             5
+0         405          0       200             0
 1         385          9       205             5
 2         365          8       210             5
 3         345          8       215             5
@@ -411,10 +423,10 @@ position  parent bits  macros  passenger bits  macros
 13        145          4       265             6
 14        125          3       270             6
 15        105          3       275             6
-total                  97                      89
+total                  88                      84
 ========  ===========  ======  ==============  ======
 
-The sixteen engines hold 186 fakeregfile_32x46 macros. With a 425-bit parent
+The sixteen engines hold 172 fakeregfile_32x46 macros. With a 425-bit parent
 word at every position they held 249, of which ``make synth`` kept 197 on
 release 1.0. Synthesis can remove only a macro none of whose bits is read,
 and the sized words also pack the fields that are read into fewer macros.
@@ -425,7 +437,8 @@ keeps to both rules in either build:
 
 * Every emission cycle reads the passenger array at the record index. The
   parent array is read at the winner's slot in a cycle with a win, and at the
-  record index in every emission cycle of a pass-through bundle.
+  record index in every emission cycle of a pass-through bundle. Engine 0 reads
+  its one word instead.
 * The record is formed in the next cycle from that read alone. Parent fields
   are taken only for a live or pass-through record, and a passenger-only
   record has zeros there. The residual update takes the parent's residuals

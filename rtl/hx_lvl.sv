@@ -46,6 +46,8 @@ module hx_lvl
   localparam int unsigned DoneResWidth = NextPosition * ResWidth;  // this level and those above
   localparam int unsigned ParentWidth = $bits(hx_parent_t) - DoneResWidth;
   localparam int unsigned BankSlots = (Position == 0) ? 1 : MaxK;  // a root bundle has one parent
+  localparam int unsigned BankWords = (Position == 0) ? 1 : MaxK;  // and no other record
+  localparam int unsigned ArrayAddrWidth = $clog2(2 * BankWords);
 
   typedef struct packed {  // bundle facts kept per bank from its first record
     hx_slot_t slot;
@@ -280,21 +282,23 @@ module hx_lvl
 
   logic parent_re;
   logic pass_re;
-  logic [BankAddrWidth-1:0] parent_raddr;
-  logic [BankAddrWidth-1:0] pass_raddr;
+  logic [ArrayAddrWidth-1:0] array_waddr;
+  logic [ArrayAddrWidth-1:0] parent_raddr;
+  logic [ArrayAddrWidth-1:0] pass_raddr;
   hx_parent_t parent_rdata;
   hx_pass_t pass_rdata;
 
-  // The parent words of the last positions fall under the flop limit of the wrapper, and
-  // macros take less area than flops there.
+  // The parent arrays of the last positions fall under the flop limit of the wrapper and are
+  // kept on macros, which take less area than 32 words of flops. Engine 0 keeps its two words
+  // in flops, because a macro tile would leave 30 of its 32 words empty.
   hx_rf_1r1w #(
-      .Words     (2 * MaxK),
+      .Words     (2 * BankWords),
       .Width     (ParentWidth),
-      .ForceMacro(1'b1)
+      .ForceMacro(BankWords > 1)
   ) u_parent_rf (
       .clk  (clk),
       .we   (parent_we),
-      .waddr({load_bank, stage2_q.index}),
+      .waddr(array_waddr),
       .wdata(parent_wdata),
       .re   (parent_re),
       .raddr(parent_raddr),
@@ -302,12 +306,12 @@ module hx_lvl
   );
 
   hx_rf_1r1w #(
-      .Words(2 * MaxK),
+      .Words(2 * BankWords),
       .Width(PassWidth)
   ) u_pass_rf (
       .clk  (clk),
       .we   (load_valid),
-      .waddr({load_bank, stage2_q.index}),
+      .waddr(array_waddr),
       .wdata(pass_wdata),
       .re   (pass_re),
       .raddr(pass_raddr),
@@ -366,14 +370,17 @@ module hx_lvl
   assign emit_last = (emit_through || kout_known) && (hx_cnt_t'(emit_index) + 1'b1 == total);
 
   // BANKS
-  hx_sidx_t bank_win_slot[2];
   hx_cand_t bank_win_cand[2];
   logic [1:0] bank_win_more;
   hx_cnt_t bank_sic_count[2];
   logic [1:0] bank_win;
   logic [1:0] bank_clk;
   logic win_clk;
+  // Engine 0 addresses its arrays by the bank alone, so its winning slot is not read.
+  // verilator lint_off UNUSEDSIGNAL
+  hx_sidx_t bank_win_slot[2];
   hx_sidx_t win_slot;
+  // verilator lint_on UNUSEDSIGNAL
   hx_cand_t win_cand;
 
   assign bank_win = {2{win}} & {emit_bank_q, !emit_bank_q};
@@ -535,9 +542,19 @@ module hx_lvl
 
   // READS
   assign parent_re = active && (emit_through || win);
-  assign parent_raddr = {emit_bank_q, emit_through ? emit_index : win_slot};
-  assign pass_re = active;
-  assign pass_raddr = {emit_bank_q, emit_index};
+  assign pass_re   = active;
+
+  // Engine 0 reads its one word for every record of a bundle. The records past the first
+  // take no passenger field, and every survivor has the root as its parent.
+  if (BankWords > 1) begin : g_record_addr
+    assign array_waddr  = {load_bank, stage2_q.index};
+    assign parent_raddr = {emit_bank_q, emit_through ? emit_index : win_slot};
+    assign pass_raddr   = {emit_bank_q, emit_index};
+  end else begin : g_bank_addr
+    assign array_waddr  = load_bank;
+    assign parent_raddr = emit_bank_q;
+    assign pass_raddr   = emit_bank_q;
+  end
 
   // No later engine reads the residuals of this position or earlier ones, and a passenger's
   // path is read only at positions before its member's first engine. Both read as zero.
@@ -708,5 +725,11 @@ module hx_lvl
   a_pass_read_before_use :
   assert property (@(posedge clk) disable iff (!rst_ni) out_valid_o |-> $past(pass_re))
   else $error("hx_lvl %0d: passenger entry used without a read", Position);
+
+  if (BankWords == 1) begin : g_one_record
+    a_one_record :
+    assert property (@(posedge clk) disable iff (!rst_ni) in_valid_i |-> in_first_i && in_last_i)
+    else $error("hx_lvl %0d: bundle of more than one record at a one-word bank", Position);
+  end
 
 endmodule

@@ -6,7 +6,6 @@ package hx_lvl_pkg;
   // SIZES
   localparam int unsigned SlotIdxWidth = $clog2(MaxK);  // parent slot and record index
   localparam int unsigned CountWidth = $clog2(MaxK + 1);  // 0 to 16 records
-  localparam int unsigned BankAddrWidth = SlotIdxWidth + 1;
   localparam int unsigned MaxMult = 31;  // largest odd symbol value
   localparam int unsigned RrWidth = RWidth - 1;  // diagonal, negative values cut to zero
   localparam int unsigned MultWidth = RrWidth + 5;  // rr times 1 to 31
