@@ -592,6 +592,7 @@ commit   cells    µm²     slack (ps),        latest path of the default build
                                              a side register (``up_q``)
 a994c17  97,689   15,661  12, 26, 10         ``in_rec_i`` to ``u_fc.near_q``
 b2d80a6  49,889   8,198   55, 3, 23          ``in_rec_i`` to ``u_fc.near_q``
+8d18178  55,059   7,888   7, 16, 35          ``in_rec_i`` to ``u_fc.near_q``
 =======  =======  ======  =================  ==================================
 
 On 265331d no path from ``in_bnd_i`` is among the latest, and the latest path
@@ -626,6 +627,18 @@ Position 1 is now the largest engine. Synthesized with the same settings and
 ``Position`` at 1, it gives 95,834 cells, of them 21,805 registers and 14
 macros, and 15,404 µm² (position 2 gives 95,665 cells and 13 macros), so the
 unit layout of position 0 no longer stands for the largest engine.
+
+On 8d18178 the arrays of engine 0 hold two words each in flops. The engine
+synthesizes to 11,439 registers and no macros, against 9,624 registers and
+14 macros of 1,154 µm² on b2d80a6. The further 1,815 registers are the two
+words and the read register of each array (605 bits a word for both arrays
+together), and the area falls by 310 µm². The estimate's slack moves within
+the spread between draws, and the builds of seeds 1 and 2 have the path from
+``u_fc.square_q`` to a bank's ``down_q`` as their latest. With ``ForceMacro``
+left set at position 0 the parent array took nine macros for its two words,
+and the default build gave 10,224 registers and 8,021 µm². Synthesized for
+area under the macro guard, positions 1 and 15 give the same netlist, byte for
+byte, as on b2d80a6.
 
 The macros' read data arrives about 170 ps later in the cycle than a flop's.
 It feeds only the record ports, through one select, and the base register of
