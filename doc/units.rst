@@ -181,10 +181,16 @@ hx_front (raw buffer)  vector samples, 2 banks   256 x 256     fakeram7_256x256 
 hx_front (raw buffer)  tag and job end, 2 banks  256 x 9       flops
 hx_rot                 Q1^H table                64 x 256      4 fakeregfile_64x64
 hx_lvl                 parent array              32 x 405-20e  3 to 9 fakeregfile_32x46 by
-                                                               position e, forced onto macros
-                                                               (``tree.rst``)
+                                                               position e from 1 to 15, forced
+                                                               onto macros (``tree.rst``)
 hx_lvl                 passenger array           32 x 200+5e   5 or 6 fakeregfile_32x46 by
-                                                               position e (``tree.rst``)
+                                                               position e from 1 to 15
+                                                               (``tree.rst``)
+hx_lvl (position 0)    parent and passenger      2 x 405,      flops, because the root engine
+                       arrays                    2 x 200       holds one record a bank
+hx_qual                ŷ FIFO                    64 x 337      6 fakeregfile_64x64
+hx_qual                R store, columns 0 to 3   8 x 368       flops
+hx_qual                R store, columns 4 to 7   24 x 368      8 fakeregfile_32x46
 =====================  ========================  ============  ===================================
 
 How each unit keeps to the contract is in its own document. ``make test-rf``
