@@ -205,7 +205,16 @@ module hx_qual
   assign high_write = r_write || store_busy_q;
   assign high_write_part = r_write ? '0 : store_part_q;
   assign high_write_slot = r_write ? bcast_i.slot : store_slot_q;
-  assign high_wdata = r_wdata[LowEntries*(32'(high_write_part)+1)+:LowEntries];
+
+  // part select by a mux, so that no index of r_wdata passes its end
+  always_comb begin
+    high_wdata = r_wdata[LowEntries+:LowEntries];
+    for (int unsigned part = 1; part < HighParts; part++) begin
+      if (32'(high_write_part) == part) begin
+        high_wdata = r_wdata[LowEntries*(part+1)+:LowEntries];
+      end
+    end
+  end
 
   hx_rf_1r1w #(
       .Words(NumSlots),
