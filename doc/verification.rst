@@ -478,7 +478,16 @@ timing table the bench derives in every cycle how many report bundles surely
 hold and may hold a decision entry or a FIFO entry. ``room_o`` must be low
 when two surely hold one and high when fewer than two may, and ``y_room_o``
 the same against 64. A report whose job closes with an idle datapath and an
-empty queue must be at the head within T + 14 + (M − 1).
+empty queue must be at the head within nine cycles of its last member's
+latest issue, which is T + 14 + (M − 1) without a late fetch.
+
+A report bundle of five or more streams whose previous report bundle also
+has five or more streams and another slot may wait for its fetch of columns
+4 to 7. Its fetch starts in the cycle after that bundle has issued and takes
+four cycles, so the bench lets its member enter up to five cycles after that
+bundle's latest issue, where this is later than T + 5. It holds its decision
+entry and its FIFO entry until then, and the bundles behind it move back with
+it. No other bundle is given extra time.
 
 ==========  ==============================================================
 phase       content
@@ -507,10 +516,11 @@ vectors, a plain job, back-to-back loads, a load in the first cycle after
 reset, a load while the slot's last report waited, four slots live, the FIFO
 full, a root held by ``y_room_o``, a last member held for a report place, a
 bundle held by ``room_o``, a report held, a reset that met bundles and one
-that met a waiting report, a checked report deadline, every stream count and
-every modulation. A watchdog fails the run when nothing moves for 50,000
-cycles. The run ends with the line ``tb_qual_unit: N jobs, M reports, pass``
-(or ``FAIL``) and runs on seeds 1 and 2. ``make coverage`` runs it as
+that met a waiting report, a checked report deadline, a bundle that may wait
+for a late fetch, every stream count and every modulation. A watchdog fails
+the run when nothing moves for 50,000 cycles. The run ends with the line
+``tb_qual_unit: N jobs, M reports, pass`` (or ``FAIL``) and runs on seeds 1
+and 2. ``make coverage`` runs it as
 ``cov-unit-qual``. The cases above are checked by the bench itself, and the
 cover points below belong to the top-level suite alone.
 

@@ -29,6 +29,8 @@ constexpr int kRootAfterLoad = 3;  // root of a slot from the third cycle after 
 constexpr int kTreeLatencyMin = 20;  // root taken to first leaf record, 16 engines and the root register
 constexpr int kHardLatency = 4;  // final leaf record to hard decisions
 constexpr int kReportToHead = 9;  // last member issued to the report at the head
+constexpr int kHighStreams = 5;  // from this stream count a bundle needs columns 4 to 7
+constexpr int kFetchAfterIssue = 5;  // issue of the bundle ahead to the issue of a late-fetched member
 constexpr int kReportPlaces = 4;
 constexpr int kFifoDepth = 64;
 constexpr int kEntries = 2;  // decision entries behind room_o
@@ -73,6 +75,7 @@ struct Bundle {
   hx::Record root;
   hx::HardDec hard;
   int records = 1;
+  int streams = 1;
   bool report = false;
   int64_t root_at = -1;
   int64_t leaf_ready_at = kUnknown;
@@ -81,6 +84,8 @@ struct Bundle {
   int64_t hard_at = kUnknown;
   int64_t issue_start = kUnknown;
   int64_t issued_by = kUnknown;  // latest cycle of the last member's issue, once known
+  int64_t fetch_delay = 0;  // cycles that a late fetch of columns 4 to 7 may add to the issue
+  bool datapath_free = false;  // the datapath is free for member 0 in the cycle after the decisions
   bool waited = false;  // the last member may have waited for a report place
 };
 
@@ -112,7 +117,7 @@ struct Census {
   int back_to_back_loads = 0, slots_live_max = 0, plain_jobs = 0, reload_before_pop = 0;
   int root_held_by_fifo = 0, queue_full = 0, bundle_held_by_room = 0, report_held = 0;
   int resets = 0, reset_met_report = 0, reset_met_bundles = 0, first_cycle_loads = 0;
-  int deadlines_checked = 0, members_waited = 0;
+  int deadlines_checked = 0, members_waited = 0, late_fetches = 0, room_low_late = 0, y_room_low_late = 0;
   int room_must_low = 0, room_must_high = 0, y_room_must_low = 0, y_room_must_high = 0;
   int64_t head_latency_max = 0;
 };
@@ -267,6 +272,7 @@ class Bench {
       Bundle bundle;
       bundle.job = job.id;
       bundle.report = job.desc.report;
+      bundle.streams = n;
       bundle.bnd.tag = job.desc.tag;
       bundle.bnd.first_index = uint8_t(first);
       bundle.bnd.members = uint8_t(members);
@@ -457,18 +463,35 @@ class Bench {
   // The latest cycle in which each member enters the error datapath. Members issue one a cycle in
   // order, member 0 in the cycle after its decisions if the datapath is free. A job's last member
   // waits while four reports hold a place, and is given until the cycle after a place comes free.
+  // A bundle of five or more streams behind another such bundle on a different slot fetches its
+  // columns 4 to 7 only after that bundle has issued, so it is given until five cycles after it.
   int reports_ahead(int job) const {
     int count = 0;
     for (const Expected& expected : expected_) count += expected.job < job;
     return count;
   }
 
+  static bool needs_fetch_after(const Bundle& bundle, int previous_streams, int previous_slot) {
+    return bundle.streams >= kHighStreams && previous_streams >= kHighStreams && previous_slot != bundle.bnd.slot;
+  }
+
   void update_issue_times() {
     int64_t previous = last_issued_by_;
+    int previous_streams = last_streams_;
+    int previous_slot = last_slot_;
     for (Bundle* bundle : issuing_) {
       if (bundle->issued_by == kUnknown) {
         if (previous == kUnknown) break;
-        if (bundle->issue_start == kUnknown) bundle->issue_start = std::max(bundle->hard_at + 1, previous + 1);
+        if (bundle->issue_start == kUnknown) {
+          bundle->issue_start = std::max(bundle->hard_at + 1, previous + 1);
+          bundle->datapath_free = bundle->issue_start == bundle->hard_at + 1;
+          if (needs_fetch_after(*bundle, previous_streams, previous_slot)) {
+            const int64_t fetched = std::max(bundle->hard_at + 1, previous + kFetchAfterIssue);
+            bundle->fetch_delay = fetched - bundle->issue_start;
+            bundle->issue_start = fetched;
+            census_.late_fetches += bundle->fetch_delay > 0;
+          }
+        }
         const int64_t last = bundle->issue_start + bundle->bnd.members - 1;
         if (!bundle->bnd.job_end) {
           bundle->issued_by = last;
@@ -476,7 +499,7 @@ class Bench {
           break;
         } else if (reports_ahead(bundle->job) < kReportPlaces) {
           bundle->issued_by = bundle->waited ? int64_t(now_) + 1 : last;
-          if (!bundle->waited && bundle->issue_start == bundle->hard_at + 1 && reports_ahead(bundle->job) == 0) {
+          if (!bundle->waited && bundle->datapath_free && reports_ahead(bundle->job) == 0) {
             expected_for(bundle->job)->deadline = last + kReportToHead;
           }
         } else {
@@ -486,10 +509,14 @@ class Bench {
         }
       }
       previous = bundle->issued_by;
+      previous_streams = bundle->streams;
+      previous_slot = bundle->bnd.slot;
     }
     while (!issuing_.empty() && issuing_.front()->issued_by != kUnknown &&
            issuing_.front()->issued_by < int64_t(now_)) {
       last_issued_by_ = issuing_.front()->issued_by;
+      last_streams_ = issuing_.front()->streams;
+      last_slot_ = issuing_.front()->bnd.slot;
       issuing_.pop_front();
     }
   }
@@ -505,20 +532,30 @@ class Bench {
   // A report bundle surely holds its decision entry from its first record until its decisions are
   // three cycles old, and may hold it until the cycle before its last member is issued. Its FIFO
   // entry surely holds from the cycle after the root until its first record, and at most until the
-  // last member is issued.
+  // last member is issued. Both bounds include the time that a late fetch may add.
   void check_room() {
     const int64_t t = int64_t(now_);
     int entries_sure = 0, entries_maybe = 0, fifo_sure = 0, fifo_maybe = 0;
+    bool entry_fetching = false, fifo_fetching = false;
+    auto fetching = [t](const Bundle* bundle) {
+      return bundle->fetch_delay > 0 && bundle->issued_by != kUnknown && t >= bundle->issued_by - bundle->fetch_delay;
+    };
     for (const Bundle* bundle : held_) {
       const bool started = bundle->first_at <= t;
       entries_sure += started && (bundle->hard_at == kUnknown || t <= bundle->hard_at + bundle->bnd.members - 1);
-      entries_maybe += started && (bundle->issued_by == kUnknown || t < bundle->issued_by);
+      const bool maybe = started && (bundle->issued_by == kUnknown || t < bundle->issued_by);
+      entries_maybe += maybe;
+      entry_fetching = entry_fetching || (maybe && fetching(bundle));
     }
     for (const Bundle* bundle : fifo_) {
       const bool pushed = bundle->root_at < t;
       fifo_sure += pushed && t < bundle->first_at;
-      fifo_maybe += pushed && (bundle->issued_by == kUnknown || t <= bundle->issued_by);
+      const bool maybe = pushed && (bundle->issued_by == kUnknown || t <= bundle->issued_by);
+      fifo_maybe += maybe;
+      fifo_fetching = fifo_fetching || (maybe && fetching(bundle));
     }
+    census_.room_low_late += !dut_->room && entry_fetching;
+    census_.y_room_low_late += !dut_->y_room && fifo_fetching;
     if (entries_sure >= kEntries && dut_->room) {
       fail("room_o high with " + std::to_string(entries_sure) + " report bundles holding decision entries");
     }
@@ -612,6 +649,8 @@ class Bench {
     held_.clear();
     fifo_.clear();
     last_issued_by_ = -1;
+    last_streams_ = 0;
+    last_slot_ = -1;
     offered_ = false;
     slot_job_.fill(-1);
     slot_free_at_.fill(0);
@@ -739,6 +778,8 @@ class Bench {
   std::deque<Bundle*> hard_due_;
   std::deque<Bundle*> issuing_;
   int64_t last_issued_by_ = -1;
+  int last_streams_ = 0;  // the last bundle issued, for the fetch of the next
+  int last_slot_ = -1;
   std::vector<Bundle*> held_;
   std::vector<Bundle*> fifo_;
 
@@ -886,6 +927,8 @@ int main(int argc, char** argv) {
               census.report_held);
   std::printf("cycles with room_o due low %d, due high %d, y_room_o due low %d, due high %d\n",
               census.room_must_low, census.room_must_high, census.y_room_must_low, census.y_room_must_high);
+  std::printf("bundles that may wait for a late fetch %d; cycles during one with room_o low %d, y_room_o low %d\n",
+              census.late_fetches, census.room_low_late, census.y_room_low_late);
   std::printf("last members that waited for a report place %d; resets %d (%d met a waiting report, %d met"
               " bundles); report deadlines checked %d, latest head %" PRId64 " cycles after the last member\n",
               census.members_waited, census.resets, census.reset_met_report, census.reset_met_bundles,
@@ -894,7 +937,7 @@ int main(int argc, char** argv) {
                  census.jobs_of_64 && census.plain_jobs && census.back_to_back_loads && census.first_cycle_loads && census.reload_before_pop &&
                  census.slots_live_max >= 4 && census.y_room_must_low && census.root_held_by_fifo && census.queue_full &&
                  census.bundle_held_by_room && census.members_waited && census.report_held && census.reset_met_report &&
-                 census.reset_met_bundles && census.deadlines_checked;
+                 census.reset_met_bundles && census.deadlines_checked && census.late_fetches;
   for (int n = 1; n <= hx::kMaxStreams; ++n) reached = reached && census.streams[n] > 0;
   for (int count : census.mods) reached = reached && count > 0;
   if (!reached) bench.fail("the stimulus missed a case listed above");
