@@ -35,6 +35,11 @@ export PLACE_DENSITY ?= 0.60
 # TIMING REPAIR
 # Hold is repaired with a margin, because routing moves the figures of placement.
 export HOLD_SLACK_MARGIN = 20
+
+# The ports are timed from a virtual clock whose latency is read from the clock tree after
+# CTS. The flow's own repair after CTS would run before that, so it is skipped and the hook
+# sets the latency and then runs the same repair.
+export SKIP_CTS_REPAIR_TIMING = 1
 export POST_CTS_TCL = $(PNR_DIR)hold_repair.tcl
 
 # The control unit of the level engines has over a thousand port bits and few cells, so

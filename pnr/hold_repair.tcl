@@ -1,8 +1,11 @@
-# Hold repair after the clock tree, with a larger buffer allowance than the flow's own pass.
+# Timing repair after the clock tree, once the port clock has the tree's latency.
 
-# A unit's inputs are timed from the ideal clock at its ports while its flops sit behind
-# the clock tree, so nearly every input path needs hold buffers. The flow's pass stops
-# at its buffer limit on the units with many inputs.
-repair_timing -hold -hold_margin $::env(HOLD_SLACK_MARGIN) -max_buffer_percent 60 -verbose
+# The flow's own repair after CTS is turned off (SKIP_CTS_REPAIR_TIMING), because it would
+# run before this hook and pad every input for a port clock without latency. This is the
+# same repair, with a larger buffer allowance for the units with many inputs.
+source [file join [file dirname [info script]] io_latency.tcl]
+set_io_latency
+
+repair_timing_helper -max_buffer_percent 60
 detailed_placement
 check_placement -verbose

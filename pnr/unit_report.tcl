@@ -25,6 +25,41 @@ puts $signoff "signal_nets $signal_nets"
 puts $signoff "unrouted_nets $unrouted"
 puts $signoff "instances [llength [$block getInsts]]"
 
+# HOLD BUFFERS
+# repair_timing names every buffer that it puts in for hold hold<N>, and sizing keeps the
+# name, so the count is of the routed instances of that name.
+set hold_buffers 0
+foreach inst [$block getInsts] {
+  if {[regexp {(^|/)hold[0-9]+$} [$inst getName]]} {
+    incr hold_buffers
+  }
+}
+puts $signoff "hold_buffers $hold_buffers"
+
+# PORT CLOCK LATENCY
+# The latency that the timer uses is read back from the constraints as they stand here.
+# The range of the routed tree is given beside it, to show how far it moved after CTS.
+set constraints_file $::env(REPORTS_DIR)/signoff.sdc
+write_sdc -no_timestamp $constraints_file
+set io_latency(early) missing
+set io_latency(late) missing
+set constraints [open $constraints_file r]
+foreach line [split [read $constraints] "\n"] {
+  if {[regexp {^set_clock_latency -source (-(early|late) )?([0-9.eE+-]+) .*clk_io} $line \
+    -> option edge value]} {
+    foreach side [expr {$edge eq "" ? {early late} : $edge}] {
+      set io_latency($side) [format %.1f $value]
+    }
+  }
+}
+close $constraints
+puts $signoff "io_latency_early $io_latency(early)"
+puts $signoff "io_latency_late $io_latency(late)"
+source [file join [file dirname [info script]] io_latency.tcl]
+lassign [insertion_range] clock_pins tree_early tree_early_pin tree_late tree_late_pin
+puts $signoff "tree_latency_early $tree_early"
+puts $signoff "tree_latency_late $tree_late"
+
 # SLACK AT EACH CORNER
 foreach corner [sta::corners] {
   set name [$corner name]
