@@ -16,7 +16,7 @@ set -euo pipefail
 # The steps synth and layout together prove the routed netlist equal to the RTL. Each proof
 # writes its result into OUT/equiv/STEP/PART/result, and the step lists them as "part result"
 # in OUT/equiv/STEP/parts.txt. PNR_EQUIV_PARTS names the parts to prove again and keeps the
-# results of the others.
+# results of the others. PNR_PARAMS gives the unit's top parameters as NAME=VALUE words.
 main() {
   step=$1
   out=$2
@@ -95,8 +95,12 @@ prove_part() {
   echo no_answer > "$dir/result"
 
   # The boxes file declares the macros and kept modules for both sides.
-  local ref_flags=("${lib_flags[@]}")
+  local ref_flags=("${lib_flags[@]}") param
   for macro in $macros $boxes; do ref_flags+=(--blackbox "$macro"); done
+  # the unit's own parameters, as its synthesis had them
+  if [[ $top == "$unit" ]]; then
+    for param in ${PNR_PARAMS:-}; do ref_flags+=(-G "$param"); done
+  fi
   (cd "$out/src" && "$gatesyn" ref --top "$top" "${ref_flags[@]}" -o "$dir/in/ref.v" \
     --findings "$dir/in/ref.findings" \
     -D HX_ASAP7_MACROS -D HX_ASAP7_CELLS -f rtl/hx_detector.f > "$dir/ref.log" 2>&1) || status=$?

@@ -24,6 +24,8 @@ main() {
   python=${PYTHON:-python3}
   # modules synthesized on their own and proved part by part
   modules=${PNR_MODULES:-}
+  # parameters of the unit's top, as NAME=VALUE words
+  params=${PNR_PARAMS:-}
 
   # same cells and macros as the flow: the platform's don't-use list is kept in synthesis
   macros="fakeram7_256x256 fakeram7_64x256 fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64"
@@ -55,6 +57,8 @@ main() {
     done
     source_state=$(cat "$out/src/commit.txt")
     cells=$(cat "$out/synth/cells.txt")
+    # the parameters that the layout was synthesized with
+    params=$(cat "$out/src/params.txt" 2>/dev/null || true)
     # Parts whose synthesized netlist is already proved keep their result.
     if [[ -n $modules ]]; then
       again=""
@@ -79,7 +83,8 @@ main() {
     source_state+="+changes"
   fi
   echo "$source_state" > "$out/src/commit.txt"
-  echo "pnr: $unit synthesis of rtl/ at $source_state"
+  echo "$params" > "$out/src/params.txt"
+  echo "pnr: $unit synthesis of rtl/ at $source_state${params:+ with $params}"
 
   # SYNTHESIS
   # A kept module is synthesized alone, with stages of its own for its own proof, and the
@@ -135,12 +140,15 @@ main() {
 # synthesize_part TOP DIR BOXES: synthesizes module TOP into DIR, with the modules BOXES as
 # black boxes.
 synthesize_part() {
-  local top=$1 dir=$2 boxes=$3 box box_flags=() status=0
+  local top=$1 dir=$2 boxes=$3 box box_flags=() param param_flags=() status=0
   mkdir -p "$dir"
   for box in $boxes; do box_flags+=(--blackbox "$box"); done
+  if [[ $top == "$unit" ]]; then
+    for param in $params; do param_flags+=(-G "$param"); done
+  fi
   (cd "$out/src" && "$gatesyn" --run-record "$dir/$top.run.json" --top "$top" "${lib_flags[@]}" \
     --sdc "$repo/pnr/hx_unit.sdc" --same-polarity --threads "$cores" \
-    --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' --dont-use 'SDF*' ${PNR_SYNTH_FLAGS:-} "${box_flags[@]}" \
+    --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' --dont-use 'SDF*' ${PNR_SYNTH_FLAGS:-} "${box_flags[@]}" "${param_flags[@]}" \
     --stages "$dir/stages" --stat "$dir/$top.stat.txt" -o "$dir/$top.v" \
     -D HX_ASAP7_MACROS -D HX_ASAP7_CELLS -f rtl/hx_detector.f \
     > "$dir/$top.log" 2>&1) || status=$?
@@ -167,7 +175,8 @@ part_result() {
 # equiv/STEP/PART/result.
 equivalence() {
   echo "pnr: $unit equivalence, step $1"
-  PNR_LIB_FLAGS="${lib_flags[*]}" PNR_MACROS="$macros" GATESYN="$gatesyn" EQCHECK="$eqcheck" \
+  PNR_LIB_FLAGS="${lib_flags[*]}" PNR_MACROS="$macros" PNR_PARAMS="$params" GATESYN="$gatesyn" \
+    EQCHECK="$eqcheck" \
     bash "$repo/tools/pnr_equiv.sh" "$1" "$out" "$unit" "$cores" $modules || true
 }
 
@@ -208,7 +217,11 @@ signoff_and_equivalence() {
   done
 
   # SUMMARY
-  line="$unit rtl=$source_state cells=$cells routed_insts=${figure[instances]} unrouted=${figure[unrouted_nets]} drc=$drc"
+  line="$unit rtl=$source_state"
+  [[ -z $params ]] || line+=" params=${params// /,}"
+  line+=" cells=$cells routed_insts=${figure[instances]} unrouted=${figure[unrouted_nets]} drc=$drc"
+  line+=" hold_buffers=${figure[hold_buffers]:-missing}"
+  line+=" io_latency=${figure[io_latency_early]:-missing}/${figure[io_latency_late]:-missing}"
   line+=" setup_WC=${figure[setup_slack_WC]} hold_WC=${figure[hold_slack_WC]}"
   line+=" setup_BC=${figure[setup_slack_BC]} hold_BC=${figure[hold_slack_BC]}"
   if [[ -n $modules ]]; then
@@ -228,6 +241,8 @@ if fields["drc"] != "0":
 for key in ("setup_WC", "hold_WC", "setup_BC", "hold_BC"):
     if float(fields[key]) < 0:
         misses.append(f"negative {key} slack")
+if "missing" in fields["io_latency"] or "missing" in fields["hold_buffers"]:
+    misses.append("port clock latency or hold buffer count missing from the sign-off report")
 if fields["equivalence"] != "pass":
     misses.append("routed netlist not proved equal to the RTL")
 for key, value in fields.items():

@@ -69,7 +69,8 @@ paths-hx_%:
 	@mkdir -p $(PATHS_DIR)/hx_$*
 	@rm -f $(PATHS_DIR)/hx_$*/hx_$*.run.json
 	@set -f; status=0; \
-	$(GATESYN) --run-record $(PATHS_DIR)/hx_$*/hx_$*.run.json tools/unit_paths.tcl hx_$* \
+	PNR_PARAMS="$(PNR_PARAMS)" $(GATESYN) --run-record $(PATHS_DIR)/hx_$*/hx_$*.run.json \
+	  tools/unit_paths.tcl hx_$* \
 	  $(PATHS_DIR)/hx_$* pnr/hx_unit.sdc $(TOP_FLIST) $(PNR_CORES) $(PATHS_SEED) \
 	  $(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS) -- $(UNIT_PATHS) > $(PATHS_DIR)/hx_$*/hx_$*.log 2>&1 \
 	  || status=$$?; \
@@ -129,10 +130,13 @@ PNR_SYNTH_FLAGS :=
 PNR_MODULES :=
 PNR_EQUIV_BUDGET := 1800
 PNR_EQUIV_THREADS ?= 1
+# parameters of the unit's top for synthesis and the equivalence reference, as NAME=VALUE
+# words (make pnr-hx_lvl PNR_PARAMS=Position=1)
+PNR_PARAMS ?=
 PNR_ENV = PNR_CORES=$(PNR_CORES) FLOW_HOME=$(FLOW_HOME) GATESYN=$(GATESYN) \
   LAYPNR=$(LAYPNR) EQCHECK=$(EQCHECK) PYTHON=$(PYTHON) PNR_SYNTH_FLAGS="$(PNR_SYNTH_FLAGS)" \
   PNR_MODULES="$(PNR_MODULES)" PNR_EQUIV_BUDGET=$(PNR_EQUIV_BUDGET) \
-  PNR_EQUIV_THREADS=$(PNR_EQUIV_THREADS)
+  PNR_EQUIV_THREADS=$(PNR_EQUIV_THREADS) PNR_PARAMS="$(PNR_PARAMS)"
 
 # The K controller laid out alone missed setup from its inputs to its outputs with the
 # default build, so it is built for speed when it is run on its own.

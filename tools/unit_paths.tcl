@@ -32,7 +32,14 @@ close $list
 # the settings of synthesize_part in pnr_unit.sh; seed 0 is its draw
 read_liberty {*}$libs
 set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF*}
-read_rtl -top $top -define HX_ASAP7_MACROS=1 -define HX_ASAP7_CELLS=1 {*}$sources
+# PNR_PARAMS gives the top's parameters as NAME=VALUE words, as for pnr_unit.sh
+set param_flags {}
+if {[info exists ::env(PNR_PARAMS)]} {
+  foreach param $::env(PNR_PARAMS) {
+    lappend param_flags -parameter $param
+  }
+}
+read_rtl -top $top -define HX_ASAP7_MACROS=1 -define HX_ASAP7_CELLS=1 {*}$param_flags {*}$sources
 set_design_rules -same_polarity
 set_thread_count $threads
 read_sdc $sdc
