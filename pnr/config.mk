@@ -65,6 +65,11 @@ endif
 ifeq ($(DESIGN_NAME),hx_lvl)
 export CORE_UTILIZATION = 30
 export PLACE_DENSITY = 0.50
+
+# The tree of the engine had its register-file clocks at depth 3 and registers behind the
+# bank clock gates at depth 13 (112 to 464 ps at WC). The ports take that whole range as
+# the early and late latency of their clock, so the tree is built to a skew limit.
+export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -max_skew 60
 endif
 
 # The condition-number estimator is synthesized as its three estimate units and the rest,
