@@ -32,6 +32,13 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.60
 
+# CLOCK TREE
+# The ports take the earliest and latest clock arrival of the unit's own tree as the
+# latency of their clock. Without a skew limit the tree left the macro clocks at depth 3
+# and the registers at depth 6 to 13, 150 to 350 ps apart at WC, and every port path paid
+# that spread. The tree is therefore built to a skew limit.
+export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -max_skew 60
+
 # TIMING REPAIR
 # Hold is repaired with a margin, because routing moves the figures of placement.
 export HOLD_SLACK_MARGIN = 20
@@ -65,11 +72,6 @@ endif
 ifeq ($(DESIGN_NAME),hx_lvl)
 export CORE_UTILIZATION = 30
 export PLACE_DENSITY = 0.50
-
-# The tree of the engine had its register-file clocks at depth 3 and registers behind the
-# bank clock gates at depth 13 (112 to 464 ps at WC). The ports take that whole range as
-# the early and late latency of their clock, so the tree is built to a skew limit.
-export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -max_skew 60
 endif
 
 # The condition-number estimator is synthesized as its three estimate units and the rest,
