@@ -1,11 +1,16 @@
 # Timing repair after the clock tree, once the port clock has the tree's latency.
 
 # The flow's own repair after CTS is turned off (SKIP_CTS_REPAIR_TIMING), because it would
-# run before this hook and pad every input for a port clock without latency. This is the
-# same repair, with a larger buffer allowance for the units with many inputs.
+# run before this hook and pad every input for a port clock without latency. It runs here
+# instead, once the latency is set.
 source [file join [file dirname [info script]] io_latency.tcl]
 set_io_latency
 
-repair_timing_helper -max_buffer_percent 60
+repair_timing_helper
+detailed_placement
+
+# The flow's pass stops at its buffer limit on the units with many inputs, so a second
+# hold repair may add buffers up to 60% of the instances.
+repair_timing -hold -hold_margin $::env(HOLD_SLACK_MARGIN) -max_buffer_percent 60 -verbose
 detailed_placement
 check_placement -verbose
