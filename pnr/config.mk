@@ -85,3 +85,11 @@ export OPENROAD_HIERARCHICAL = 1
 export CORE_UTILIZATION = 38
 export PLACE_DENSITY = 0.50
 endif
+
+# The register outputs of the context store (bcast_o) are captured by the late latency of
+# the port clock, which comes from the slow corner, and launched by the fast tree. Between
+# global routing and the routed design they lost up to 27 ps of hold at BC, more than the
+# margin of 20 ps, so this unit is repaired with a larger one.
+ifeq ($(DESIGN_NAME),hx_ctx)
+export HOLD_SLACK_MARGIN = 40
+endif
