@@ -10,7 +10,8 @@ create_clock -name clk -period $clk_period [get_ports clk]
 # Ports are timed from a virtual clock that stands for the clock tree of the neighbouring
 # unit. Its latency is zero while clocks are ideal, and pnr/io_latency.tcl sets its early
 # and late source latency to the smallest and largest insertion delay of this unit's own
-# tree after CTS, so that a port path sees the same tree as a path between registers.
+# tree after CTS, so that a port path is timed against a tree like its own, at the
+# pessimistic end for each check.
 create_clock -name clk_io -period $clk_period
 
 # The port delays keep the budgets of the top level (40% of the period and 50 ps) and both
