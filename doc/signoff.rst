@@ -24,24 +24,63 @@ passes. ``make pnr-UNIT`` runs one unit.
 Constraints
 ~~~~~~~~~~~
 
-Every unit gets the constraints of the top level (``syn/hx_detector.sdc``) at
-its own ports. Time is in ps.
+Every unit gets the budgets of the top level (``syn/hx_detector.sdc``) at its
+own ports. In the detector a port of a unit faces a register of another unit
+on the same clock tree, so the ports are timed from a virtual clock
+``clk_io`` of the same period (the port clock), which stands for that tree,
+and not from the ideal clock at the port. Time is in ps.
 
-=====================  =========  ==================================================
-constraint             value      applies to
-=====================  =========  ==================================================
-clock period           2500       ``clk``
-clock uncertainty      50         setup and hold
-input delay, maximum   1000       every input but ``clk``, ``rst_ni`` included
-input delay, minimum   50         every input but ``clk``
-output delay, maximum  1000       every output
-output delay, minimum  50         every output
-driving cell           BUFx2      every input but ``clk``
-output load            2 fF       every output
-=====================  =========  ==================================================
+=====================  ===========  ================================================
+constraint             value        applies to
+=====================  ===========  ================================================
+clock period           2500         ``clk`` and the virtual clock ``clk_io``
+clock uncertainty      50           setup and hold, on both clocks
+``clk_io`` latency     see below    early and late source latency
+input delay, maximum   1000         every input but ``clk``, ``rst_ni`` included,
+                                    from ``clk_io``
+input delay, minimum   50           every input but ``clk``, from ``clk_io``
+output delay, maximum  1000         every output, to ``clk_io``
+output delay, minimum  50           every output, to ``clk_io``
+driving cell           BUFx2        every input but ``clk``
+output load            2 fF         every output
+=====================  ===========  ================================================
 
-A path from an input straight to an output of a unit therefore has 450 ps.
-There are no timing exceptions.
+While the clocks are ideal, ``clk_io`` has no latency. After the clock tree
+is built, ``pnr/io_latency.tcl`` reads the clock arrival at every register
+and macro clock pin of ``clk`` at both corners and gives ``clk_io`` the
+earliest as its early source latency and the latest as its late one. An SDC
+latency holds for every corner, so the early value comes from ``BC`` and the
+late one from ``WC``. Every check at a port therefore takes the pessimistic
+end of the unit's own tree:
+
+- an input is launched late for setup and early for hold;
+- an output is captured early for setup and late for hold.
+
+The port delays keep the 40% and 50 ps of the top level and both clocks keep
+its 50 ps of uncertainty, because the logic and wire on the far side of a
+port and the jitter between two units are not in the unit's layout. A path
+from an input straight to an output of a unit has 450 ps less the spread of
+the tree (late less early latency) for setup, and needs at least that spread
+less 50 ps for hold. There are no timing exceptions.
+
+The latency is set with ``-source``, because the latency of a virtual clock
+set without it is dropped once the clocks are propagated. The flow writes
+the constraints after the clock tree into ``4_cts.sdc``, which global routing
+reads and writes on, and detailed routing and the final report read what
+global routing wrote, so the latency reaches every later stage. The flow's
+own timing repair after the clock tree runs before the hook of that step, so
+``SKIP_CTS_REPAIR_TIMING`` turns it off and ``pnr/hold_repair.tcl`` sets the
+latency and then runs the same repair.
+
+``pnr/unit_report.tcl`` writes into the unit's ``signoff.txt`` the latency
+that the final timing used (``io_latency_early`` and ``io_latency_late``,
+read back from the constraints as they stand at the final report), the
+latency range of the routed tree beside it (``tree_latency_early`` and
+``tree_latency_late``) and the count of hold buffers (``hold_buffers``).
+The hold buffers are counted by name. ``repair_timing`` names every buffer
+that it puts in for hold ``hold<N>`` and sizing keeps the name, so the count
+is that of the routed instances with such a name, from every hold repair of
+the run.
 
 Flow settings
 ~~~~~~~~~~~~~
@@ -53,12 +92,16 @@ Flow settings
   at 10% utilization.
 - The fakeram macros of ``hx_ctx`` and ``hx_front``, and the register-file
   macros of ``hx_lvl``, are placed by the flow with a halo of 2 µm.
-- Hold is repaired with a margin of 20 ps (``HOLD_SLACK_MARGIN``), and
-  ``pnr/hold_repair.tcl`` runs a second hold repair after the clock tree that
-  may add buffers up to 60% of the instances. Every input of a unit is timed
-  from the ideal clock at its port while the flops sit behind about 140 ps of
-  clock tree, so nearly every input path needs hold buffers, and the flow's
-  own pass stops at its buffer limit on the units with many inputs.
+- The clock tree is built to a skew limit of 60 ps. Without one the tree
+  left the macro clocks at depth 3 and the registers at depth 6 to 13, 150
+  to 350 ps apart at ``WC``, and every port path paid that spread through
+  the latency of ``clk_io``.
+- Hold is repaired with a margin of 20 ps (``HOLD_SLACK_MARGIN``), 40 ps for
+  ``hx_ctx`` (see Port clock). After the clock tree, ``pnr/hold_repair.tcl``
+  sets the latency of ``clk_io``, runs the flow's repair of setup and hold
+  and then a second hold repair that may add buffers up to 60% of the
+  instances, because the flow's pass stops at its buffer limit on the units
+  with many inputs.
 - ``hx_kctl`` is synthesized for speed (the options are in ``tools/tools.mk``).
 - ``hx_qr`` is synthesized in seven parts, six of its modules alone and the
   rest with them as black boxes, and laid out with that hierarchy (see QR
@@ -73,15 +116,19 @@ Flow settings
   its inputs.
 - ``hx_lvl`` is placed at 30% core utilization and a placement density of
   0.50. With its arrays in macros it has 15,661 µm² of cells, and its 1,264
-  input bits need hold buffers (73,445 of its 366,369 routed instances). At
-  40% these buffers packed the rows (see the engine's entry below).
+  input bits need hold buffers (73,445 of its 366,369 routed instances with
+  the ports on the ideal clock). At 40% these buffers packed the rows (see
+  the engine's entry below).
 
 Results
 ~~~~~~~
 
 Each row was measured by ``make pnr-UNIT`` for its unit (``hx_qr`` by
 ``make pnr-layout-hx_qr`` and ``make pnr-equiv-hx_qr``, see QR unit), and
-``make pnr`` runs them all. Cells are after synthesis, instances after layout
+``make pnr`` runs them all. These rows were measured with the ports timed
+from the ideal clock at the port, before the port clock above. The units
+laid out again since have their figures in Port clock below, which replace
+their rows here. Cells are after synthesis, instances after layout
 (buffers, clock tree, tap and fill cells included). Slack is in ps, the worst
 over all path groups, asynchronous recovery and removal included.
 
@@ -132,6 +179,121 @@ parent array by position (``doc/tree.rst``). The run of ``hx_rot`` on
 02769e0 gave the same figures as the one before it on 046d021, because the
 RTL between them only gives the read enable of the Q1^H table a name.
 
+Port clock
+~~~~~~~~~~
+
+The table gives each unit laid out with its ports on the ideal clock (ideal)
+and on ``clk_io`` (port clock). Every figure was measured by the target in
+the third column on the commit beside it. The ideal rows of commit a2b707f
+were laid out from that commit with the constraints and settings it had, and
+give the same slacks as the Results above. Hold buffers are counted by name
+as in Constraints, from the routed netlist for the ideal rows. The ideal row
+of ``hx_lvl`` at position 0 is that of Results, on the engine before its
+banks were trimmed, and the port clock row below it is on the trimmed
+engine (see below). The latency is the early and late source latency of
+``clk_io`` in ps.
+
+========  ==========  =====================================  =======  ============  ===========  ========  =======  ========  =======
+unit      ports       measured by                            commit   hold buffers  latency      setup WC  hold WC  setup BC  hold BC
+========  ==========  =====================================  =======  ============  ===========  ========  =======  ========  =======
+hx_regs   ideal       make pnr-hx_regs                       a2b707f  1,613                      76.3      58.5     271.2     19.5
+          port clock  make pnr-hx_regs                       0d90cc4  1,199         49.7/100.8   73.4      27.2     241.1     18.4
+hx_cfg    ideal       make pnr-hx_cfg                        a2b707f  2,138                      56.1      86.1     248.8     16.1
+          port clock  make pnr-hx_cfg                        0d90cc4  2,196         56.0/108.6   8.1       29.9     198.6     14.5
+hx_out    ideal       make pnr-hx_out                        a2b707f  10,692                     123.0     66.5     293.7     19.7
+          port clock  make pnr-hx_out                        ed6dd48  6,062         70.9/138.9   134.8     38.0     262.1     9.6
+hx_ctx    ideal       make pnr-hx_ctx                        a2b707f  5,641                      136.2     58.8     294.5     17.9
+          port clock  make pnr-hx_ctx                        ed6dd48  7,309         117.3/249.4  11.3      91.4     168.1     11.8
+hx_front  ideal       make pnr-hx_front                      a2b707f  37,770                     37.9      40.1     247.8     16.9
+          port clock  make pnr-hx_front                      0d90cc4  44,210        125.8/284.5  -87.2     69.7     104.9     -19.6
+hx_rot    ideal       make pnr-hx_rot                        a2b707f  9,582                      49.9      44.5     271.1     15.7
+          port clock  make pnr-hx_rot                        ed6dd48  4,780         83.5/187.2   53.6      35.3     203.4     10.2
+hx_llr    ideal       make pnr-hx_llr                        a2b707f  17,855                     181.6     92.0     324.0     16.3
+          port clock  make pnr-hx_llr                        ed6dd48  15,658        120.4/230.1  54.7      51.5     207.1     5.8
+hx_lvl    ideal       make pnr-hx_lvl PNR_PARAMS=Position=1           not measured
+(pos. 1)  port clock  make pnr-hx_lvl PNR_PARAMS=Position=1  ed6dd48  45,249        170.1/345.8  9.7       61.6     145.6     -20.4
+hx_lvl    ideal       make pnr-hx_lvl                        fae2ba6  73,445                     -23.9     41.1     218.9     11.4
+(pos. 0)  port clock  make pnr-hx_lvl PNR_PARAMS=Position=0  208d779  28,864        141.3/272.3  65.4      49.0     199.7     -3.5
+========  ==========  =====================================  =======  ============  ===========  ========  =======  ========  =======
+
+The latency spans both corners, the early value from ``BC`` and the late
+one from ``WC``. At ``WC`` an input is therefore launched before any
+register of the unit is clocked, and at ``BC`` an output is captured after
+every register has launched. Hold buffers on inputs fall by less than the
+tree alone would suggest, and outputs, which needed none on the ideal clock,
+now need them. The count fell on ``hx_regs``, ``hx_out``, ``hx_rot``,
+``hx_llr`` and ``hx_lvl`` and rose on ``hx_cfg``, ``hx_ctx`` and
+``hx_front``. Setup slack fell on most units, because every input is
+launched at the late latency and every output captured at the early one.
+The tightest paths run from an input straight to an output, which has 450
+ps less the spread of the tree for setup and needs at least the spread less
+50 ps for hold. On ``hx_cfg`` the APB path from ``cfg_req_i`` to
+``cfg_rsp_o`` has 8.1 ps of setup slack at ``WC``, and on ``hx_ctx`` the
+path from ``ctx_valid_i`` to ``ctx_ready_o`` has 11.3 ps.
+
+Two settings were changed during these runs, each with its reason in
+``pnr/config.mk``:
+
+- The skew limit of the clock tree. Without it, ``hx_ctx`` and ``hx_rot``
+  (commit d35ce93) had their macro clocks at depth 3, 82.8/334.8 and
+  69.2/265.0 ps of latency, and missed hold at ``BC`` by 145.4 ps from
+  ``ctx_valid_i`` to ``ctx_ready_o`` and by 60.1 ps from ``vec_i`` to
+  ``dispatch_ready_o``.
+- The hold margin of ``hx_ctx``. With the skew limit and the margin of
+  20 ps (commit cdc2fed) it missed hold at ``BC`` by 7.3 ps from the
+  register ``bcast_o[177]`` to its port. The register launches at 125 ps of
+  the fast tree and the port is captured at 249.4 ps, and the path lost
+  about 27 ps between global routing and the routed design.
+
+Earlier runs under the port clock made one repair pass after the clock
+tree, the flow's repair with the larger buffer allowance. They gave the same
+figures for ``hx_regs`` (commit 6a934f3), ``hx_rot`` and ``hx_llr`` (commit
+cdc2fed) and figures within 10.5 ps of the rows above for ``hx_cfg`` and
+``hx_out`` (commit 6a934f3, without the skew limit). ``hx_front`` on cdc2fed
+stopped when that pass reached its buffer limit, so the flow's repair and
+the second hold repair run as two passes again, as they did on the ideal
+clock.
+
+Two units miss under the port clock.
+
+- ``hx_front`` misses setup at ``WC`` by 87.2 ps from ``sets_i[138]``
+  through the shape check of the named set to ``take_valid_o``. The path
+  has 379 ps of logic from port to port against the 291 ps that the port
+  clock leaves (450 ps less the spread of 158.7 ps), where it met with
+  37.9 ps to spare on the ideal clock. It also misses hold at ``BC`` by
+  19.6 ps from the register ``bank_job_q[381]`` to ``chan_o[2219]``. The
+  setup path needs a register in the RTL.
+- ``hx_lvl`` at position 1 misses hold at ``BC`` by 20.4 ps from
+  ``emitting_q`` to ``out_next_valid_o`` (row above). The register launches
+  at 163 ps of the fast tree and the port is captured at 345.8 ps. The same
+  output ends the path from ``out_free_i`` through the start decision, which
+  has 9.7 ps of setup slack at ``WC``, so the hold repair cannot pad the
+  output further. Two other register outputs miss hold at ``BC``, by 15.1 ps
+  (``out_cand_q[5]`` to ``out_rec_o[45]``) and 5.4 ps (``info_q`` to
+  ``out_next_slot_o``). The first layout under the port clock (commit
+  6a934f3, without the skew limit) had a tree of 112 to 464 ps at ``WC``,
+  the register-file clocks at depth 3 and the registers behind the bank
+  clock gates at depth 13, and a latency of 63.3/464.2 ps. It missed every
+  check, worst on the path from ``out_free_i[2]`` to ``out_next_valid_o``
+  (setup -98.8 ps at ``WC``, hold -285.5 ps at ``BC``), which then had at
+  most 49 ps for setup and needed at least 351 ps for hold. The second
+  layout, with the skew limit (commit d35ce93, one repair pass), gave
+  45,350 hold buffers, 11.8 and 63.2 ps at ``WC``, 145.9 and -22.8 ps at
+  ``BC``, on the same path as the row above.
+
+``hx_lvl`` at position 0 was laid out on the sources of commit 208d779,
+whose engine 0 keeps a single slot in each parent bank and its arrays in
+flops, with the constraints and settings of ed6dd48 (``make pnr-hx_lvl
+PNR_PARAMS=Position=0``). It gave 55,646 cells, 198,103 routed instances
+and 28,864 hold buffers, a latency of 141.3/272.3 ps, 65.4 and 49.0 ps at
+``WC`` and 199.7 and -3.5 ps at ``BC``. It misses hold at ``BC`` by 3.5 ps
+from the passenger array's read register ``u_pass_rf.g_flops.rdata_padded``
+to ``out_rec_o[334]``, another register output captured at the late
+latency. Its figures on the ideal clock were not measured.
+
+``hx_qual``, ``hx_cond``, ``hx_qr`` and ``hx_kctl`` were not laid out again,
+and their rows in Results are on the ideal clock.
+
 K controller
 ~~~~~~~~~~~~
 
@@ -149,8 +311,9 @@ finder's comparison registers to ``emit_bank_q`` with 138.2 ps to spare. The
 latest path between registers of the whole engine, from ``out_ctl_q`` to
 ``u_out.product_q``, has 84.2 ps.
 
-Nine of the ten units of ``PNR_UNITS`` pass. The one that misses is listed
-below with its best figures.
+On the ideal clock nine of the ten units of ``PNR_UNITS`` passed. The one
+that missed is listed below with its best figures on that model (see Port
+clock for the model now in use).
 
 - ``hx_lvl`` misses setup at the slow corner by 23.9 ps (TNS -188.8 ps),
   from the residual input ``in_res_i`` to the side register ``down_q`` of
