@@ -186,7 +186,9 @@ The table gives each unit laid out with its ports on the ideal clock (ideal)
 and on ``clk_io`` (port clock). Every figure was measured by the target in
 the third column on the commit beside it. The ideal rows of commit a2b707f
 were laid out from that commit with the constraints and settings it had, and
-give the same slacks as the Results above. Hold buffers are counted by name
+give the same slacks as the Results above. The ideal row of ``hx_lvl`` at
+position 1 was laid out in the same way, with the parameter passed by the
+scripts of ed6dd48. Hold buffers are counted by name
 as in Constraints, from the routed netlist for the ideal rows. The ideal row
 of ``hx_lvl`` at position 0 is that of Results, on the engine before its
 banks were trimmed, and the port clock row below it is on the trimmed
@@ -210,7 +212,7 @@ hx_rot    ideal       make pnr-hx_rot                        a2b707f  9,582     
           port clock  make pnr-hx_rot                        ed6dd48  4,780         83.5/187.2   53.6      35.3     203.4     10.2
 hx_llr    ideal       make pnr-hx_llr                        a2b707f  17,855                     181.6     92.0     324.0     16.3
           port clock  make pnr-hx_llr                        ed6dd48  15,658        120.4/230.1  54.7      51.5     207.1     5.8
-hx_lvl    ideal       make pnr-hx_lvl PNR_PARAMS=Position=1           not measured
+hx_lvl    ideal       make pnr-hx_lvl PNR_PARAMS=Position=1  a2b707f  80,614                     -36.8     38.3     246.2     15.8
 (pos. 1)  port clock  make pnr-hx_lvl PNR_PARAMS=Position=1  ed6dd48  45,249        170.1/345.8  9.7       61.6     145.6     -20.4
 hx_lvl    ideal       make pnr-hx_lvl                        fae2ba6  73,445                     -23.9     41.1     218.9     11.4
 (pos. 0)  port clock  make pnr-hx_lvl PNR_PARAMS=Position=0  208d779  28,864        141.3/272.3  65.4      49.0     199.7     -3.5
@@ -263,8 +265,11 @@ Two units miss under the port clock.
   37.9 ps to spare on the ideal clock. It also misses hold at ``BC`` by
   19.6 ps from the register ``bank_job_q[381]`` to ``chan_o[2219]``. The
   setup path needs a register in the RTL.
-- ``hx_lvl`` at position 1 misses hold at ``BC`` by 20.4 ps from
-  ``emitting_q`` to ``out_next_valid_o`` (row above). The register launches
+- ``hx_lvl`` at position 1 missed setup at ``WC`` on the ideal clock by
+  36.8 ps, from ``in_rec_i[23]`` to the slicer register ``u_fc.near_q``,
+  with 80,614 hold buffers in the layout. Under the port clock it meets
+  setup and misses hold at ``BC`` by 20.4 ps from ``emitting_q`` to
+  ``out_next_valid_o`` (row of the table). The register launches
   at 163 ps of the fast tree and the port is captured at 345.8 ps. The same
   output ends the path from ``out_free_i`` through the start decision, which
   has 9.7 ps of setup slack at ``WC``, so the hold repair cannot pad the
@@ -279,7 +284,8 @@ Two units miss under the port clock.
   most 49 ps for setup and needed at least 351 ps for hold. The second
   layout, with the skew limit (commit d35ce93, one repair pass), gave
   45,350 hold buffers, 11.8 and 63.2 ps at ``WC``, 145.9 and -22.8 ps at
-  ``BC``, on the same path as the row above.
+  ``BC``, on the same path as the row of the table, which was laid out
+  with the two repair passes.
 
 ``hx_lvl`` at position 0 was laid out on the sources of commit 208d779,
 whose engine 0 keeps a single slot in each parent bank and its arrays in

@@ -131,15 +131,17 @@ None of these is a data corruption or a hang.
 - Place and route (`make pnr`, outside CI) was run unit by unit, each unit
   whole, as `doc/signoff.rst` records. `hx_qr` is proved equal to its RTL
   in seven parts. `hx_kctl` is signed off inside the `hx_lvl` layout.
-  Ten of the eleven units of `PNR_UNITS` route with no DRC, no negative slack
-  at either corner and a proved equivalence. `hx_lvl` routes with no DRC and
-  a proved equivalence but misses setup at the slow corner by 23.9 ps (50.6 ps
-  in release 1.0), from its input `in_res_i` to a side register of a parent
-  bank, through 703 ps of hold buffers. In the detector that input comes from
-  a register of the previous engine. The slicer register, where release 1.0
-  missed, now meets setup with 52.7 ps to spare. A second layout at a lower
-  placement density missed by 144.7 ps, so the miss is listed with the
-  figure of the first.
+  The ports of a unit are timed from a virtual clock that takes the earliest
+  and latest clock arrival of the unit's own tree as its latency. Under it
+  `hx_regs`, `hx_cfg`, `hx_out`, `hx_ctx`, `hx_rot` and `hx_llr` route with
+  no DRC, no negative slack at either corner and a proved equivalence.
+  `hx_front` misses setup at the slow corner by 87.2 ps, from `sets_i`
+  through the shape check to `take_valid_o`, a path from input to output for
+  which the port clock leaves 291 ps, and hold at the fast corner by 19.6 ps
+  on a register output. `hx_lvl` misses hold at the fast corner on register
+  outputs, by 20.4 ps at position 1 (`emitting_q` to `out_next_valid_o`) and
+  by 3.5 ps at position 0. `hx_qual`, `hx_cond` and `hx_qr` were laid out
+  with their ports on the ideal clock, where they passed.
   `hx_tree` and the whole detector are not laid out.
 - The synthesis estimate of the whole detector misses 2.5 ns by 67 ps on
   version 1.1 (commit 867d1cd), on a path inside the QR unit's Givens
