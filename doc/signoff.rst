@@ -188,12 +188,10 @@ the third column on the commit beside it. The ideal rows of commit a2b707f
 were laid out from that commit with the constraints and settings it had, and
 give the same slacks as the Results above. The ideal row of ``hx_lvl`` at
 position 1 was laid out in the same way, with the parameter passed by the
-scripts of ed6dd48. Hold buffers are counted by name
-as in Constraints, from the routed netlist for the ideal rows. The ideal row
-of ``hx_lvl`` at position 0 is that of Results, on the engine before its
-banks were trimmed, and the port clock row below it is on the trimmed
-engine (see below). The latency is the early and late source latency of
-``clk_io`` in ps.
+scripts of ed6dd48. Hold buffers are counted by name as in Constraints,
+from the routed netlist for the ideal rows. Both rows of ``hx_lvl`` at
+position 0 are on the trimmed engine (see below). The latency is the early
+and late source latency of ``clk_io`` in ps.
 
 ========  ==========  =====================================  =======  ============  ===========  ========  =======  ========  =======
 unit      ports       measured by                            commit   hold buffers  latency      setup WC  hold WC  setup BC  hold BC
@@ -214,19 +212,20 @@ hx_llr    ideal       make pnr-hx_llr                        a2b707f  17,855    
           port clock  make pnr-hx_llr                        ed6dd48  15,658        120.4/230.1  54.7      51.5     207.1     5.8
 hx_lvl    ideal       make pnr-hx_lvl PNR_PARAMS=Position=1  a2b707f  80,614                     -36.8     38.3     246.2     15.8
 (pos. 1)  port clock  make pnr-hx_lvl PNR_PARAMS=Position=1  ed6dd48  45,249        170.1/345.8  9.7       61.6     145.6     -20.4
-hx_lvl    ideal       make pnr-hx_lvl                        fae2ba6  73,445                     -23.9     41.1     218.9     11.4
+hx_lvl    ideal       make pnr-hx_lvl PNR_PARAMS=Position=0  208d779  34,316                     32.1      90.7     296.1     15.9
 (pos. 0)  port clock  make pnr-hx_lvl PNR_PARAMS=Position=0  208d779  28,864        141.3/272.3  65.4      49.0     199.7     -3.5
 ========  ==========  =====================================  =======  ============  ===========  ========  =======  ========  =======
 
 The latency spans both corners, the early value from ``BC`` and the late
 one from ``WC``. At ``WC`` an input is therefore launched before any
 register of the unit is clocked, and at ``BC`` an output is captured after
-every register has launched. Hold buffers on inputs fall by less than the
-tree alone would suggest, and outputs, which needed none on the ideal clock,
-now need them. The count fell on ``hx_regs``, ``hx_out``, ``hx_rot``,
-``hx_llr`` and ``hx_lvl`` and rose on ``hx_cfg``, ``hx_ctx`` and
-``hx_front``. Setup slack fell on most units, because every input is
-launched at the late latency and every output captured at the early one.
+every register has launched. Inputs therefore still need hold buffers at
+``WC``, and outputs, which needed none on the ideal clock, now need them at
+``BC``. The count fell on ``hx_regs``, ``hx_out``, ``hx_rot``, ``hx_llr``
+and ``hx_lvl`` at position 1 and rose on ``hx_cfg``, ``hx_ctx`` and
+``hx_front``. Setup slack fell on most units, because an input is now
+launched at the late latency rather than at zero, while an output gains
+only the early latency.
 The tightest paths run from an input straight to an output, which has 450
 ps less the spread of the tree for setup and needs at least the spread less
 50 ps for hold. On ``hx_cfg`` the APB path from ``cfg_req_i`` to
@@ -256,7 +255,7 @@ stopped when that pass reached its buffer limit, so the flow's repair and
 the second hold repair run as two passes again, as they did on the ideal
 clock.
 
-Two units miss under the port clock.
+Two units miss under the port clock, ``hx_front`` and ``hx_lvl``.
 
 - ``hx_front`` misses setup at ``WC`` by 87.2 ps from ``sets_i[138]``
   through the shape check of the named set to ``take_valid_o``. The path
@@ -289,13 +288,13 @@ Two units miss under the port clock.
 
 ``hx_lvl`` at position 0 was laid out on the sources of commit 208d779,
 whose engine 0 keeps a single slot in each parent bank and its arrays in
-flops, with the constraints and settings of ed6dd48 (``make pnr-hx_lvl
-PNR_PARAMS=Position=0``). It gave 55,646 cells, 198,103 routed instances
-and 28,864 hold buffers, a latency of 141.3/272.3 ps, 65.4 and 49.0 ps at
-``WC`` and 199.7 and -3.5 ps at ``BC``. It misses hold at ``BC`` by 3.5 ps
-from the passenger array's read register ``u_pass_rf.g_flops.rdata_padded``
-to ``out_rec_o[334]``, another register output captured at the late
-latency. Its figures on the ideal clock were not measured.
+flops, once with the constraints and settings of a2b707f (ideal) and once
+with those of ed6dd48 (port clock). The synthesis gave 55,059 and 55,646
+cells and the layout 199,535 and 198,103 routed instances. On the ideal
+clock the engine passes. Under the port clock it misses hold at ``BC`` by
+3.5 ps from the passenger array's read register
+``u_pass_rf.g_flops.rdata_padded`` to ``out_rec_o[334]``, another register
+output captured at the late latency.
 
 ``hx_qual``, ``hx_cond``, ``hx_qr`` and ``hx_kctl`` were not laid out again,
 and their rows in Results are on the ideal clock.
