@@ -32,9 +32,21 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.60
 
+# CLOCK TREE
+# The ports take the earliest and latest clock arrival of the unit's own tree as the
+# latency of their clock. Without a skew limit the tree left the macro clocks at depth 3
+# and the registers at depth 6 to 13, 150 to 350 ps apart at WC, and every port path paid
+# that spread. The tree is therefore built to a skew limit.
+export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -max_skew 60
+
 # TIMING REPAIR
 # Hold is repaired with a margin, because routing moves the figures of placement.
 export HOLD_SLACK_MARGIN = 20
+
+# The ports are timed from a virtual clock whose latency is read from the clock tree after
+# CTS. The flow's own repair after CTS would run before that, so it is skipped and the hook
+# sets the latency and then runs the same repair.
+export SKIP_CTS_REPAIR_TIMING = 1
 export POST_CTS_TCL = $(PNR_DIR)hold_repair.tcl
 
 # The control unit of the level engines has over a thousand port bits and few cells, so
@@ -72,4 +84,12 @@ export SYNTH_HIERARCHICAL = 1
 export OPENROAD_HIERARCHICAL = 1
 export CORE_UTILIZATION = 38
 export PLACE_DENSITY = 0.50
+endif
+
+# The register outputs of the context store (bcast_o) are captured by the late latency of
+# the port clock, which comes from the slow corner, and launched by the fast tree. Between
+# global routing and the routed design they lost up to 27 ps of hold at BC, more than the
+# margin of 20 ps, so this unit is repaired with a larger one.
+ifeq ($(DESIGN_NAME),hx_ctx)
+export HOLD_SLACK_MARGIN = 40
 endif

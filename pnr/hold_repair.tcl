@@ -1,8 +1,16 @@
-# Hold repair after the clock tree, with a larger buffer allowance than the flow's own pass.
+# Timing repair after the clock tree, once the port clock has the tree's latency.
 
-# A unit's inputs are timed from the ideal clock at its ports while its flops sit behind
-# the clock tree, so nearly every input path needs hold buffers. The flow's pass stops
-# at its buffer limit on the units with many inputs.
+# The flow's own repair after CTS is turned off (SKIP_CTS_REPAIR_TIMING), because it would
+# run before this hook and pad every input for a port clock without latency. It runs here
+# instead, once the latency is set.
+source [file join [file dirname [info script]] io_latency.tcl]
+set_io_latency
+
+repair_timing_helper
+detailed_placement
+
+# The flow's pass stops at its buffer limit on the units with many inputs, so a second
+# hold repair may add buffers up to 60% of the instances.
 repair_timing -hold -hold_margin $::env(HOLD_SLACK_MARGIN) -max_buffer_percent 60 -verbose
 detailed_placement
 check_placement -verbose
