@@ -20,7 +20,11 @@ module hx_qr_grot
 
   localparam int unsigned Kinds = 8;
   localparam int unsigned ProdWidth = 2 * WordWidth;
+  localparam int unsigned LeafWidth = ProdWidth + 2;
+  localparam int unsigned PairWidth = ProdWidth + 3;
   localparam int unsigned SumWidth = ProdWidth + 5;  // 32 products at most
+  localparam int unsigned Pairs = Leaves / 2;  // level-2 nodes
+  localparam int unsigned Level3 = Leaves + Pairs;  // first level-3 node
   localparam int unsigned Root = Nodes - 1;
   localparam int unsigned CoefProdWidth = CoefWidth + WordWidth + 1;
   localparam int unsigned DiffWidth = CoefProdWidth + 1;
@@ -39,6 +43,16 @@ module hx_qr_grot
 
   typedef logic signed [ProdWidth-1:0] prod_t;
   typedef logic signed [SumWidth-1:0] sum_t;
+
+  typedef struct packed {
+    logic signed [LeafWidth-1:0] im;
+    logic signed [LeafWidth-1:0] re;
+  } leaf_t;
+
+  typedef struct packed {
+    logic signed [PairWidth-1:0] im;
+    logic signed [PairWidth-1:0] re;
+  } pair_t;
 
   typedef struct packed {
     sum_t im;
@@ -97,64 +111,133 @@ module hx_qr_grot
     end
   end
 
-  // LEAF SUMS
-  // P = conj(a) b over both slots, X = a[2j] b[2j + 1] - a[2j + 1] b[2j]
-  csum_t leaf_p_q[Leaves];
-  csum_t leaf_x_q[Leaves];
+  // LEAF SUMS IN CARRY-SAVE FORM
+  // The leaf stage only compresses the four products of each part of P and X into a sum word
+  // and a carry word, so it holds no carry chain that synthesis could stretch to the clock.
+  // The words are exact modulo 2^PairWidth, as the level-2 sums need. A negated product enters
+  // inverted, and its +1 fills the free low bit of a carry word.
+  typedef struct packed {
+    logic [PairWidth-1:0] carry;
+    logic [PairWidth-1:0] sum;
+  } redundant_t;
 
-  for (genvar j = 0; j < Leaves; j++) begin : g_leaf
+  typedef struct packed {
+    redundant_t im;
+    redundant_t re;
+  } credundant_t;
+
+  function automatic redundant_t compress(
+      input logic [PairWidth-1:0] w, input logic [PairWidth-1:0] x, input logic [PairWidth-1:0] y,
+      input logic [PairWidth-1:0] z, input logic [1:0] ones);
+    redundant_t result;
+    logic [PairWidth-1:0] first_sum;
+    logic [PairWidth-2:0] first_major;
+    logic [PairWidth-1:0] first_carry;
+    logic [PairWidth-2:0] second_major;
+    first_sum = w ^ x ^ y;
+    first_major = (PairWidth - 1)'((w & x) | (w & y) | (x & y));
+    first_carry = {first_major, ones[0]};
+    second_major = (PairWidth - 1)'((first_sum & first_carry) | (first_sum & z)
+        | (first_carry & z));
+    result.sum = first_sum ^ first_carry ^ z;
+    result.carry = {second_major, ones[1]};
+    return result;
+  endfunction
+
+  credundant_t leaf_p_cs_q[Leaves];
+  credundant_t leaf_x_cs_q[Leaves];
+
+  for (genvar j = 0; j < Leaves; j++) begin : g_leaf_cs
     localparam int unsigned Lo = 2 * j;
     localparam int unsigned Hi = 2 * j + 1;
 
     always_ff @(posedge clk) begin
       if (valid_q[StLeaf-1]) begin
-        leaf_p_q[j].re <= sum_t'(product[Lo][DotRr]) + sum_t'(product[Lo][DotIi])
-            + sum_t'(product[Hi][DotRr]) + sum_t'(product[Hi][DotIi]);
-        leaf_p_q[j].im <= sum_t'(product[Lo][DotRi]) - sum_t'(product[Lo][DotIr])
-            + sum_t'(product[Hi][DotRi]) - sum_t'(product[Hi][DotIr]);
-        leaf_x_q[j].re <= sum_t'(product[Lo][CrossRr]) - sum_t'(product[Lo][CrossIi])
-            - sum_t'(product[Hi][CrossRr]) + sum_t'(product[Hi][CrossIi]);
-        leaf_x_q[j].im <= sum_t'(product[Lo][CrossRi]) + sum_t'(product[Lo][CrossIr])
-            - sum_t'(product[Hi][CrossRi]) - sum_t'(product[Hi][CrossIr]);
+        leaf_p_cs_q[j].re <= compress(
+            PairWidth'(product[Lo][DotRr]),
+            PairWidth'(product[Lo][DotIi]),
+            PairWidth'(product[Hi][DotRr]),
+            PairWidth'(product[Hi][DotIi]),
+            2'b00
+        );
+        leaf_p_cs_q[j].im <= compress(
+            PairWidth'(product[Lo][DotRi]),
+            ~PairWidth'(product[Lo][DotIr]),
+            PairWidth'(product[Hi][DotRi]),
+            ~PairWidth'(product[Hi][DotIr]),
+            2'b11
+        );
+        leaf_x_cs_q[j].re <= compress(
+            PairWidth'(product[Lo][CrossRr]),
+            ~PairWidth'(product[Lo][CrossIi]),
+            ~PairWidth'(product[Hi][CrossRr]),
+            PairWidth'(product[Hi][CrossIi]),
+            2'b11
+        );
+        leaf_x_cs_q[j].im <= compress(
+            PairWidth'(product[Lo][CrossRi]),
+            PairWidth'(product[Lo][CrossIr]),
+            ~PairWidth'(product[Hi][CrossRi]),
+            ~PairWidth'(product[Hi][CrossIr]),
+            2'b11
+        );
       end
     end
   end
 
-  // TREE SUMS
-  // Level 2 and level 3 both come from the leaves, so the root needs one more stage.
-  csum_t tree_p_q[  Root];
-  csum_t tree_x_q[Leaves];
+  // LEAF AND LEVEL-2 SUMS
+  // P = conj(a) b over the slots of the node, X = a[2j] b[2j + 1] - a[2j + 1] b[2j]
+  leaf_t leaf_p_q[Leaves];
+  leaf_t leaf_x_q[Leaves];
+  pair_t pair_p_q[ Pairs];
 
-  always_ff @(posedge clk) begin
-    if (valid_q[StTree-1]) begin
-      for (int unsigned j = 0; j < Leaves; j++) begin
-        tree_p_q[j] <= leaf_p_q[j];
-        tree_x_q[j] <= leaf_x_q[j];
-      end
-      for (int unsigned j = 0; j < 4; j++) begin
-        tree_p_q[Leaves+j].re <= leaf_p_q[2*j].re + leaf_p_q[2*j+1].re;
-        tree_p_q[Leaves+j].im <= leaf_p_q[2*j].im + leaf_p_q[2*j+1].im;
-      end
-      for (int unsigned j = 0; j < 2; j++) begin
-        tree_p_q[12+j].re <= leaf_p_q[4*j].re + leaf_p_q[4*j+1].re + leaf_p_q[4*j+2].re
-            + leaf_p_q[4*j+3].re;
-        tree_p_q[12+j].im <= leaf_p_q[4*j].im + leaf_p_q[4*j+1].im + leaf_p_q[4*j+2].im
-            + leaf_p_q[4*j+3].im;
+  for (genvar j = 0; j < Leaves; j++) begin : g_leaf
+    always_ff @(posedge clk) begin
+      if (valid_q[StTree-1]) begin
+        leaf_p_q[j].re <= LeafWidth'(leaf_p_cs_q[j].re.sum) + LeafWidth'(leaf_p_cs_q[j].re.carry);
+        leaf_p_q[j].im <= LeafWidth'(leaf_p_cs_q[j].im.sum) + LeafWidth'(leaf_p_cs_q[j].im.carry);
+        leaf_x_q[j].re <= LeafWidth'(leaf_x_cs_q[j].re.sum) + LeafWidth'(leaf_x_cs_q[j].re.carry);
+        leaf_x_q[j].im <= LeafWidth'(leaf_x_cs_q[j].im.sum) + LeafWidth'(leaf_x_cs_q[j].im.carry);
       end
     end
   end
 
+  for (genvar j = 0; j < Pairs; j++) begin : g_pair
+    always_ff @(posedge clk) begin
+      if (valid_q[StTree-1]) begin
+        pair_p_q[j].re <= leaf_p_cs_q[2*j].re.sum + leaf_p_cs_q[2*j].re.carry
+            + leaf_p_cs_q[2*j+1].re.sum + leaf_p_cs_q[2*j+1].re.carry;
+        pair_p_q[j].im <= leaf_p_cs_q[2*j].im.sum + leaf_p_cs_q[2*j].im.carry
+            + leaf_p_cs_q[2*j+1].im.sum + leaf_p_cs_q[2*j+1].im.carry;
+      end
+    end
+  end
+
+  // LEVEL-3 AND ROOT SUMS
+  // The root adds the four level-2 sums rather than the two level-3 sums of the same stage.
   csum_t node_p_q[ Nodes];
   csum_t node_x_q[Leaves];
 
   always_ff @(posedge clk) begin
     if (valid_q[StRoot-1]) begin
-      for (int unsigned v = 0; v < Root; v++) begin
-        node_p_q[v] <= tree_p_q[v];
+      for (int unsigned j = 0; j < Leaves; j++) begin
+        node_p_q[j].re <= SumWidth'(leaf_p_q[j].re);
+        node_p_q[j].im <= SumWidth'(leaf_p_q[j].im);
+        node_x_q[j].re <= SumWidth'(leaf_x_q[j].re);
+        node_x_q[j].im <= SumWidth'(leaf_x_q[j].im);
       end
-      node_p_q[Root].re <= tree_p_q[12].re + tree_p_q[13].re;
-      node_p_q[Root].im <= tree_p_q[12].im + tree_p_q[13].im;
-      node_x_q <= tree_x_q;
+      for (int unsigned j = 0; j < Pairs; j++) begin
+        node_p_q[Leaves+j].re <= SumWidth'(pair_p_q[j].re);
+        node_p_q[Leaves+j].im <= SumWidth'(pair_p_q[j].im);
+      end
+      for (int unsigned j = 0; j < 2; j++) begin
+        node_p_q[Level3+j].re <= SumWidth'(pair_p_q[2*j].re) + SumWidth'(pair_p_q[2*j+1].re);
+        node_p_q[Level3+j].im <= SumWidth'(pair_p_q[2*j].im) + SumWidth'(pair_p_q[2*j+1].im);
+      end
+      node_p_q[Root].re <= SumWidth'(pair_p_q[0].re) + SumWidth'(pair_p_q[1].re)
+          + SumWidth'(pair_p_q[2].re) + SumWidth'(pair_p_q[3].re);
+      node_p_q[Root].im <= SumWidth'(pair_p_q[0].im) + SumWidth'(pair_p_q[1].im)
+          + SumWidth'(pair_p_q[2].im) + SumWidth'(pair_p_q[3].im);
     end
   end
 
