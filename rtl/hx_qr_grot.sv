@@ -23,6 +23,8 @@ module hx_qr_grot
   localparam int unsigned LeafWidth = ProdWidth + 2;
   localparam int unsigned PairWidth = ProdWidth + 3;
   localparam int unsigned SumWidth = ProdWidth + 5;  // 32 products at most
+  localparam int unsigned LowWidth = 22;  // resolved one stage ahead of the high bits
+  localparam int unsigned HighWidth = SumWidth - LowWidth;
   localparam int unsigned Pairs = Leaves / 2;  // level-2 nodes
   localparam int unsigned Level3 = Leaves + Pairs;  // first level-3 node
   localparam int unsigned Root = Nodes - 1;
@@ -111,14 +113,16 @@ module hx_qr_grot
     end
   end
 
-  // LEAF SUMS IN CARRY-SAVE FORM
-  // The leaf stage only compresses the four products of each part of P and X into a sum word
-  // and a carry word, so it holds no carry chain that synthesis could stretch to the clock.
-  // The words are exact modulo 2^PairWidth, as the level-2 sums need. A negated product enters
-  // inverted, and its +1 fills the free low bit of a carry word.
+  // SPLIT SUMS
+  // Synthesis builds every carry chain only as fast as the clock requires, so a full-width chain
+  // in any stage from the leaf sums to the root leaves that stage no margin. The low LowWidth
+  // bits of every node are therefore resolved one stage ahead of its high bits, and the rest is
+  // kept as a sum word and a carry word, so no chain is longer than HighWidth bits. The words
+  // are exact modulo 2^SumWidth. A negated product enters inverted, with its +1 in the free low
+  // bit of a carry word.
   typedef struct packed {
-    logic [PairWidth-1:0] carry;
-    logic [PairWidth-1:0] sum;
+    logic [SumWidth-1:0] carry_word;
+    logic [SumWidth-1:0] sum_word;
   } redundant_t;
 
   typedef struct packed {
@@ -126,95 +130,222 @@ module hx_qr_grot
     redundant_t re;
   } credundant_t;
 
+  typedef struct packed {
+    logic [HighWidth-1:0] high_carry;
+    logic [HighWidth-1:0] high_sum;
+    logic                 low_carry;   // into bit LowWidth
+    logic [LowWidth-1:0]  low;
+  } split_t;
+
+  typedef struct packed {
+    split_t im;
+    split_t re;
+  } csplit_t;
+
+  // four words to two, by two rows of full adders
   function automatic redundant_t compress(
-      input logic [PairWidth-1:0] w, input logic [PairWidth-1:0] x, input logic [PairWidth-1:0] y,
-      input logic [PairWidth-1:0] z, input logic [1:0] ones);
+      input logic [SumWidth-1:0] w, input logic [SumWidth-1:0] x, input logic [SumWidth-1:0] y,
+      input logic [SumWidth-1:0] z, input logic [1:0] ones);
     redundant_t result;
-    logic [PairWidth-1:0] first_sum;
-    logic [PairWidth-2:0] first_major;
-    logic [PairWidth-1:0] first_carry;
-    logic [PairWidth-2:0] second_major;
+    logic [SumWidth-1:0] first_sum;
+    logic [SumWidth-2:0] first_major;
+    logic [SumWidth-1:0] first_carry;
+    logic [SumWidth-2:0] second_major;
     first_sum = w ^ x ^ y;
-    first_major = (PairWidth - 1)'((w & x) | (w & y) | (x & y));
+    first_major = (SumWidth - 1)'((w & x) | (w & y) | (x & y));
     first_carry = {first_major, ones[0]};
-    second_major = (PairWidth - 1)'((first_sum & first_carry) | (first_sum & z)
-        | (first_carry & z));
-    result.sum = first_sum ^ first_carry ^ z;
-    result.carry = {second_major, ones[1]};
+    second_major = (SumWidth - 1)'((first_sum & first_carry) | (first_sum & z) | (first_carry & z));
+    result.sum_word = first_sum ^ first_carry ^ z;
+    result.carry_word = {second_major, ones[1]};
     return result;
   endfunction
 
-  credundant_t leaf_p_cs_q[Leaves];
-  credundant_t leaf_x_cs_q[Leaves];
+  // resolve the low bits of a sum and a carry word
+  function automatic split_t split_low(input redundant_t value);
+    split_t result;
+    logic [LowWidth:0] low;
+    low = {1'b0, value.sum_word[LowWidth-1:0]} + {1'b0, value.carry_word[LowWidth-1:0]};
+    result.high_carry = value.carry_word[SumWidth-1:LowWidth];
+    result.high_sum = value.sum_word[SumWidth-1:LowWidth];
+    result.low_carry = low[LowWidth];
+    result.low = low[LowWidth-1:0];
+    return result;
+  endfunction
 
-  for (genvar j = 0; j < Leaves; j++) begin : g_leaf_cs
-    localparam int unsigned Lo = 2 * j;
-    localparam int unsigned Hi = 2 * j + 1;
+  // the whole sum, sign included
+  function automatic sum_t resolve(input split_t value);
+    logic [HighWidth-1:0] high;
+    high = value.high_sum + value.high_carry + HighWidth'(value.low_carry);
+    return {high, value.low};
+  endfunction
 
-    always_ff @(posedge clk) begin
-      if (valid_q[StLeaf-1]) begin
-        leaf_p_cs_q[j].re <= compress(
-            PairWidth'(product[Lo][DotRr]),
-            PairWidth'(product[Lo][DotIi]),
-            PairWidth'(product[Hi][DotRr]),
-            PairWidth'(product[Hi][DotIi]),
-            2'b00
-        );
-        leaf_p_cs_q[j].im <= compress(
-            PairWidth'(product[Lo][DotRi]),
-            ~PairWidth'(product[Lo][DotIr]),
-            PairWidth'(product[Hi][DotRi]),
-            ~PairWidth'(product[Hi][DotIr]),
-            2'b11
-        );
-        leaf_x_cs_q[j].re <= compress(
-            PairWidth'(product[Lo][CrossRr]),
-            ~PairWidth'(product[Lo][CrossIi]),
-            ~PairWidth'(product[Hi][CrossRr]),
-            PairWidth'(product[Hi][CrossIi]),
-            2'b11
-        );
-        leaf_x_cs_q[j].im <= compress(
-            PairWidth'(product[Lo][CrossRi]),
-            PairWidth'(product[Lo][CrossIr]),
-            ~PairWidth'(product[Hi][CrossRi]),
-            ~PairWidth'(product[Hi][CrossIr]),
-            2'b11
-        );
+  // LEAF STAGE
+  // P = conj(a) b over the slots of the node, X = a[2j] b[2j + 1] - a[2j + 1] b[2j]
+  credundant_t [Leaves-1:0] leaf_p_cs;
+  credundant_t [Leaves-1:0] leaf_x_cs;
+  credundant_t [ Pairs-1:0] pair_p_cs;
+
+  always_comb begin
+    for (int unsigned j = 0; j < Leaves; j++) begin
+      leaf_p_cs[j].re = compress(
+        SumWidth'(product[2*j][DotRr]),
+        SumWidth'(product[2*j][DotIi]),
+        SumWidth'(product[2*j+1][DotRr]),
+        SumWidth'(product[2*j+1][DotIi]),
+        2'b00
+      );
+      leaf_p_cs[j].im = compress(
+        SumWidth'(product[2*j][DotRi]),
+        ~SumWidth'(product[2*j][DotIr]),
+        SumWidth'(product[2*j+1][DotRi]),
+        ~SumWidth'(product[2*j+1][DotIr]),
+        2'b11
+      );
+      leaf_x_cs[j].re = compress(
+        SumWidth'(product[2*j][CrossRr]),
+        ~SumWidth'(product[2*j][CrossIi]),
+        ~SumWidth'(product[2*j+1][CrossRr]),
+        SumWidth'(product[2*j+1][CrossIi]),
+        2'b11
+      );
+      leaf_x_cs[j].im = compress(
+        SumWidth'(product[2*j][CrossRi]),
+        SumWidth'(product[2*j][CrossIr]),
+        ~SumWidth'(product[2*j+1][CrossRi]),
+        ~SumWidth'(product[2*j+1][CrossIr]),
+        2'b11
+      );
+    end
+    for (int unsigned j = 0; j < Pairs; j++) begin
+      pair_p_cs[j].re = compress(
+        leaf_p_cs[2*j].re.sum_word,
+        leaf_p_cs[2*j].re.carry_word,
+        leaf_p_cs[2*j+1].re.sum_word,
+        leaf_p_cs[2*j+1].re.carry_word,
+        2'b00
+      );
+      pair_p_cs[j].im = compress(
+        leaf_p_cs[2*j].im.sum_word,
+        leaf_p_cs[2*j].im.carry_word,
+        leaf_p_cs[2*j+1].im.sum_word,
+        leaf_p_cs[2*j+1].im.carry_word,
+        2'b00
+      );
+    end
+  end
+
+  csplit_t leaf_p_split_q[Leaves];
+  csplit_t leaf_x_split_q[Leaves];
+  csplit_t pair_p_split_q[ Pairs];
+
+  always_ff @(posedge clk) begin
+    if (valid_q[StLeaf-1]) begin
+      for (int unsigned j = 0; j < Leaves; j++) begin
+        leaf_p_split_q[j].re <= split_low(leaf_p_cs[j].re);
+        leaf_p_split_q[j].im <= split_low(leaf_p_cs[j].im);
+        leaf_x_split_q[j].re <= split_low(leaf_x_cs[j].re);
+        leaf_x_split_q[j].im <= split_low(leaf_x_cs[j].im);
+      end
+      for (int unsigned j = 0; j < Pairs; j++) begin
+        pair_p_split_q[j].re <= split_low(pair_p_cs[j].re);
+        pair_p_split_q[j].im <= split_low(pair_p_cs[j].im);
       end
     end
   end
 
-  // LEAF AND LEVEL-2 SUMS
-  // P = conj(a) b over the slots of the node, X = a[2j] b[2j + 1] - a[2j + 1] b[2j]
+  // TREE STAGE
+  // The root adds the low bits of the four level-2 nodes, because those of the level-3 nodes are
+  // resolved in the same stage. Its low sum can carry up to 3 into the high bits: the upper
+  // carry bit enters the compression of the high words twice, and the lower one is kept.
+  function automatic split_t level3_split(input split_t a, input split_t b);
+    split_t result;
+    redundant_t high;
+    logic [1:0] lower_carries;
+    logic [LowWidth:0] low;
+    lower_carries = {b.low_carry, a.low_carry};
+    low = (LowWidth + 1)'(a.low) + (LowWidth + 1)'(b.low);
+    high = compress(
+        SumWidth'(a.high_sum),
+        SumWidth'(a.high_carry),
+        SumWidth'(b.high_sum),
+        SumWidth'(b.high_carry),
+        lower_carries
+    );
+    result.high_carry = HighWidth'(high.carry_word);
+    result.high_sum = HighWidth'(high.sum_word);
+    result.low_carry = low[LowWidth];
+    result.low = low[LowWidth-1:0];
+    return result;
+  endfunction
+
+  function automatic split_t root_split(input split_t a, input split_t b, input split_t c,
+                                        input split_t d);
+    split_t result;
+    redundant_t lower;
+    redundant_t upper;
+    redundant_t high;
+    logic [1:0] lower_carries;
+    logic [1:0] upper_carries;
+    logic [LowWidth+1:0] low;
+    lower_carries = {b.low_carry, a.low_carry};
+    upper_carries = {d.low_carry, c.low_carry};
+    low = (LowWidth + 2)'(a.low) + (LowWidth + 2)'(b.low) + (LowWidth + 2)'(c.low)
+        + (LowWidth + 2)'(d.low);
+    lower = compress(
+        SumWidth'(a.high_sum),
+        SumWidth'(a.high_carry),
+        SumWidth'(b.high_sum),
+        SumWidth'(b.high_carry),
+        lower_carries
+    );
+    upper = compress(
+        SumWidth'(c.high_sum),
+        SumWidth'(c.high_carry),
+        SumWidth'(d.high_sum),
+        SumWidth'(d.high_carry),
+        upper_carries
+    );
+    high = compress(lower.sum_word, lower.carry_word, upper.sum_word, upper.carry_word,
+                    {2{low[LowWidth+1]}});
+    result.high_carry = HighWidth'(high.carry_word);
+    result.high_sum = HighWidth'(high.sum_word);
+    result.low_carry = low[LowWidth];
+    result.low = low[LowWidth-1:0];
+    return result;
+  endfunction
+
   leaf_t leaf_p_q[Leaves];
   leaf_t leaf_x_q[Leaves];
-  pair_t pair_p_q[ Pairs];
+  pair_t pair_p_q[Pairs];
+  csplit_t level3_p_split_q[2];
+  csplit_t root_p_split_q;
 
-  for (genvar j = 0; j < Leaves; j++) begin : g_leaf
-    always_ff @(posedge clk) begin
-      if (valid_q[StTree-1]) begin
-        leaf_p_q[j].re <= LeafWidth'(leaf_p_cs_q[j].re.sum) + LeafWidth'(leaf_p_cs_q[j].re.carry);
-        leaf_p_q[j].im <= LeafWidth'(leaf_p_cs_q[j].im.sum) + LeafWidth'(leaf_p_cs_q[j].im.carry);
-        leaf_x_q[j].re <= LeafWidth'(leaf_x_cs_q[j].re.sum) + LeafWidth'(leaf_x_cs_q[j].re.carry);
-        leaf_x_q[j].im <= LeafWidth'(leaf_x_cs_q[j].im.sum) + LeafWidth'(leaf_x_cs_q[j].im.carry);
+  always_ff @(posedge clk) begin
+    if (valid_q[StTree-1]) begin
+      for (int unsigned j = 0; j < Leaves; j++) begin
+        leaf_p_q[j].re <= LeafWidth'(resolve(leaf_p_split_q[j].re));
+        leaf_p_q[j].im <= LeafWidth'(resolve(leaf_p_split_q[j].im));
+        leaf_x_q[j].re <= LeafWidth'(resolve(leaf_x_split_q[j].re));
+        leaf_x_q[j].im <= LeafWidth'(resolve(leaf_x_split_q[j].im));
       end
+      for (int unsigned j = 0; j < Pairs; j++) begin
+        pair_p_q[j].re <= PairWidth'(resolve(pair_p_split_q[j].re));
+        pair_p_q[j].im <= PairWidth'(resolve(pair_p_split_q[j].im));
+      end
+      for (int unsigned j = 0; j < 2; j++) begin
+        level3_p_split_q[j].re <= level3_split(pair_p_split_q[2*j].re, pair_p_split_q[2*j+1].re);
+        level3_p_split_q[j].im <= level3_split(pair_p_split_q[2*j].im, pair_p_split_q[2*j+1].im);
+      end
+      root_p_split_q.re <= root_split(
+          pair_p_split_q[0].re, pair_p_split_q[1].re, pair_p_split_q[2].re, pair_p_split_q[3].re
+      );
+      root_p_split_q.im <= root_split(
+          pair_p_split_q[0].im, pair_p_split_q[1].im, pair_p_split_q[2].im, pair_p_split_q[3].im
+      );
     end
   end
 
-  for (genvar j = 0; j < Pairs; j++) begin : g_pair
-    always_ff @(posedge clk) begin
-      if (valid_q[StTree-1]) begin
-        pair_p_q[j].re <= leaf_p_cs_q[2*j].re.sum + leaf_p_cs_q[2*j].re.carry
-            + leaf_p_cs_q[2*j+1].re.sum + leaf_p_cs_q[2*j+1].re.carry;
-        pair_p_q[j].im <= leaf_p_cs_q[2*j].im.sum + leaf_p_cs_q[2*j].im.carry
-            + leaf_p_cs_q[2*j+1].im.sum + leaf_p_cs_q[2*j+1].im.carry;
-      end
-    end
-  end
-
-  // LEVEL-3 AND ROOT SUMS
-  // The root adds the four level-2 sums rather than the two level-3 sums of the same stage.
+  // ROOT STAGE
   csum_t node_p_q[ Nodes];
   csum_t node_x_q[Leaves];
 
@@ -231,13 +362,11 @@ module hx_qr_grot
         node_p_q[Leaves+j].im <= SumWidth'(pair_p_q[j].im);
       end
       for (int unsigned j = 0; j < 2; j++) begin
-        node_p_q[Level3+j].re <= SumWidth'(pair_p_q[2*j].re) + SumWidth'(pair_p_q[2*j+1].re);
-        node_p_q[Level3+j].im <= SumWidth'(pair_p_q[2*j].im) + SumWidth'(pair_p_q[2*j+1].im);
+        node_p_q[Level3+j].re <= resolve(level3_p_split_q[j].re);
+        node_p_q[Level3+j].im <= resolve(level3_p_split_q[j].im);
       end
-      node_p_q[Root].re <= SumWidth'(pair_p_q[0].re) + SumWidth'(pair_p_q[1].re)
-          + SumWidth'(pair_p_q[2].re) + SumWidth'(pair_p_q[3].re);
-      node_p_q[Root].im <= SumWidth'(pair_p_q[0].im) + SumWidth'(pair_p_q[1].im)
-          + SumWidth'(pair_p_q[2].im) + SumWidth'(pair_p_q[3].im);
+      node_p_q[Root].re <= resolve(root_p_split_q.re);
+      node_p_q[Root].im <= resolve(root_p_split_q.im);
     end
   end
 
