@@ -375,9 +375,9 @@ t          stage   work
 3 + j              selected and read from W
 4 + j      M1      partial products of conj(a)·b and of the leaf cross products
 5 + j      M2      exact products
-6 + j              leaf sums P and X
-7 + j              level-2 and level-3 sums
-8 + j              root sum
+6 + j              low 22 bits of the leaf and level-2 sums
+7 + j              leaf and level-2 sums, low bits of level-3 and root sums
+8 + j              high bits of the level-3 and root sums
 9 + j      R1      shift by e[v]/2, with e from the parameter unit at t = 9
 10 + j     R2      rounding and saturation to 26 bits, y[v] read from its bank
 11 + j     Y1      partial products with y[v]
@@ -386,6 +386,28 @@ t          stage   work
 14 + j     C2      z of the upper nodes, written back to W with out[0] as
                    the row of R or Q1^H
 =========  ======  ==========================================================
+
+The sums P and X take the three stages from t = 6 to t = 8, and every node
+is complete at t = 9 as R1 expects. Each sum is kept as a sum word and a
+carry word, modulo 2^53, until its high bits are resolved, and its low 22
+bits are resolved one stage earlier than its high 31 bits:
+
+* At t = 6, two rows of full adders compress the four products of each leaf
+  part into two words, and two more rows compress the two leaves under each
+  level-2 node. The low 22 bits of every leaf and level-2 sum are resolved,
+  with their carry out.
+* At t = 7, the high bits of the leaf and level-2 sums are resolved with
+  that carry. The low bits of each level-3 sum are added from its two
+  level-2 nodes and those of the root from all four, while their high words
+  are compressed with the carries of the level-2 nodes.
+* At t = 8, the high bits of the level-3 and root sums are resolved.
+
+No stage holds a carry chain longer than 31 bits. Synthesis builds every
+carry chain only as fast as the clock requires, so any stage that holds a
+full-width sum is left with little margin. Four-word sums of the products
+in the leaf stage missed the clock by 8 ps in synthesis of the whole
+detector. Two-word sums in the leaf stage, with four-word sums in the two
+stages after it, came out no better in synthesis of hx_qr_grot alone.
 
 The parameter unit forms the partial products of the squared parts of a_k
 at t = 1. At t = 2 it sums the squares over every leaf and, straight from
@@ -494,6 +516,14 @@ Limitations
   (latches, combinational loops, undriven and multiply driven nets) passes
   on the whole detector. No layout of the unit has been run to the end, as
   ``doc/signoff.rst`` records.
+* Synthesis of hx_qr with the same settings (``make paths-hx_qr``) on
+  commit 9479587 gave 890,232 cells, 111,380 of them registers, and
+  estimated the clock met with 53 ps of slack, on the Gram stage. Synthesis
+  of hx_qr_grot alone (``make paths-hx_qr_grot`` with ``PATHS_SEED`` 0, 1
+  and 2) put none of the sum stages from t = 6 to t = 8 among its four
+  latest paths between registers, which had 92 ps of slack or more. Timed
+  with ideal clocks and without wires, these stages kept at least 269 ps
+  (t = 6), 475 ps (t = 7) and 236 ps (t = 8) in all three runs.
 * The rotation pipeline holds 202 two-stage multipliers: 128 of 24x24 bits
   for the exact products, 46 for the products with y and 28 for the
   products with cs and sn. The parameter unit holds 76 (32 squares, 15
