@@ -1,7 +1,7 @@
 Sign-off
 ========
 
-The detector synthesizes to about 2.4 million cells (``make synth``), far
+The detector synthesizes to about 2.6 million cells (``make synth``), far
 past the 40,000 cells that the layout flow takes whole, so we take it through
 layout unit by unit. Every unit is synthesized alone and placed and routed on
 ASAP7 under the stock OpenROAD-flow-scripts from one config
@@ -153,7 +153,10 @@ hx_qr     921,038  3,069,684  all     0    25.8      58.6     832.6     10.7    
 ``hx_rot`` four fakeregfile_64x64, ``hx_qual`` six fakeregfile_64x64 for
 the ŷ FIFO and 32 fakeregfile_32x46 for the R store, and ``hx_lvl``
 (position 0) fourteen fakeregfile_32x46 macros, nine for the parent array
-and five for the passengers. The equivalence
+and five for the passengers, in the RTL of these rows. In the final RTL the
+R store of ``hx_qual`` takes eight fakeregfile_32x46 and flops, and engine 0
+keeps its two-word arrays in flops, while positions 1 to 15 keep theirs on
+macros (``doc/units.rst``). The equivalence
 check compares them at their pins.
 
 The RTL changed while these runs were made. The quality reports changed
@@ -214,6 +217,8 @@ hx_lvl    ideal       make pnr-hx_lvl PNR_PARAMS=Position=1  a2b707f  80,614    
 (pos. 1)  port clock  make pnr-hx_lvl PNR_PARAMS=Position=1  ed6dd48  45,249        170.1/345.8  9.7       61.6     145.6     -20.4
 hx_lvl    ideal       make pnr-hx_lvl PNR_PARAMS=Position=0  208d779  34,316                     32.1      90.7     296.1     15.9
 (pos. 0)  port clock  make pnr-hx_lvl PNR_PARAMS=Position=0  208d779  28,864        141.3/272.3  65.4      49.0     199.7     -3.5
+hx_qual   port clock  make pnr-hx_qual                       e98ec10  35,583        153.1/307.9  7.6       55.9     158.5     -50.3
+hx_cond   port clock  make pnr-hx_cond                       e98ec10  107,121       235.6/437.6  11.5      35.1     135.2     -90.6
 ========  ==========  =====================================  =======  ============  ===========  ========  =======  ========  =======
 
 The latency spans both corners, the early value from ``BC`` and the late
@@ -255,7 +260,8 @@ stopped when that pass reached its buffer limit, so the flow's repair and
 the second hold repair run as two passes again, as they did on the ideal
 clock.
 
-Two units miss under the port clock, ``hx_front`` and ``hx_lvl``.
+Four units miss under the port clock. ``hx_front`` and ``hx_lvl`` are
+described here, and ``hx_qual`` and ``hx_cond`` after them.
 
 - ``hx_front`` misses setup at ``WC`` by 87.2 ps from ``sets_i[138]``
   through the shape check of the named set to ``take_valid_o``. The path
@@ -296,8 +302,39 @@ clock the engine passes. Under the port clock it misses hold at ``BC`` by
 ``u_pass_rf.g_flops.rdata_padded`` to ``out_rec_o[334]``, another register
 output captured at the late latency.
 
-``hx_qual``, ``hx_cond``, ``hx_qr`` and ``hx_kctl`` were not laid out again,
-and their rows in Results are on the ideal clock.
+``hx_qual`` and ``hx_cond`` were laid out once under the port clock on
+commit e98ec10, whose sources of both units are final (the split R store of
+the quality unit, and the registered column scale factors and solve operands
+of the estimator). Their ideal rows in Results are on the earlier RTL, so no
+ideal figure of the final RTL and no ideal hold buffer count is given for
+them. Both route with no DRC and a proved equivalence (``hx_cond`` in its
+four parts and the layout step) and both miss hold at ``BC`` on the same
+kind of path as ``hx_lvl``:
+
+- ``hx_qual`` misses by 50.3 ps from ``active_q`` to ``room_o``. The same
+  output ends the path from ``leaf_bnd_i`` to ``room_o``, which has 7.6 ps
+  of setup slack at ``WC``, so the output cannot take more hold buffers.
+- ``hx_cond`` misses by 90.6 ps from ``live_q`` to ``res_ready_o``, whose
+  path from ``order_valid_i`` has 11.5 ps of setup slack at ``WC``, and by
+  up to 74.7 ps from ``out_q`` to ``ctx_o``, paths with over 170 ps of setup
+  slack that a larger hold margin would pad. The spread of its port clock
+  is 202 ps, the widest of the units.
+
+Every remaining miss under the port clock is on an output that a path from
+an input also reaches (``take_valid_o``, ``out_next_valid_o``, ``room_o``,
+``res_ready_o``), or on a register output next to one. Such an output must
+meet setup within 450 ps less the spread and hold at least the spread less
+50 ps after the fast tree launches, and the spread counts the slow tree
+against the fast one. Registering these handshake outputs in the RTL, or a
+latency for each corner (the early and late arrival of that corner's own
+tree), would remove the conflict. Neither was done here, and the misses are
+listed with the figures above.
+
+``hx_qr`` was not laid out again. Its RTL changed for the full-size timing
+(the norm sums of the parameter unit, a register on the node mantissas of
+the Givens array, and sums split into a low and a high part in the rotation
+pipeline), and its row in Results is on the earlier RTL and the ideal clock.
+``hx_kctl`` was not laid out again either, and its RTL has not changed.
 
 K controller
 ~~~~~~~~~~~~
