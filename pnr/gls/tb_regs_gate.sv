@@ -39,6 +39,7 @@ module tb_regs_gate;
   logic                           in_en;
   logic                           hdr_evt;
   hx_done_t                       done;
+  logic                           report_evt;
   logic                           vec_evt;
   hx_stat_t                       stat;
   // only the request strobes are checked, because the sets are not in the bench
@@ -50,26 +51,27 @@ module tb_regs_gate;
   int unsigned                    errors = 0;
 
   hx_regs u_dut (
-      .clk      (clk),
-      .rst_ni   (rst_ni),
-      .psel     (psel),
-      .penable  (penable),
-      .pwrite   (pwrite),
-      .paddr    (paddr),
-      .pwdata   (pwdata),
-      .pstrb    (pstrb),
-      .pprot    (pprot),
-      .prdata   (prdata),
-      .pready   (pready),
-      .pslverr  (pslverr),
-      .irq_o    (irq),
-      .in_en_o  (in_en),
-      .hdr_evt_i(hdr_evt),
-      .done_i   (done),
-      .vec_evt_i(vec_evt),
-      .stat_i   (stat),
-      .cfg_req_o(cfg_req),
-      .cfg_rsp_i(cfg_rsp)
+      .clk         (clk),
+      .rst_ni      (rst_ni),
+      .psel        (psel),
+      .penable     (penable),
+      .pwrite      (pwrite),
+      .paddr       (paddr),
+      .pwdata      (pwdata),
+      .pstrb       (pstrb),
+      .pprot       (pprot),
+      .prdata      (prdata),
+      .pready      (pready),
+      .pslverr     (pslverr),
+      .irq_o       (irq),
+      .in_en_o     (in_en),
+      .hdr_evt_i   (hdr_evt),
+      .done_i      (done),
+      .report_evt_i(report_evt),
+      .vec_evt_i   (vec_evt),
+      .stat_i      (stat),
+      .cfg_req_o   (cfg_req),
+      .cfg_rsp_i   (cfg_rsp)
   );
 
   // CLOCK
@@ -190,6 +192,7 @@ module tb_regs_gate;
     pprot = '0;
     hdr_evt = 1'b0;
     done = '0;
+    report_evt = 1'b0;
     vec_evt = 1'b0;
     stat = '0;
     cfg_rsp = '0;
@@ -215,7 +218,7 @@ module tb_regs_gate;
     if (irq !== 1'b0) fail("irq is not low after reset");
 
     // reset values
-    expect_read(AddrId, 32'h4858_0100, 1'b0);
+    expect_read(AddrId, 32'h4858_0101, 1'b0);
     expect_read(AddrCtrl, 32'h0000_0001, 1'b0);
     expect_read(AddrStatus, 32'h0000_0000, 1'b0);
     expect_read(AddrIrqStatus, 32'h0000_0000, 1'b0);
