@@ -62,16 +62,15 @@ and the versions, are in `tools/README.rst`. `make test` ends with a line
 ## Measured results
 
 Every figure below was measured by the make target named beside it. The
-rate, latency, switch, report, coverage and synthesis figures were measured
-on the RTL of version 1.1 (commits 867d1cd and c6dd29b, whose RTL is the
-same), and the accuracy of the reports on the model of commit 8a3ea77, which
-forms them as 1.1 does. The backlog and gate-level figures were measured on
-commit 6640b23, before the reports. The QR, κ and BER figures were measured
-on release 1.0, whose QR RTL, κ estimate and model of the detection path
-are unchanged since. The rate, latency, switch, backlog and idle figures come
-from port activity only. Coverage and proof results are in
-`doc/coverage.rst` and `doc/formal.rst`, and the layout of each unit in
-`doc/signoff.rst`.
+rate, latency, switch, QR, κ, idle and synthesis figures were measured on
+the final RTL of this version (commit 48ea858, whose RTL is that of every
+later commit). The coverage, mutant and CI figures come from the fresh-clone
+runs named in their rows. The accuracy of the reports was measured on the
+model of commit 8a3ea77, the backlog figures on commit 6640b23 and the BER
+and model κ figures on release 1.0, and the model has not changed since. The
+rate, latency, switch, backlog and idle figures come from port activity
+only. Coverage and proof results are in `doc/coverage.rst` and
+`doc/formal.rst`, and the layout of each unit in `doc/signoff.rst`.
 
 | figure | target | measured | make target |
 |---|---|---|---|
@@ -98,14 +97,14 @@ from port activity only. Coverage and proof results are in
 | line / branch coverage of `rtl/` | ≥ 90% / ≥ 90% | 99.5% / 99.2% (6,172 of 6,202 lines, 1,159 of 1,168 branches) | `make coverage` |
 | cover points of the test plan hit | all | 80 of 80 | `make coverage` |
 | mutants killed, proved equivalent, waived, listed | 30 rows, at most 2 waived | 38 rows (30 across the units, 8 more over the quality unit): 26 killed, 10 proved equivalent, 2 waived, none listed (commit be0d220) | `make mutants` |
-| cells after synthesis, ASAP7 RVT slow corner | | 2,584,333 (473,528 registers); before the reports (6640b23) 2,461,838 (461,669 registers) | `make synth` |
-| cell area after synthesis, macros included | | 377,043 µm²; before the reports 360,340 µm² | `make synth` |
-| register-file macros after synthesis | | 217 fakeregfile_32x46 (32 of them the quality unit's R store) and 9 fakeregfile_64x64; before the reports 185 and 4 | `make synth` |
-| worst setup slack at 2.5 ns, synthesis estimate of the layout | ≥ 0 | −67 ps (see known issues) | `make synth` |
-| cells of one level engine (position 0) / of the rotation unit / of the quality unit | | 97,689 (fae2ba6) / 23,961 (02769e0) / 105,587 (842d476) | `make pnr-hx_lvl`, `make pnr-hx_rot`, `make pnr-hx_qual` |
-| gate-level: the detector netlist through the top-level tests of `pnr/gls/suite.txt` | pass | 4 of 4 pass (smoke 1–2, kfixed 1, shapes 1 in 595 s) | `make gls-top-test` |
-| gate-level: the detector netlist from X through reset and register reads | pass | pass | `make pnr-gls-top` |
-| gate-level: the register block netlist from X through reset and APB accesses | pass | pass | `make pnr-gls` |
+| cells after synthesis, ASAP7 RVT slow corner | | 2,577,789 (472,823 registers); before this work (a2b707f) 2,584,333 (473,528 registers) | `make synth` |
+| cell area after synthesis, macros included | | 374,217 µm²; before this work 377,043 µm² | `make synth` |
+| SRAM and register-file macros after synthesis | | 6 fakeram7_256x256, 179 fakeregfile_32x46 (8 of them the quality unit's R store, none in engine 0) and 9 fakeregfile_64x64; before this work 6, 217 (32 and 14) and 9 | `make synth` |
+| worst setup slack at 2.5 ns, synthesis estimate of the layout | ≥ 0 | +0.2 ps, no endpoint below zero (a2b707f before this work: −67 ps on three endpoints of the QR unit's norm sums) | `make synth` |
+| cells of the level engine at position 1 / at position 0 / of the rotation unit / of the quality unit | | 98,094 / 55,646 / 24,381 / 118,151 (before this work 95,834 / 97,689 / 23,961 / 105,587) | `make pnr-hx_lvl PNR_PARAMS=Position=1`, `make pnr-hx_lvl PNR_PARAMS=Position=0`, `make pnr-hx_rot`, `make pnr-hx_qual` |
+| gate-level: the detector netlist through the top-level tests of `pnr/gls/suite.txt` | pass | not run on this version (see known issues); 4 of 4 passed on 6640b23 | `make gls-top-test` |
+| gate-level: the detector netlist from X through reset and register reads | pass | pass (netlist of 48ea858) | `make pnr-gls-top` |
+| gate-level: the register block netlist from X through reset and APB accesses | pass | pass (48ea858) | `make pnr-gls` |
 | every property of the proof harnesses as concurrent SVA in the simulator, 20,000 random cycles each | no failure | no failure in the four harnesses | `make formal` (formal-sim-4state) |
 | whole CI run from a fresh clone, 8 cores | about 30 min (aim), 120 min (limit) | 15 min 31 s, every stage passed (commit be0d220: lint 0.3, test 2.8, elab 0.0, coverage 2.5, formal 0.8, mutants 9.2 min); release 1.0 41 min (8adeeb4) | `.ci/run` |
 | whole CI run from a fresh clone, pinned to 2 cores | under 100 min | 72 min 22 s, every stage passed (commit 9b7ccb3: lint 0.4, test 21.8, elab 0.1, coverage 10.2, formal 2.8, mutants 37.1 min); release 1.0 109 min 18 s (845eddf, mutants 67 min) | `taskset -c 0,1 .ci/run` |
@@ -114,6 +113,32 @@ Both runs pinned to two cores shared the machine with layouts and builds on
 its other six cores. Commit 9b7ccb3 holds the build and test changes on the
 RTL and tests of release 1.0. Version 1.1 was not timed on two cores. Its
 8-core run from a fresh clone (be0d220) had the machine to itself.
+
+`make synth` ends with the worst estimate slack of every module that the
+estimate lists and every listed path below zero. On commit 48ea858 the
+flattened detector meets 2.5 ns with 26.9 ps to spare, on the power
+iteration of the condition-number unit (`u_cond.u_power.state_q` to
+`prod_q`), and the ten latest endpoints of the run are these:
+
+| slack (ps) | unit | module | endpoint |
+|---|---|---|---|
+| 0.2 | hx_qr | hx_qr_grot_scale | `low_high_q[21]` |
+| 0.7 | hx_qr | hx_qr_grot_scale | `high_high_q[22]` |
+| 2.1 | hx_qr | hx_qr_mul | `prod_o[52]` |
+| 2.3 | hx_qr | hx_qr_gparam_node | `u_rsqrt.u_newton_mul.low_high_q[22]` |
+| 5.3 | hx_qr | hx_qr_mul | `high_high_q[25]` |
+| 5.4 | hx_qr | hx_qr_grot_scale | `low_high_q[22]` |
+| 6.9 | hx_qr | hx_qr_mul | `low_low_q[23]` |
+| 9.6 | hx_lvl | hx_lvl_bank | `before_q[12][8]` |
+| 9.9 | hx_qr | hx_qr_grot_scale | `high_high_q[21]` |
+| 9.9 | hx_qr | hx_qr_rsqrt | `u_newton_mul.low_high_q[22]` |
+
+Synthesis builds these modules apart and sizes each path down until it just
+meets the clock, so most of them sit a few ps above zero in every run. Before
+this work the run missed by 67 ps on the norm sums of the QR unit's
+parameter stage. On the way to 48ea858 one run (c3c3706) missed by 8 ps on
+the leaf sums of the QR rotation pipeline, which now resolve the low bits of
+every sum one stage ahead of the high bits (`doc/qr.rst`).
 
 The switch figure is the extra time of a run alternating between two sets
 against the mean of runs that stay on each set, per switch. For 8x8 1024-QAM
@@ -129,41 +154,44 @@ None of these is a data corruption or a hang.
   exhaustive ML by more than 0.25 σ² (make model-check-k16). The
   double-precision K-best makes the same decision.
 - Place and route (`make pnr`, outside CI) was run unit by unit, each unit
-  whole, as `doc/signoff.rst` records. `hx_qr` is proved equal to its RTL
-  in seven parts. `hx_kctl` is signed off inside the `hx_lvl` layout.
-  The ports of a unit are timed from a virtual clock that takes the earliest
-  and latest clock arrival of the unit's own tree as its latency. Under it
-  `hx_regs`, `hx_cfg`, `hx_out`, `hx_ctx`, `hx_rot` and `hx_llr` route with
-  no DRC, no negative slack at either corner and a proved equivalence.
-  `hx_front` misses setup at the slow corner by 87.2 ps, from `sets_i`
-  through the shape check to `take_valid_o`, a path from input to output for
-  which the port clock leaves 291 ps, and hold at the fast corner by 19.6 ps
-  on a register output. `hx_lvl` misses hold at the fast corner on register
-  outputs, by 20.4 ps at position 1 (`emitting_q` to `out_next_valid_o`) and
-  by 3.5 ps at position 0. `hx_qual`, `hx_cond` and `hx_qr` were laid out
-  with their ports on the ideal clock, where they passed.
-  `hx_tree` and the whole detector are not laid out.
-- The synthesis estimate of the whole detector misses 2.5 ns by 67 ps on
-  version 1.1 (commit 867d1cd), on a path inside the QR unit's Givens
-  parameter stage (`u_qr.u_givens.u_gparam.u_norm.leaf_q` to `norm_q`),
-  whose RTL the reports did not change and whose layout meets setup. The
-  latest path moves between units from one RTL change to the next: 610d90d
-  met the clock with 2 ps to spare (a path in the QR unit), fae2ba6 missed
-  by 96 ps (`m_axis_tready` into the vector counter, since fixed), 6640b23
-  missed by 76 ps (the condition-number unit's column scaling) and 867d1cd
-  by 67 ps. After these attempts the miss is listed with the figure of the
-  final RTL.
-- The gate-level runs (`make pnr-gls`, `make pnr-gls-top`, `make
-  gls-top-test`) were not repeated on the netlist of version 1.1. Their
+  whole, as `doc/signoff.rst` records. `hx_kctl` is signed off inside the
+  `hx_lvl` layout. The ports of a unit are timed from a virtual clock that
+  takes the earliest and latest clock arrival of the unit's own tree as its
+  latency, the early value from the fast corner and the late one from the
+  slow corner. Under it `hx_regs`, `hx_cfg`, `hx_out`, `hx_ctx`, `hx_rot`
+  and `hx_llr` route with no DRC, no negative slack at either corner and a
+  proved equivalence. Four units route with no DRC and a proved
+  equivalence but miss:
+  - `hx_front` setup at the slow corner by 87.2 ps, from `sets_i` through
+    the shape check to `take_valid_o`, a path from input to output for
+    which the port clock leaves 291 ps, and hold at the fast corner by
+    19.6 ps on a register output;
+  - `hx_lvl` hold at the fast corner on register outputs, by 20.4 ps at
+    position 1 (`emitting_q` to `out_next_valid_o`) and by 3.5 ps at
+    position 0, after two attempts;
+  - `hx_qual` hold at the fast corner by 50.3 ps (`active_q` to `room_o`);
+  - `hx_cond` hold at the fast corner by 90.6 ps (`live_q` to
+    `res_ready_o`) and up to 74.7 ps on `ctx_o`.
+
+  Each miss is on an output that a path from an input also reaches, or on a
+  register output, and comes from the spread between the fast and the slow
+  tree that the one latency carries. Registering those handshake outputs,
+  or a latency for each corner, would remove it. `hx_qr`, whose RTL changed
+  for the full-size timing, was not laid out again, and its last layout
+  (ideal port clock, earlier RTL) passed. `hx_tree` and the whole detector
+  are not laid out.
+- The gate-level top-level tests (`make gls-top-test`) were not run on the
+  netlist of this version. They need about 20 GB of the machine's 23 GB and
+  the machine to themselves, and the time went to the two CI runs. Their last
   figures are those of 6640b23, before the reports.
 - With no set using the report option the output is that of release 1.0 bit
   for bit, and the cycles are those of release 1.0 except that the context
   store's writer can take one cycle more for a context when it meets the
   loader's read of the new fraction word, which shows at the ports only
   while the context ring or its queue is full (`doc/quality.rst`).
-- `make gls-top-test` passed on the netlist of 6640b23 beside other runs
-  (a layout and test builds). The simulator's build of the testbench on the
-  netlist peaked at 20.4 GB. `shapes` seed 1 took 595 s, so the netlist
+- `make gls-top-test` last passed on the netlist of 6640b23, beside other
+  runs (a layout and test builds). The simulator's build of the testbench on
+  the netlist peaked at 20.4 GB. `shapes` seed 1 took 595 s, so the netlist
   tests have a wall-clock limit of their own, twice that time.
 - No DRC deck was run beyond the router's own checks, because the platform
   has none for ASAP7.
@@ -172,9 +200,9 @@ None of these is a data corruption or a hang.
   simulator's build of the C++ testbench has no X. The start from X is
   covered by `make pnr-gls-top`, through reset and register reads only.
 - The elaboration check warns that the tree's root register and registers
-  of the level engines, the K controllers, the LLR generator, the output
-  formatter and the FIFO wrapper clock blocks that read registers of the
-  same edge. These registers reach the enables of
+  of the level engines, the K controllers, the LLR generator, the quality
+  unit, the output formatter and the FIFO wrapper clock blocks that read
+  registers of the same edge. These registers reach the enables of
   the engines' clock gates, which the check reads as black boxes, so it does
   not see the gates' latches. A two-flop case behind the gate model samples
   the value from before the edge in Verilator and in the simulator.
