@@ -886,7 +886,11 @@ The proof is split at the inputs of ``hx_cond_kappa``:
   unit that instantiates ``hx_cond_kappa``, as an assertion at every start
   of the pipeline. It carries the invariants of the slot, the Cholesky unit,
   the seed table and the handoff from the earlier attempts below, and proves
-  them by induction with the rule.
+  them by induction with the rule. Since the Cholesky unit holds the root of
+  the current pivot in a register of its own for the forward solve, the
+  file also asserts that this register equals the pivot's entry of the root
+  table from the fifth phase of a step on. Without it the induction fails
+  on the bound of the solved element's exponent.
 - Together they cover the whole design. The unit's inputs are the same in
   both copies of ``hx_cond`` as long as its outputs have agreed, they meet
   the rule, so its outputs agree on the next cycle too. Both proofs hold for

@@ -89,6 +89,8 @@
     if (chol_run && (phase >= 3'd5)) begin
       assert (p_step >= 18'd65536);
       assert ((q_step >= -10'sd7) && (q_step <= 10'sd1));
+      assert (gold_u_chol_pivot_p_q == p_step);
+      assert (gold_u_chol_pivot_q_q == q_step);
     end
     if (chol_run && (phase >= 3'd6)) begin
       assert ((ex_step >= 10'sd8) && (ex_step <= 10'sd39));
