@@ -25,8 +25,8 @@ How it runs
   testbench writes ``build/coverage/data/TEST.SEED.dat`` after its final
   checks, so runs in parallel never share a file. A run listed as a known
   issue still writes its data and still counts.
-- The QR, κ, LLR and context/rotation benches are rebuilt with the coverage
-  options from the file lists of their own fragments, into
+- The QR, κ, LLR, context/rotation and quality port benches are rebuilt
+  with the coverage options from the file lists of their own fragments, into
   ``build/coverage/unit/``, and run on the seeds their ``test-`` targets use.
   They build while the top-level testbench builds.
 - ``dv/coverage/coverage_check.py`` merges every data file, keeps the points
@@ -47,9 +47,11 @@ compile of the instrumented top level (about 5 minutes alone).
 Results
 -------
 
-The figures below are from ``make coverage`` on commit 867d1cd, whose RTL
-is that of the quality reports as they landed, with the exclusions of the
-next section applied. Cover points: 80 of 80 hit. Before the reports, the
+The figures below are from the coverage stage of ``.ci/run`` on a fresh
+clone of commit a1662bc, the RTL of this version, with the exclusions of the
+next section applied. Cover points: 80 of 80 hit. On commit 867d1cd, the
+quality reports as they landed, ``make coverage`` gave 6,172 of 6,202 lines
+and 1,159 of 1,168 branches. Before the reports, the
 coverage stage of ``.ci/run`` on a fresh clone of commit 049f2b9 (RTL of
 6640b23) gave 5,602 of 5,629 lines and 1,000 of 1,008 branches with 58 of
 58 cover points. On release 1.0
@@ -64,8 +66,8 @@ compiled in small files, and on b3bb7e4 the same target took 147 s.
 file                      lines           branches
 ========================  ==============  =============
 hx_cfg.sv                 78/78           8/8
-hx_cond.sv                143/148         54/54
-hx_cond_chol.sv           207/207         76/76
+hx_cond.sv                157/162         58/58
+hx_cond_chol.sv           216/216         74/74
 hx_cond_kappa.sv          125/125         44/44
 hx_cond_power.sv          144/144         42/42
 hx_cond_rsqrt.sv          28/28           6/6
@@ -90,21 +92,21 @@ hx_lvl_param.sv           74/74           20/20
 hx_out.sv                 88/88           22/22
 hx_qr.sv                  73/73           32/32
 hx_qr_factor.sv           156/159         54/56
-hx_qr_givens.sv           187/195         69/72
+hx_qr_givens.sv           190/198         71/74
 hx_qr_gparam.sv           19/19           6/6
 hx_qr_gparam_coef.sv      11/11           6/6
 hx_qr_gparam_mul.sv       9/9             0/0
 hx_qr_gparam_node.sv      29/29           8/8
-hx_qr_gparam_norm.sv      29/29           0/0
+hx_qr_gparam_norm.sv      37/37           0/0
 hx_qr_gram.sv             70/70           29/29
-hx_qr_grot.sv             77/88           11/14
+hx_qr_grot.sv             202/213         11/14
 hx_qr_grot_scale.sv       27/27           8/8
 hx_qr_mul.sv              16/16           6/6
 hx_qr_out.sv              52/52           10/10
 hx_qr_rsqrt.sv            26/26           4/4
 hx_qr_schur.sv            15/15           10/10
 hx_qr_tables.sv           2309/2309       0/0
-hx_qual.sv                165/165         56/56
+hx_qual.sv                221/221         86/86
 hx_qual_code.sv           135/138         39/40
 hx_qual_err.sv            125/125         26/26
 hx_qual_log2.sv           19/19           8/8
@@ -112,8 +114,8 @@ hx_regs.sv                156/156         46/46
 hx_rot.sv                 115/115         52/52
 hx_rot_row.sv             40/40           8/8
 hx_tree.sv                41/41           16/16
-**total**                 6172/6202       1159/1168
-                          (99.5%)         (99.2%)
+**total**                 6387/6417       1193/1202
+                          (99.5%)         (99.3%)
 ========================  ==============  =============
 
 The generated QR table and the κ seed table are 2,458 of the counted lines.
