@@ -94,9 +94,9 @@ only. Coverage and proof results are in `doc/coverage.rst` and
 | model BER gap to double-precision K-best, 4x4 256-QAM, K = 10 | ≤ 0.5 dB at 10^-2 | 0.03 dB | `make ber` |
 | κ within a factor of two of the SVD value, model | 95% of 10,000 8x8 channels | 99.76% | `make kappa` |
 | κ within a factor of two of the SVD value, RTL | 95% of 10,000 8x8 channels | 99.79% | `make kappa-rtl` |
-| line / branch coverage of `rtl/` | ≥ 90% / ≥ 90% | 99.5% / 99.2% (6,172 of 6,202 lines, 1,159 of 1,168 branches) | `make coverage` |
-| cover points of the test plan hit | all | 80 of 80 | `make coverage` |
-| mutants killed, proved equivalent, waived, listed | 30 rows, at most 2 waived | 38 rows (30 across the units, 8 more over the quality unit): 26 killed, 10 proved equivalent, 2 waived, none listed (commit be0d220) | `make mutants` |
+| line / branch coverage of `rtl/` | ≥ 90% / ≥ 90% | 99.5% / 99.3% (6,387 of 6,417 lines, 1,193 of 1,202 branches, fresh clone of a1662bc) | `make coverage` |
+| cover points of the test plan hit | all | 80 of 80 (a1662bc) | `make coverage` |
+| mutants killed, proved equivalent, waived, listed | 30 rows, at most 2 waived | 38 rows (30 across the units, 8 more over the quality unit): 26 killed, 10 proved equivalent, 2 waived, none listed (fresh clone of a1662bc) | `make mutants` |
 | cells after synthesis, ASAP7 RVT slow corner | | 2,577,789 (472,823 registers); before this work (a2b707f) 2,584,333 (473,528 registers) | `make synth` |
 | cell area after synthesis, macros included | | 374,217 µm²; before this work 377,043 µm² | `make synth` |
 | SRAM and register-file macros after synthesis | | 6 fakeram7_256x256, 179 fakeregfile_32x46 (8 of them the quality unit's R store, none in engine 0) and 9 fakeregfile_64x64; before this work 6, 217 (32 and 14) and 9 | `make synth` |
@@ -106,13 +106,16 @@ only. Coverage and proof results are in `doc/coverage.rst` and
 | gate-level: the detector netlist from X through reset and register reads | pass | pass (netlist of 48ea858) | `make pnr-gls-top` |
 | gate-level: the register block netlist from X through reset and APB accesses | pass | pass (48ea858) | `make pnr-gls` |
 | every property of the proof harnesses as concurrent SVA in the simulator, 20,000 random cycles each | no failure | no failure in the four harnesses | `make formal` (formal-sim-4state) |
-| whole CI run from a fresh clone, 8 cores | about 30 min (aim), 120 min (limit) | 15 min 31 s, every stage passed (commit be0d220: lint 0.3, test 2.8, elab 0.0, coverage 2.5, formal 0.8, mutants 9.2 min); release 1.0 41 min (8adeeb4) | `.ci/run` |
-| whole CI run from a fresh clone, pinned to 2 cores | under 100 min | 72 min 22 s, every stage passed (commit 9b7ccb3: lint 0.4, test 21.8, elab 0.1, coverage 10.2, formal 2.8, mutants 37.1 min); release 1.0 109 min 18 s (845eddf, mutants 67 min) | `taskset -c 0,1 .ci/run` |
+| whole CI run from a fresh clone, 8 cores | about 30 min (aim), 120 min (limit) | 22 min 21 s, every stage passed (commit a1662bc, machine otherwise idle: lint 0.3, test 5.1, elab 0.0, coverage 4.0, formal 1.4, mutants 11.5 min); version 1.1 15 min 31 s (be0d220) | `.ci/run` |
+| whole CI run from a fresh clone, pinned to 2 cores | under 100 min | 56 min 12 s on commit e98ec10 (lint 0.3, test 14.4, elab 0.0, coverage 9.5, formal 2.0, mutants 29.9 min), every stage passed but mutants, where the rule proof of row 5 failed (fixed in a1662bc, see below); release 1.0 109 min 18 s (845eddf) | `taskset -c 0,1 .ci/run` |
 
-Both runs pinned to two cores shared the machine with layouts and builds on
-its other six cores. Commit 9b7ccb3 holds the build and test changes on the
-RTL and tests of release 1.0. Version 1.1 was not timed on two cores. Its
-8-core run from a fresh clone (be0d220) had the machine to itself.
+The run pinned to two cores shared the machine with layouts and synthesis on
+its other six cores, and it was not repeated on the final commit. Commit
+e98ec10 lacks the split sums of the QR rotation pipeline, an invariant of
+the rule proof of mutant row 5 (the Cholesky unit's new copy of the pivot
+root, without which the induction failed) and the gate-level register tests
+for version 1.1. The proof of row 5 alone passes on a1662bc, and so does the
+whole mutant stage of the 8-core run.
 
 `make synth` ends with the worst estimate slack of every module that the
 estimate lists and every listed path below zero. On commit 48ea858 the
