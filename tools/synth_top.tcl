@@ -9,16 +9,8 @@ if {$threads eq "" || [llength $libs] == 0} {
 file mkdir $out_dir
 
 # SOURCES
-set sources {}
-set list [open $file_list r]
-foreach line [split [read $list] "\n"] {
-  set line [string trim $line]
-  if {$line eq "" || [string match "#*" $line] || [string match "//*" $line]} {
-    continue
-  }
-  lappend sources $line
-}
-close $list
+source [file join [file dirname [info script]] file_list.tcl]
+set sources [read_file_list $file_list]
 
 # SYNTHESIS
 read_liberty {*}$libs

@@ -17,16 +17,8 @@ if {$seed eq "" || [llength $libs] == 0 || [llength $pairs] % 2 != 0} {
 file mkdir $out_dir
 
 # SOURCES
-set sources {}
-set list [open $file_list r]
-foreach line [split [read $list] "\n"] {
-  set line [string trim $line]
-  if {$line eq "" || [string match "#*" $line] || [string match "//*" $line]} {
-    continue
-  }
-  lappend sources $line
-}
-close $list
+source [file join [file dirname [info script]] file_list.tcl]
+set sources [read_file_list $file_list]
 
 # SYNTHESIS
 # the settings of synthesize_part in pnr_unit.sh; seed 0 is its draw
