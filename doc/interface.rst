@@ -96,7 +96,8 @@ m the antenna count of the named configuration set, it holds:
 #. one header beat;
 #. n channel beats, beat c holding column c of H (stream c);
 #. one noise beat;
-#. 1 to 64 vector beats, one received vector each.
+#. 1 to 64 vector beats, one received vector each, each followed by its
+   prior beats when the set has the prior option (see A priori LLRs).
 
 Header beat:
 
@@ -124,6 +125,57 @@ beat. A job whose TLAST comes on a vector beat before the declared count has
 its received vectors detected and reports truncation. Beats after the declared
 count are dropped through TLAST and the job reports overlong.
 
+A priori LLRs
+~~~~~~~~~~~~~
+
+A job whose set has the prior option (SHAPE bit 18) carries the a priori LLRs
+L_A of each vector in ⌈B/32⌉ prior beats (one to three) that follow the
+vector's beat, B being the vector's LLR count. Byte k of prior beat j is the
+L_A of output position 32j + k, in the order and format of the output packet
+(see Output packets): signed 8 bits, positive favouring bit 0. Bytes at and
+beyond B are ignored, and the code −128 is read as −127. A zero L_A means no
+prior for that bit.
+
+A vector of such a job is complete at its last prior beat. It is detected
+with its priors and is never held back for the next vector. TLAST may come
+early in two places:
+
+* on a vector beat or on any of its prior beats but the last, the vector is
+  still detected, with the priors that did not arrive read as zero. It is
+  the job's last vector, the job reports TRUNCATED (also when the vector was
+  the declared last one), and the status beat's prior-cut flag is set;
+* on the last prior beat of a vector before the declared count, the vector
+  is complete and the job reports TRUNCATED without the flag, as a job
+  without priors does on a vector beat.
+
+Beats after the last prior beat of the declared last vector are dropped
+through TLAST and the job reports overlong. A job whose set has the prior
+option off has no prior beats and is detected exactly as before.
+
+The input port takes one beat a cycle, so a prior job delivers at most one
+vector every 1 + ⌈B/32⌉ cycles:
+
+======================  ===  ===========  ==============================
+shape                   B    beats        vectors per cycle, at most
+======================  ===  ===========  ==============================
+8 streams, 1024-QAM     80   4            1/4
+8 streams, 16-QAM       32   2            1/2
+4 streams, 1024-QAM     40   3            1/3
+4 streams, 256-QAM      32   2            1/2
+1 or 2 streams, any     ≤20  2            1/2
+======================  ===  ===========  ==============================
+
+Shapes of one and two streams are therefore limited by the input when the
+tree could take more than one vector every two cycles.
+
+The detector adds to each candidate's distance the max-log prior penalty of
+its bits: a bit whose label disagrees with the sign of its L_A costs |L_A|,
+and any other bit costs nothing. With all priors of a job zero, the output
+is bit for bit that of the same job without the prior option. The LLRs that
+leave are a posteriori LLRs, or, with the extrinsic option (SHAPE bit 19),
+extrinsic LLRs, the a posteriori value less the a priori one (see Output
+packets). The extrinsic option has no effect without the prior option.
+
 Output packets
 --------------
 
@@ -135,6 +187,16 @@ first. The bit labels follow the IEEE 802.11 Gray mapping: on each axis the
 PAM levels −(P−1), …, P−1 carry the Gray codes of 0, …, P−1 (gray(u) =
 u xor u>>1). m_axis_tkeep is all ones except on the last beat, where it
 covers the remaining LLRs from byte 0 upward.
+
+Each LLR is the max-log a posteriori LLR L_APP of its bit over the detector's
+final candidate list, saturated to ±127, or the clip value of the set when
+the list holds only one value of the bit. Its sign agrees with the vector's
+hard decision, the candidate of least metric. For a job with both the prior
+and the extrinsic option, a bit whose list holds both values carries instead
+the extrinsic LLR, formed from the unsaturated a posteriori value less L_A
+and saturated once (exact arithmetic in ``llr.rst``), and its sign may
+differ from the hard decision. A bit with one value in the list carries the
+clip value with that value's sign in both cases.
 
 Every job, accepted or rejected, leaves exactly one status beat after its
 last vector packet and before the next job's first vector packet. Jobs leave
@@ -161,6 +223,7 @@ bits      field         meaning
 7:0       tag           job tag
 11:8      status        status code below
 12        clamped       σ² was clamped to the minimum code
+13        prior cut     TLAST cut the prior beats of the last vector
 22:16     delivered     vectors detected
 30:24     declared      vector count from the header
 47:32     group         tone-group identifier from the header
@@ -174,7 +237,9 @@ Fields of a rejected job that the header did not supply are zero.
 code    name         meaning
 ======  ===========  ===========================================================
 0       OK           all declared vectors detected
-1       TRUNCATED    TLAST on a vector beat before the declared count
+1       TRUNCATED    TLAST on a vector beat before the declared count, or
+                     inside the prior beats of a vector (see A priori
+                     LLRs)
 2       OVERLONG     beats after the declared count, dropped through TLAST
 3       DISABLED     the named set is not enabled, job rejected
 4       COUNT        declared count is 0 or above 64, job rejected
@@ -254,7 +319,7 @@ reads return zero.
 =======  =============  ====  ===========  =========================================
 offset   name           type  reset        fields
 =======  =============  ====  ===========  =========================================
-0x000    ID             RO    0x48580101   [31:16] block name 0x4858, [15:8] major
+0x000    ID             RO    0x48580102   [31:16] block name 0x4858, [15:8] major
                                            version, [7:0] minor version
 0x004    CTRL           RW    0x00000001   [0] IN_EN, [1] CNT_CLR (write 1, reads 0)
 0x008    STATUS         RO    0            [0] BUSY, [15:8] jobs in flight
@@ -265,7 +330,8 @@ offset   name           type  reset        fields
 0x01C    COMMIT         WO    0            [2:0] set to commit, reads 0
 0x020    STG_SHAPE      RW    see below    [0] enable, [7:4] streams, [11:8] antennas,
                                            [13:12] K policy, [16] SIC enable,
-                                           [17] quality report
+                                           [17] quality report, [18] prior,
+                                           [19] extrinsic
 0x024    STG_MOD        RW    0x00249249   [3i+2:3i] modulation of stream i
 0x028    STG_K          RW    0x000C020A   [4:0] fixed K, [12:8] K_low, [20:16] K_high
 0x02C    STG_KGAMMA     RW    0x0002050A   [4:0] K at γ ≤ LTV, [12:8] K at
@@ -291,7 +357,8 @@ offset   name           type  reset        fields
 =======  =============  ====  ===========  =========================================
 
 STG_SHAPE and every SETs_SHAPE reset to 0x00000880: disabled, eight streams,
-eight antennas, fixed K, SIC off, no report. The modulation codes are 0 QPSK, 1 16-QAM,
+eight antennas, fixed K, SIC off, no report, no priors and a posteriori
+output. The modulation codes are 0 QPSK, 1 16-QAM,
 2 64-QAM, 3 256-QAM and 4 1024-QAM. The K policy codes are 0 fixed K,
 1 channel K, 2 γ K and 3 the smaller of channel K and γ K.
 

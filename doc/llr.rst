@@ -3,7 +3,8 @@ LLR generator and output formatter
 
 hx_llr turns the last engine's candidate lists into one vector of 8-bit
 max-log LLRs per bundle member, and hands every member's hard decision to
-the quality unit. hx_out packs the vectors into m_axis packets, adds one
+the quality unit. For a job with a priori LLRs it returns a posteriori or
+extrinsic LLRs. hx_out packs the vectors into m_axis packets, adds one
 status beat per job, the quality report beat of a report job, and reports
 finished jobs. The arithmetic and the ordering rules below are exact to the
 bit and the cycle where a cycle is given.
@@ -63,6 +64,9 @@ out_room_i    in   logic          hx_out can take a vector
 hard_valid_o  out  logic          a finished bundle's hard decisions, one cycle
 hard_o        out  hx_hard_t
 qual_room_i   in   logic          hx_qual can take one more report bundle
+la_push_i     in   logic          the tree takes the root of a prior bundle
+la_i          in   hx_la_t        that bundle's raw a priori LLRs
+la_room_o     out  logic          the L_A FIFO has a free entry
 ============  ===  =============  ================================================
 
 hx_out:
@@ -98,7 +102,7 @@ Slot fields
 On every ``bcast_i`` beat with ``valid`` set and kind BcDesc, hx_llr takes
 the hx_slot_desc_t in the low bits of the payload and keeps, for the beat's
 slot, n = ``streams``, ``mod_det``, ``perm``, ``inv_sigma2``, ``llr_scale``,
-``llr_clip`` and ``report``. Other beats are ignored. The derived fields
+``llr_clip``, ``report``, ``prior`` and ``extrinsic``. Other beats are ignored. The derived fields
 below are ready two cycles after the BcDesc beat, so a bundle of the slot
 must not reach hx_llr earlier than that (the broadcast's other 17 beats give
 far more).
@@ -197,6 +201,40 @@ has the sign opposite to its bit: a positive LLR means bit 0. An LLR can be
 zero when M0 and M1 differ by less than half a code. A member with no
 candidate at all does not arise from the tree, which always sends record 0
 with every member present, and an assertion checks this.
+
+A priori LLRs and extrinsic output
+----------------------------------
+
+The PEDs of a prior bundle include the prior penalties (see ``tree.rst``),
+so z is the a posteriori metric and the LLRs above are the max-log a
+posteriori LLRs L_APP. The least-z candidate, the hard decision, agrees in
+sign with L_APP at every position, and an assertion checks this for every
+bundle.
+
+For every bundle of a slot with ``prior`` set, hx_llr takes the bundle's raw
+a priori LLRs from the L_A FIFO, L_A of member m at position k being entry
+m·B + k. The FIFO is pushed by ``la_push_i`` with ``la_i``, in the cycle the
+tree takes the bundle's root, so its entries are in bundle order. It holds
+64 bundles, as many as the quality unit's ŷ FIFO, and ``la_room_o`` is high
+while it has a free entry. Bundles of other slots neither push nor pop.
+
+With ``extrinsic`` also set, position k of member m gives:
+
+=====================  =====================================================
+candidates             LLR
+=====================  =====================================================
+both values            max(−127, min(127, (M1 − M0 − 16·L_A + 8) >> 4))
+only c_k = 0           +``llr_clip``
+only c_k = 1           −``llr_clip``
+none                   0
+=====================  =====================================================
+
+The difference M1 − M0 − 16·L_A is exact (23 signed bits) and the shift is
+arithmetic, so the rounding is half upward. The value is saturated once,
+from the unsaturated difference, so a bit whose prior is large still
+returns its channel evidence. Its sign may differ from the hard decision.
+Without ``extrinsic``, or for a slot without ``prior``, the LLRs are those of
+the table above.
 
 Hard decisions
 --------------

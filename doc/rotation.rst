@@ -71,6 +71,8 @@ root_valid_o      out  logic           a root record is offered
 root_ready_i      in   logic           engine 0 takes the bundle when both are high
 root_rec_o        out  hx_rec_t        root record
 root_bnd_o        out  hx_bnd_t        bundle sideband
+root_pri_o        out  hx_prior_t      converted priors per engine position
+root_la_o         out  hx_la_t         raw a priori LLRs of the bundle
 ================  ===  ==============  ============================================
 
 All three handshakes are plain valid/ready. The offering side holds its item
@@ -174,12 +176,76 @@ pass_live = 0 and pass_ped = 0.
 ==============  ==========================================================
 sideband        value
 ==============  ==========================================================
+prior           the slot's ``prior`` bit
 slot, tag       the job's slot and tag
 first_index     index of member 0 within the job, counting from 0
 members         number of members, 1 to B
 levels          L = 2n
 job_end         the last member is the job's last vector
 ==============  ==========================================================
+
+A priori LLRs
+-------------
+
+A job whose slot descriptor has ``prior`` set brings the raw a priori LLRs
+of each vector in ``vec_i.la``, in output order (position k of the vector's
+B LLRs, with −128 already read as −127 and zeros at and beyond B). Rotation
+hands the tree their magnitudes in PED units, in engine order, and the LLR
+generator the raw values in output order. For a job without the option both
+are zero and nothing is pushed.
+
+Conversion factor
+~~~~~~~~~~~~~~~~~
+
+The LLR generator turns a PED p into p·f/2^28 LLR codes, with
+f = ``inv_sigma2`` · ``llr_scale`` (32 bits, see ``llr.rst``). A prior of a
+codes is therefore a·2^28/f in PED units. When a slot's BcDesc beat arrives,
+rotation forms a normalized reciprocal of f for the slot:
+
+* e is the index of the most significant one of f (0 to 31);
+* fn = floor(f · 2^(15−e)), so that 2^15 ≤ fn < 2^16 (bits of f below the
+  sixteen most significant are dropped);
+* r = floor(2^31 / fn), with 2^15 < r ≤ 2^16.
+
+r is formed from a seed table and a Newton step with a final correction, so
+no divide operator is used, and it is exact. The unit asserts
+r·fn ≤ 2^31 < (r + 1)·fn for every slot it loads. The factor is ready before
+the slot's first root can be offered (the broadcast's other 17 beats leave
+ample time).
+
+Each a priori LLR L_A of a vector converts to a weight and a sign:
+
+* a = |L_A|, 0 to 127;
+* x = a·r, below 2^23;
+* with h = e − 12, the weight is w = min(2^24 − 1, x·2^(−h)) for h ≤ 0, and
+  w = min(2^24 − 1, (x + 2^(h−1)) >> h) for h > 0;
+* the sign bit is 1 when L_A < 0.
+
+For f = 0 (an ``llr_scale`` of zero) every non-zero a gives w = 2^24 − 1.
+The weight differs from a·2^28/f by less than half a PED unit plus a
+relative error of 2^−14. In LLR codes that is below 0.5·f/2^28 + a·2^−14,
+about 0.01 codes at 20 dB and ``llr_scale`` 2.0.
+
+Permutation into engine order
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+With n, L = 2n, b_i = ``mod_det[i]`` + 1 and off_i as in ``llr.rst`` (the
+first output position of detection column i), bit t (t = 0 the most
+significant) of axis a (0 for I, 1 for Q) of detection column i of member m
+is output position k = off_i + a·b_i + t of that member's vector. Its weight
+and sign go to engine position e = mL + L − 1 − (2i + a):
+
+* ``root_pri_o[e].weight[t]`` = w of member m's L_A at position k;
+* ``root_pri_o[e].neg[t]`` = its sign bit.
+
+Bits t ≥ b_i of a position and every position at and above members·L are
+zero. ``root_bnd_o.prior`` is the slot's ``prior`` bit.
+
+``root_la_o`` holds the raw values of the bundle, member m's position k at
+index m·B + k for k < B and zero elsewhere (members·B is at most 80). The
+top level pushes it into the LLR generator's FIFO in the cycle the tree
+takes a root with ``root_bnd_o.prior`` set, and the tree takes such a root
+only while that FIFO has room.
 
 Timing
 ------

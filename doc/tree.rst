@@ -83,6 +83,25 @@ so a PED saturates at 2^24 - 1 and never wraps. Because the rounding is
 monotonic in abs(d(s)), a side's increments never fall as it moves away from the
 first child.
 
+A priori penalties
+------------------
+
+A bundle of a prior job (``prior`` set in its sideband) brings a weight w_t
+and a sign bit g_t for each label bit t of every engine position's level, in
+``hx_prior_t`` (see ``rotation.rst``). For a level of b = log2 P bits, the
+label of index u is c = u xor (u >> 1), and its bit t (t = 0 the most
+significant) is bit b − 1 − t of c. The level's penalty of symbol u is
+
+    π(u) = min(2^24 − 1, Σ over t < b of w_t · [bit t of the label ≠ g_t])
+
+so a bit whose label disagrees with the sign of its prior costs the prior's
+magnitude. Zero weights give π = 0 for every symbol, and a bundle without the
+option has zero weights everywhere.
+
+A child's PED is then min(2^24 − 1, parent PED + increment + π(u)), exact
+before the saturation. It is called the full PED below where the difference
+matters. Penalties are never negative, so a PED never falls along a path.
+
 First child
 -----------
 
@@ -100,23 +119,35 @@ Enumeration order
 Each parent lists its children in zigzag order. The first child comes first.
 After that there are two sides, up (s0+2, s0+4, ... up to P-1) and down
 (s0-2, s0-4, ... down to -(P-1)), each in that order. The next child is the
-head of the side whose PED is lower, and the down side on equal PEDs. When a
-side is used up, the other one continues alone. The rank of a child is its
-place in this list, starting from 0.
+head of the side whose (full) PED is lower, and the down side on equal PEDs.
+When a side is used up, the other one continues alone. The rank of a child is
+its place in this list, starting from 0. The first child and the order along
+each side depend on the channel distance alone, and the choice between the
+two heads on the full PED.
 
-While PEDs are below saturation and rr > 0, rank order is the same as ordering
-by PED and then by lower symbol value. Among saturated children of one parent
-it is not, and rank order applies.
+While PEDs are below saturation, rr > 0 and the bundle has no priors, rank
+order is the same as ordering by PED and then by lower symbol value. Among
+saturated children of one parent it is not, and rank order applies.
 
 Survivors
 ---------
 
-All children of all parents of a level are ordered by the key (PED, parent
-slot, rank), where the parent slot is the index of the parent record in the
-bundle, 0 to K_in - 1. The level's survivors are the first K_out children in
-that order, and they leave the engine in that order. Because the two sides of
-a parent are monotonic in PED, the order is also the order in which the
-minimum finder picks them.
+Each parent slot (the index of the parent record in the bundle, 0 to
+K_in − 1) holds one contender, its first child at the start. The minimum
+finder picks K_out times. Each pick takes the contender of least (PED,
+parent slot), which becomes the next survivor and leaves the engine in that
+order, and the winning slot's contender moves on to its next child in
+enumeration order (none when its children are used up).
+
+Without priors the two sides of a parent are monotonic in PED, so the
+survivors are the first K_out children of the level in the order of the key
+(PED, parent slot, rank), and they leave in ascending PED. With priors a
+parent's later child can cost less than the one that just won, so survivors
+need not leave in ascending PED, and the K_out survivors are the least of
+the children visited, not of all children. In both modes every survivor is
+the least contender at its pick, K_out and the K + 3 timing below are the
+same, and PEDs never fall along a path. With every weight zero the search is
+that of a bundle without priors, bit for bit.
 
 Residuals
 ---------
@@ -150,7 +181,10 @@ min          min(``chan_k``, max(2, K_γ))
 K_γ is ``k_gamma_low`` when PED(second) <= PED(first) + LTV,
 ``k_gamma_mid`` when it is above that but at most PED(first) + HTV, and
 ``k_gamma_high`` otherwise. PED(first) and PED(second) are the PEDs of the
-level's first two survivors, and the sums are exact in 25 bits. K_γ cannot go
+level's first two survivors, and the sums are exact in 25 bits. With priors
+the second survivor's PED can be below the first's. γ = PED(second) −
+PED(first) then counts as zero, which the comparisons above already give
+(K_γ = ``k_gamma_low``). K_γ cannot go
 below 2, because two survivors have left by the time it is known. A requested
 K of 0 is taken as 1, and one above 16 as 16. Then K_out = min(requested K,
 C). The cap is what stops a QPSK root from asking for ten children of a
@@ -158,7 +192,8 @@ single parent.
 
 SIC applies when ``sic_en`` is set, K_in >= 2 and more than half of the
 level's first children have the best first child's symbol (2 * count > K_in).
-The best first child is the one first in (PED, parent slot). A member's first
+The best first child is the one first in (PED, parent slot), by full PED in
+a bundle with priors. A member's first
 engine has one parent, so SIC never applies there. Under SIC the survivors are
 the K_in first children, K_out = K_in, and they still leave in key order. No
 sibling is ever enumerated.
@@ -468,12 +503,17 @@ in_first_i        in    logic       first record of a bundle
 in_last_i         in    logic       final record of a bundle
 in_rec_i          in    hx_rec_t    the record; ``res[Position]`` is read
 in_bnd_i          in    hx_bnd_t    bundle sideband
+in_pri_i          in    hx_prior_t  converted priors of the bundle, constant
+                                    across its records; entry ``Position`` is
+                                    read
 in_res_i          in    hx_resv_t   ``res`` of the record two cycles earlier
 in_next_valid_i   in    logic       a record arrives in the next cycle
 in_next_slot_i    in    hx_slot_t   the slot of that record
 in_free_o         out   hx_free_t   cycles until the next bundle's bank is
                                     free, 7 when unknown
-out_*             out               the same signals toward the next engine
+out_*             out               the same signals toward the next engine;
+                                    ``out_pri_o`` is zero at positions up to
+                                    ``Position``
 out_free_i        in    hx_free_t   the next engine's count
 stat_nodes_o      out   2 bits      child PEDs computed in the previous cycle
 stat_decision_o   out   logic       a K decision in the previous cycle
@@ -497,6 +537,7 @@ root_valid_i   in    logic       root record of a bundle
 root_ready_o   out   logic
 root_rec_i     in    hx_rec_t
 root_bnd_i     in    hx_bnd_t
+root_pri_i     in    hx_prior_t  converted priors, held with the root
 leaf_valid_o   out   logic       record of the last engine
 leaf_first_o   out   logic       first record of a bundle
 leaf_last_o    out   logic       final record of a bundle
@@ -548,7 +589,8 @@ never reaches.
 The chain testbench was also built with the simulator, and its random run and
 the 8x8 contract run pass there as well.
 
-The engines assert that survivors leave in PED order, that a PED never falls
+The engines assert that survivors of bundles without priors leave in PED
+order, that a PED never falls
 along a path, that live records come first and number K_out, that a bundle
 has max(K_out, Q) records, that emission never stops inside a bundle, that a
 bank is never written while it is full or emitting, and that the first win

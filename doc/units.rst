@@ -31,7 +31,9 @@ take        hx_front          hx_cfg            pulse with set number when a hea
 chan        hx_front          hx_qr             hx_chan_t, one per job in order, rejected jobs too
                                                 (status set, H zero)
 vec         hx_front          hx_rot            hx_vec_t, one per accepted vector beat, job_end on
-                                                the last vector the job delivered
+                                                the last vector the job delivered; a prior job's
+                                                vector carries its a priori LLRs and is offered
+                                                once its prior beats are in
 eoj         hx_front          hx_out            hx_eoj_t, one per job in order, pushed when the job's
                                                 TLAST (or the drop) is seen
 qr_order    hx_qr             hx_cond           hx_qr_order_t (job, perm, gram), one per job in
@@ -43,7 +45,13 @@ bcast       hx_ctx            rot, tree, llr,   hx_bcast_t, one beat per cycle, 
                               qual
 dispatch    hx_ctx            hx_rot            hx_dispatch_t, one per job that holds a context, in
                                                 order, offered only after its slot is loaded
-root        hx_rot            hx_tree           one root record and its bundle sideband per bundle
+root        hx_rot            hx_tree           one root record, its bundle sideband and the
+                                                converted priors (hx_prior_t) per bundle
+la          hx_rot            hx_llr            the raw a priori LLRs of a prior bundle
+                                                (hx_la_t), pushed into hx_llr's L_A FIFO when the
+                                                tree takes the root
+la_room     hx_llr            hx_rot, hx_tree   high while the L_A FIFO has a free entry; the tree
+                                                takes the root of a prior bundle only then
 y_room      hx_qual           hx_rot, hx_tree   high while the ŷ FIFO has a free entry, and only
                                                 then does the tree take a root record or rotation
                                                 see the root's ready
@@ -84,6 +92,21 @@ entry in payload[255:0], the nibble of field j of column b in bits
 final beat, the BcRfrac beat. Each consumer keeps its own part in the slot's copy. A slot's copy is
 written only while that slot is being loaded, and a slot is loaded only after
 its previous job's done pulse.
+
+A priori LLRs
+-------------
+
+A prior job's vectors reach rotation with their raw L_A in output order
+(``hx_vec_t.la``). Rotation converts each |L_A| into PED units with the
+slot's factor, permutes the results into engine positions and hands them to
+the tree with the root as ``hx_prior_t``: for each engine position, the
+weights and signs of the label bits of that position's real level. Engine e
+reads entry e and passes the entries below it on with the bundle's records.
+It also hands the bundle's raw L_A, member m's position k at index m·B + k,
+to the LLR generator, which keeps them in an in-order FIFO from the root
+handshake until the bundle's LLRs are formed. Bundles of jobs without the
+option push nothing and do not wait for that FIFO, so they keep the cycle
+timing of a detector without the feature.
 
 Tree records
 ------------

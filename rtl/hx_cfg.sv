@@ -37,6 +37,8 @@ module hx_cfg
         word[13:12] = cfg.k_policy;
         word[16] = cfg.sic_en;
         word[17] = cfg.report;
+        word[18] = cfg.prior;
+        word[19] = cfg.extrinsic;
       end
       3'(WordMod): begin
         for (int s = 0; s < MaxStreams; s++) begin
@@ -76,6 +78,8 @@ module hx_cfg
         result.k_policy = hx_kpol_e'(word[13:12]);
         result.sic_en   = word[16];
         result.report   = word[17];
+        result.prior    = word[18];
+        result.extrinsic = word[19];
       end
       3'(WordMod): begin
         for (int s = 0; s < MaxStreams; s++) begin

@@ -140,6 +140,8 @@ module hx_ctx
 
   always_comb begin
     desc              = '0;
+    desc.extrinsic    = ctx_i.job.cfg.extrinsic;
+    desc.prior        = ctx_i.job.cfg.prior;
     desc.report       = ctx_i.job.cfg.report;
     desc.tag          = ctx_i.job.tag;
     desc.set          = ctx_i.job.set;

@@ -373,6 +373,8 @@ module hx_front
   assign vec_write = beat && (state_q == PkVector);
 
   always_comb begin
+    vec_in.la = '0;
+    vec_in.prior = 1'b0;
     vec_in.tag = job_now.tag;
     vec_in.job_end = s_axis_tlast || last_declared;
     for (int a = 0; a < MaxAntennas; a++) begin
@@ -432,6 +434,7 @@ module hx_front
   end
 
   always_comb begin
+    eoj_in.prior_cut = 1'b0;
     eoj_in.tag = job_now.tag;
     eoj_in.set = job_now.set;
     eoj_in.group = job_now.group;

@@ -108,6 +108,8 @@ module hx_front_rawbuf
   logic out_full;
   logic out_empty;
 
+  assign read_word.la = '0;
+  assign read_word.prior = 1'b0;
   assign read_word.y = bank_rdata[read_bank_q];
   assign {read_word.tag, read_word.job_end} = side_rdata[read_bank_q];
 

@@ -43,7 +43,8 @@ module hx_out
     hx_count_t declared;
     logic pad_23;
     hx_count_t delivered;
-    logic [2:0] pad_15_13;
+    logic [1:0] pad_15_14;
+    logic prior_cut;
     logic clamped;
     logic [3:0] status;
     hx_tag_t tag;
@@ -165,6 +166,7 @@ module hx_out
     status_word.tag = eoj_i.tag;
     status_word.status = eoj_i.status;
     status_word.clamped = eoj_i.sigma2_clamped;
+    status_word.prior_cut = eoj_i.prior_cut;
     status_word.delivered = eoj_i.delivered;
     status_word.declared = eoj_i.declared;
     status_word.group = eoj_i.group;

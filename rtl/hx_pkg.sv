@@ -47,6 +47,9 @@ package hx_pkg;
   localparam int unsigned KWidth = 5;  // K from 1 to 16
   localparam int unsigned LlrWidth = 8;
   localparam int unsigned MaxBits = 2 * 5 * MaxStreams;  // LLRs per vector
+  localparam int unsigned MaxLevelBits = 5;  // label bits of one real level
+  localparam int unsigned PriorBeatBytes = InWidth / 8;  // a priori LLRs per prior beat
+  localparam int unsigned MaxPriorBeats = (MaxBits + PriorBeatBytes - 1) / PriorBeatBytes;
 
   // FIELD TYPES
   typedef logic [2:0] hx_set_t;
@@ -113,6 +116,8 @@ package hx_pkg;
 
   // CONFIGURATION SET
   typedef struct packed {
+    logic extrinsic;  // prior jobs return extrinsic LLRs
+    logic prior;  // every vector beat is followed by its a priori LLRs
     logic report;  // per-stream SNR and EVM report after the status beat
     logic enable;
     logic [3:0] streams;  // 1 to 8
@@ -134,6 +139,8 @@ package hx_pkg;
   } hx_cfg_t;
 
   localparam hx_cfg_t CfgReset = '{
+      extrinsic: 1'b0,
+      prior: 1'b0,
       report: 1'b0,
       enable: 1'b0,
       streams: 4'd8,
@@ -169,6 +176,7 @@ package hx_pkg;
 
   // END-OF-JOB RECORD, front end to output formatter
   typedef struct packed {
+    logic prior_cut;  // TLAST cut the a priori LLRs of the job's last vector
     logic report;  // accepted job whose set takes a report
     hx_tag_t tag;
     hx_set_t set;
@@ -246,6 +254,8 @@ package hx_pkg;
 
   // SLOT DESCRIPTOR, the fields every detection-slot consumer keeps
   typedef struct packed {
+    logic extrinsic;  // prior job returning extrinsic LLRs
+    logic prior;  // the job carries a priori LLRs
     logic report;  // the job takes a report
     hx_tag_t tag;
     hx_set_t set;
@@ -300,8 +310,13 @@ package hx_pkg;
     hx_ctx_idx_t ctx;
   } hx_dispatch_t;
 
+  // A PRIORI LLRS of one vector or bundle, in output order
+  typedef hx_llr_t [MaxBits-1:0] hx_la_t;
+
   // RAW VECTOR, front end to rotation
   typedef struct packed {
+    hx_la_t la;  // a priori LLRs, zero at and beyond the LLR count and where cut
+    logic prior;  // the job carries a priori LLRs
     hx_cplx16_t [MaxAntennas-1:0] y;
     hx_tag_t tag;
     logic job_end;
@@ -319,6 +334,7 @@ package hx_pkg;
 
   // BUNDLE SIDEBAND, constant across the records of one bundle
   typedef struct packed {
+    logic prior;  // the job carries a priori LLRs
     hx_slot_t slot;
     hx_tag_t tag;
     hx_vidx_t first_index;  // vector index of member 0
@@ -326,6 +342,15 @@ package hx_pkg;
     logic [4:0] levels;  // real levels per member, 2 * streams
     logic job_end;  // bundle holds the job's last vector
   } hx_bnd_t;
+
+  // CONVERTED PRIORS of one real level, rotation to the engines
+  typedef struct packed {
+    logic [MaxLevelBits-1:0] neg;  // bit t: the L_A of label bit t is negative
+    hx_ped_t [MaxLevelBits-1:0] weight;  // |L_A| of label bit t in PED units
+  } hx_prior_lvl_t;
+
+  // converted priors of a bundle per engine position
+  typedef hx_prior_lvl_t [MaxLevels-1:0] hx_prior_t;
 
   // LLR VECTOR, LLR generator to output formatter
   typedef struct packed {

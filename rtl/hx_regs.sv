@@ -28,7 +28,7 @@ module hx_regs
   // identifier "HX" above the release number 1.1
   localparam logic [15:0] BlockName = 16'h4858;
   localparam logic [7:0] VersionMajor = 8'd1;
-  localparam logic [7:0] VersionMinor = 8'd1;
+  localparam logic [7:0] VersionMinor = 8'd2;
   localparam logic [ApbDataWidth-1:0] BlockId = {BlockName, VersionMajor, VersionMinor};
   localparam int unsigned WordAddrWidth = ApbAddrWidth - 2;
   localparam int unsigned NumIrq = 4;

@@ -39,7 +39,7 @@
 #define HX_SET_HTV(s)       (HX_SET_BASE(s) + 0x18u)
 #define HX_SET_LLR(s)       (HX_SET_BASE(s) + 0x1Cu)
 
-#define HX_ID_VALUE         0x48580101u
+#define HX_ID_VALUE         0x48580102u
 
 /* ID */
 #define HX_ID_NAME(v)       (((v) >> 16) & 0xFFFFu)
@@ -67,6 +67,8 @@
 #define HX_SHAPE_KPOL(p)        (((unsigned)(p) & 0x3u) << 12)
 #define HX_SHAPE_SIC            (1u << 16)
 #define HX_SHAPE_REPORT         (1u << 17)
+#define HX_SHAPE_PRIOR          (1u << 18)
+#define HX_SHAPE_EXTRINSIC      (1u << 19)
 
 #define HX_KPOL_FIXED       0u
 #define HX_KPOL_CHANNEL     1u
@@ -106,5 +108,9 @@
 #define HX_ST_RESERVED      5u
 #define HX_ST_SHAPE         6u
 #define HX_ST_SHORT         7u
+
+/* STATUS BEAT, bits of the first 32-bit word */
+#define HX_STB_CLAMPED      (1u << 12)
+#define HX_STB_PRIOR_CUT    (1u << 13)
 
 #endif

@@ -6,6 +6,8 @@ SlotDesc slot_desc(const Ctx& ctx) {
   const Job& job = ctx.job;
   const Cfg& cfg = job.cfg;
   SlotDesc desc;
+  desc.extrinsic = cfg.extrinsic;
+  desc.prior = cfg.prior;
   desc.report = cfg.report;
   desc.tag = job.tag;
   desc.set = job.set;

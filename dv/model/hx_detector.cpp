@@ -28,7 +28,7 @@ constexpr uint32_t kRegErrlogStatus = 0x060;
 constexpr uint32_t kRegErrlogPop = 0x064;
 constexpr uint32_t kRegSets = 0x100;
 constexpr uint32_t kRegSetsEnd = 0x200;
-constexpr uint32_t kIdValue = 0x48580101;
+constexpr uint32_t kIdValue = 0x48580102;
 
 constexpr uint8_t kIrqErr = 1u << 0;
 constexpr uint8_t kIrqRefused = 1u << 1;
@@ -200,6 +200,7 @@ void Detector::in_beat(const uint32_t words[8], bool last) {
       chan_ = Channel();
       vectors_.clear();
       columns_seen_ = 0;
+      prior_cut_ = false;
       if (rejected(job_.status)) {
         drop_status_ = job_.status;
         if (last) {
@@ -251,13 +252,48 @@ void Detector::in_beat(const uint32_t words[8], bool last) {
         vec.y[a].q = int16_t(words[a] >> 16);
       }
       vec.tag = job_.tag;
+      vec.prior = job_.cfg.prior;
       vectors_.push_back(vec);
       int count = int(vectors_.size());
       if (last) {
+        // a prior job's vector that ends here has lost all its priors
+        prior_cut_ = job_.cfg.prior;
+        drop_status_ = count < job_.declared || prior_cut_ ? kStTruncated : kStOk;
+        finish_job();
+      } else if (job_.cfg.prior) {
+        prior_beat_ = 0;
+        in_state_ = InState::kPriors;
+      } else if (count == job_.declared) {
+        start_drop(kStOverlong);
+      }
+      break;
+    }
+    case InState::kPriors: {
+      int bytes = 0;
+      for (int o = 0; o < job_.cfg.streams; ++o) bytes += 2 * mod_bits(job_.cfg.mod[o]);
+      const int beats = (bytes + 31) / 32;
+      Vec& vec = vectors_.back();
+      for (int k = 0; k < 32; ++k) {
+        const int position = 32 * prior_beat_ + k;
+        if (position >= bytes) break;
+        const int8_t value = int8_t((words[k / 4] >> (8 * (k % 4))) & 0xFF);
+        vec.la[position] = value == -128 ? int8_t(-127) : value;
+      }
+      ++prior_beat_;
+      const int count = int(vectors_.size());
+      if (prior_beat_ < beats) {
+        if (last) {
+          prior_cut_ = true;
+          drop_status_ = kStTruncated;
+          finish_job();
+        }
+      } else if (last) {
         drop_status_ = count < job_.declared ? kStTruncated : kStOk;
         finish_job();
       } else if (count == job_.declared) {
         start_drop(kStOverlong);
+      } else {
+        in_state_ = InState::kVectors;
       }
       break;
     }
@@ -276,6 +312,7 @@ void Detector::finish_job() {
   eoj.status = drop_status_;
   eoj.declared = job_.declared;
   eoj.holds_ref = job_.holds_ref;
+  eoj.prior_cut = prior_cut_ && drop_status_ == kStTruncated;
   bool detected = !rejected(drop_status_);
   eoj.report = detected && job_.cfg.report;
   Report report;
@@ -320,8 +357,9 @@ Report Detector::detect_job() {
     std::vector<Vec> group(vectors_.begin() + first, vectors_.begin() + last);
     Bundle bundle;
     Record root = rotate(ctx, desc, group, slot, uint8_t(first), last == count, bundle);
+    const Prior prior = prior_levels(desc, group);
     TreeStats stats;
-    auto records = tree(desc, columns, root, bundle, &stats);
+    auto records = tree(desc, columns, root, bundle, prior, &stats);
     stats_.nodes += stats.nodes;
     stats_.decisions += stats.decisions;
     stats_.k_sum += stats.k_sum;
@@ -329,7 +367,7 @@ Report Detector::detect_job() {
     cnt_ksum_ += stats.k_sum;
     cnt_kdec_ += uint32_t(stats.decisions);
     if (desc.report) qual_add_bundle(desc, rq, root, hard_dec(desc, records, bundle), sums);
-    for (const LlrVec& vec : llr(desc, records, bundle)) {
+    for (const LlrVec& vec : llr(desc, records, bundle, bundle_la(desc, group))) {
       auto beats = vector_beats(vec);
       for (size_t b = 0; b < beats.size(); ++b) {
         Pending pending;

@@ -9,7 +9,8 @@ namespace hx {
 std::array<uint32_t, 8> cfg_to_regs(const Cfg& c) {
   std::array<uint32_t, 8> r{};
   r[0] = uint32_t(c.enable) | uint32_t(c.streams & 0xF) << 4 | uint32_t(c.antennas & 0xF) << 8 |
-         uint32_t(c.k_policy & 0x3) << 12 | uint32_t(c.sic_en) << 16 | uint32_t(c.report) << 17;
+         uint32_t(c.k_policy & 0x3) << 12 | uint32_t(c.sic_en) << 16 | uint32_t(c.report) << 17 |
+         uint32_t(c.prior) << 18 | uint32_t(c.extrinsic) << 19;
   for (int i = 0; i < kMaxStreams; ++i) r[1] |= uint32_t(c.mod[i] & 0x7) << (3 * i);
   r[2] = uint32_t(c.k_fixed & 0x1F) | uint32_t(c.k_low & 0x1F) << 8 | uint32_t(c.k_high & 0x1F) << 16;
   r[3] = uint32_t(c.k_gamma_low & 0x1F) | uint32_t(c.k_gamma_mid & 0x1F) << 8 |
@@ -29,6 +30,8 @@ Cfg cfg_from_regs(const std::array<uint32_t, 8>& r) {
   c.k_policy = (r[0] >> 12) & 0x3;
   c.sic_en = (r[0] >> 16) & 1;
   c.report = (r[0] >> 17) & 1;
+  c.prior = (r[0] >> 18) & 1;
+  c.extrinsic = (r[0] >> 19) & 1;
   for (int i = 0; i < kMaxStreams; ++i) c.mod[i] = (r[1] >> (3 * i)) & 0x7;
   c.k_fixed = r[2] & 0x1F;
   c.k_low = (r[2] >> 8) & 0x1F;

@@ -87,7 +87,13 @@ int best_of(const std::vector<Candidate>& list) {
 }  // namespace
 
 std::vector<LlrVec> llr(const SlotDesc& desc, const std::vector<Record>& records, const Bundle& bundle) {
+  return llr(desc, records, bundle, BundleLa{});
+}
+
+std::vector<LlrVec> llr(const SlotDesc& desc, const std::vector<Record>& records, const Bundle& bundle,
+                        const BundleLa& la) {
   const Layout lay = layout_of(desc);
+  const bool extrinsic = desc.prior && desc.extrinsic;
   std::vector<LlrVec> out;
   for (int m = 0; m < bundle.members; ++m) {
     auto list = candidates(desc, records, bundle, m);
@@ -106,7 +112,10 @@ std::vector<LlrVec> llr(const SlotDesc& desc, const std::vector<Record>& records
       }
       const int64_t min0 = least[0], min1 = least[1];
       int value;
-      if (seen[0] && seen[1]) {
+      if (seen[0] && seen[1] && extrinsic) {
+        const int64_t diff = min1 - min0 - 16 * int64_t(la[m * lay.bytes + k]);
+        value = int(std::clamp<int64_t>(floor_shift(diff + 8, 4), -127, 127));
+      } else if (seen[0] && seen[1]) {
         value = min1 >= min0 ? int(std::min<int64_t>(127, (min1 - min0 + 8) >> 4))
                              : -int(std::min<int64_t>(127, (min0 - min1 + 8) >> 4));
       } else if (seen[0]) {

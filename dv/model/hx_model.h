@@ -20,6 +20,7 @@ constexpr int kMaxVectors = 64;
 constexpr int kErrLogDepth = 8;
 constexpr int kOffDiag = kMaxStreams * (kMaxStreams - 1) / 2;
 constexpr int kMaxBits = 2 * 5 * kMaxStreams;
+constexpr int kMaxLevelBits = 5;  // label bits of one real level
 
 // NUMBER FORMATS
 constexpr int kSampleWidth = 16;
@@ -51,22 +52,23 @@ constexpr int kLlrWidth = 8;
 constexpr int kBcastWidth = kRWidth + (kMaxStreams - 1) * 2 * kRWidth;
 
 // PACKED WIDTHS, equal to $bits() of the hx_pkg structs
-constexpr int kCfgBits = 146;
-constexpr int kJobBits = 210;
-constexpr int kEojBits = 48;
-constexpr int kChanBits = 2258;
+constexpr int kCfgBits = 148;
+constexpr int kJobBits = 212;
+constexpr int kEojBits = 49;
+constexpr int kChanBits = 2260;
 constexpr int kRMatBits = 1152;
 constexpr int kRMatFracBits = 256;
 constexpr int kGramBits = 2048;
-constexpr int kQrResBits = 5506;
-constexpr int kCtxBits = 3736;
-constexpr int kSlotDescBits = 207;
+constexpr int kQrResBits = 5508;
+constexpr int kCtxBits = 3738;
+constexpr int kSlotDescBits = 209;
 constexpr int kBcastBits = 280;
-constexpr int kDoneBits = 49;
+constexpr int kDoneBits = 50;
 constexpr int kDispatchBits = 17;
-constexpr int kVecBits = 265;
+constexpr int kVecBits = 906;
 constexpr int kRecBits = 625;
-constexpr int kBndBits = 27;
+constexpr int kBndBits = 28;
+constexpr int kPriorBits = 2000;
 constexpr int kLlrVecBits = 662;
 constexpr int kHardBits = 108;
 constexpr int kReportBits = 136;
@@ -104,6 +106,8 @@ struct Cplx {
 };
 
 struct Cfg {
+  bool extrinsic = false;  // prior jobs return extrinsic LLRs
+  bool prior = false;      // vectors carry a priori LLRs
   bool report = false;
   bool enable = false;
   uint8_t streams = 8;
@@ -137,6 +141,7 @@ struct Job {
 };
 
 struct Eoj {
+  bool prior_cut = false;  // TLAST cut the a priori LLRs of the job's last vector
   bool report = false;  // accepted job whose set takes a report
   uint8_t tag = 0;
   uint8_t set = 0;
@@ -200,6 +205,8 @@ struct Ctx {
 };
 
 struct SlotDesc {
+  bool extrinsic = false;
+  bool prior = false;
   bool report = false;  // the job takes a report
   uint8_t tag = 0;
   uint8_t set = 0;
@@ -243,6 +250,8 @@ struct Dispatch {
 };
 
 struct Vec {
+  std::array<int8_t, kMaxBits> la{};  // a priori LLRs in output order
+  bool prior = false;
   std::array<Cplx, kMaxAntennas> y{};  // Q4.11
   uint8_t tag = 0;
   bool job_end = false;
@@ -258,6 +267,7 @@ struct Record {
 };
 
 struct Bundle {
+  bool prior = false;
   uint8_t slot = 0;
   uint8_t tag = 0;
   uint8_t first_index = 0;
@@ -265,6 +275,20 @@ struct Bundle {
   uint8_t levels = 0;
   bool job_end = false;
 };
+
+// Converted priors of one real level: bit t of neg and weight[t] for label bit t
+struct PriorLevel {
+  uint8_t neg = 0;
+  std::array<uint32_t, kMaxLevelBits> weight{};  // PED units
+};
+
+// Converted priors of a bundle per engine position (hx_prior_t)
+struct Prior {
+  std::array<PriorLevel, kMaxLevels> level{};
+};
+
+// Raw a priori LLRs of a bundle, member m's position k at m * B + k
+using BundleLa = std::array<int8_t, kMaxBits>;
 
 struct LlrVec {
   uint8_t tag = 0;
@@ -354,6 +378,7 @@ Words pack(const Dispatch&);
 Words pack(const Vec&);
 Words pack(const Record&);
 Words pack(const Bundle&);
+Words pack(const Prior&);
 Words pack(const LlrVec&);
 Words pack(const RMatFrac&);
 Words pack(const HardDec&);
@@ -378,6 +403,7 @@ void unpack(const uint32_t* words, Dispatch&);
 void unpack(const uint32_t* words, Vec&);
 void unpack(const uint32_t* words, Record&);
 void unpack(const uint32_t* words, Bundle&);
+void unpack(const uint32_t* words, Prior&);
 void unpack(const uint32_t* words, LlrVec&);
 void unpack(const uint32_t* words, RMatFrac&);
 void unpack(const uint32_t* words, HardDec&);
@@ -406,6 +432,7 @@ HX_EQUALITY(Dispatch)
 HX_EQUALITY(Vec)
 HX_EQUALITY(Record)
 HX_EQUALITY(Bundle)
+HX_EQUALITY(Prior)
 HX_EQUALITY(LlrVec)
 HX_EQUALITY(RMatFrac)
 HX_EQUALITY(HardDec)
@@ -458,13 +485,39 @@ RColumns r_columns(const SlotDesc&, const RMat&);
 std::vector<Bcast> broadcast(const Ctx&, uint8_t slot);
 Record rotate(const Ctx&, const SlotDesc&, const std::vector<Vec>& members, uint8_t slot,
               uint8_t first_index, bool job_end, Bundle& bundle);
+
+// A PRIORI LLRS
+// Normalized reciprocal of f = inv_sigma2 * llr_scale: fn = floor(f 2^(15-e)),
+// r = floor(2^31 / fn), with e the index of f's most significant one
+struct PriorFactor {
+  bool zero = true;  // f = 0
+  int e = 0;
+  uint32_t fn = 0;
+  uint32_t r = 0;
+};
+PriorFactor prior_factor(uint32_t inv_sigma2, uint8_t llr_scale);
+uint32_t prior_weight(const PriorFactor&, int magnitude);  // PED units, 0 <= magnitude <= 127
+// Converted priors of a bundle per engine position, and its raw values
+Prior prior_levels(const SlotDesc&, const std::vector<Vec>& members);
+BundleLa bundle_la(const SlotDesc&, const std::vector<Vec>& members);
+// Penalty of PAM index u on a level of b label bits
+uint32_t prior_penalty(const PriorLevel&, int bits, int u);
+// LLR count of a vector, and the first output position of each detection column
+int llr_bytes(const SlotDesc&);
+std::array<int, kMaxStreams> llr_offsets(const SlotDesc&);
 // A search_k above zero is for model checks only. It replaces the K decision
 // and SIC of every engine by that many survivors, up to kMaxSearchK, so that a
 // small shape can keep every leaf. The block itself never goes past kMaxK.
 constexpr int kMaxSearchK = 256;
 std::vector<Record> tree(const SlotDesc&, const RColumns&, const Record& root, const Bundle&,
                          TreeStats* stats = nullptr, int search_k = 0);
+// The same with the bundle's converted priors; a bundle with prior set takes
+// the prior-mode search of every engine
+std::vector<Record> tree(const SlotDesc&, const RColumns&, const Record& root, const Bundle&, const Prior&,
+                         TreeStats* stats = nullptr, int search_k = 0);
 std::vector<LlrVec> llr(const SlotDesc&, const std::vector<Record>&, const Bundle&);
+// The same for a prior bundle, with its raw a priori LLRs (member m, position k at m * B + k)
+std::vector<LlrVec> llr(const SlotDesc&, const std::vector<Record>&, const Bundle&, const BundleLa&);
 
 // Hard decision of every member, PAM index per original stream, I then Q
 struct Decision {
@@ -587,7 +640,7 @@ class Detector {
   const std::vector<Ctx>& contexts() const { return contexts_; }
 
  private:
-  enum class InState { kHeader, kChannel, kNoise, kVectors, kDrop };
+  enum class InState { kHeader, kChannel, kNoise, kVectors, kPriors, kDrop };
 
   explicit Detector(int);
 
@@ -624,6 +677,8 @@ class Detector {
   int columns_seen_ = 0;
   std::vector<Vec> vectors_;
   uint8_t drop_status_ = kStOk;
+  bool prior_cut_ = false;
+  int prior_beat_ = 0;  // prior beats of the current vector seen
 
   // output
   struct Pending {

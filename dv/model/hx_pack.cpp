@@ -119,6 +119,8 @@ void visit_perm(V& v, P& perm) {
 
 template <class V, class S, EnableFor<S, Cfg> = 0>
 void visit(V& v, S& c) {
+  v.u(c.extrinsic, 1);
+  v.u(c.prior, 1);
   v.u(c.report, 1);
   v.u(c.enable, 1);
   v.u(c.streams, 4);
@@ -154,6 +156,7 @@ void visit(V& v, S& j) {
 
 template <class V, class S, EnableFor<S, Eoj> = 0>
 void visit(V& v, S& e) {
+  v.u(e.prior_cut, 1);
   v.u(e.report, 1);
   v.u(e.tag, 8);
   v.u(e.set, 3);
@@ -217,6 +220,8 @@ void visit(V& v, S& c) {
 
 template <class V, class S, EnableFor<S, SlotDesc> = 0>
 void visit(V& v, S& d) {
+  v.u(d.extrinsic, 1);
+  v.u(d.prior, 1);
   v.u(d.report, 1);
   v.u(d.tag, 8);
   v.u(d.set, 3);
@@ -266,6 +271,8 @@ void visit(V& v, S& d) {
 
 template <class V, class S, EnableFor<S, Vec> = 0>
 void visit(V& v, S& x) {
+  for (int i = kMaxBits - 1; i >= 0; --i) v.s(x.la[i], kLlrWidth);
+  v.u(x.prior, 1);
   for (int a = kMaxAntennas - 1; a >= 0; --a) visit_cplx(v, x.y[a], kSampleWidth);
   v.u(x.tag, 8);
   v.u(x.job_end, 1);
@@ -283,12 +290,21 @@ void visit(V& v, S& r) {
 
 template <class V, class S, EnableFor<S, Bundle> = 0>
 void visit(V& v, S& b) {
+  v.u(b.prior, 1);
   v.u(b.slot, 3);
   v.u(b.tag, 8);
   v.u(b.first_index, 6);
   v.u(b.members, 4);
   v.u(b.levels, 5);
   v.u(b.job_end, 1);
+}
+
+template <class V, class S, EnableFor<S, Prior> = 0>
+void visit(V& v, S& p) {
+  for (int e = kMaxLevels - 1; e >= 0; --e) {
+    v.u(p.level[e].neg, kMaxLevelBits);
+    for (int t = kMaxLevelBits - 1; t >= 0; --t) v.u(p.level[e].weight[t], kPedWidth);
+  }
 }
 
 template <class V, class S, EnableFor<S, LlrVec> = 0>
@@ -405,6 +421,7 @@ HX_PACK(Dispatch)
 HX_PACK(Vec)
 HX_PACK(Record)
 HX_PACK(Bundle)
+HX_PACK(Prior)
 HX_PACK(LlrVec)
 HX_PACK(RMatFrac)
 HX_PACK(HardDec)

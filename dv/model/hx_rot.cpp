@@ -25,6 +25,7 @@ Record rotate(const Ctx& ctx, const SlotDesc& desc, const std::vector<Vec>& memb
       root.res[m * levels + levels - 2 - 2 * row] = int32_t(sat(rnd(sum_im, 14), kResWidth));
     }
 
+  bundle.prior = desc.prior;
   bundle.slot = slot;
   bundle.tag = desc.tag;
   bundle.first_index = first_index;

@@ -38,18 +38,22 @@ struct Child {
   int u;
 };
 
-// Distance d in units of 2^-11, increment in U10.14 rounded half up
-uint32_t child_ped(uint32_t parent_ped, int64_t d) {
+// Distance d in units of 2^-11, increment in U10.14 rounded half up, plus
+// the symbol's prior penalty
+uint32_t child_ped(uint32_t parent_ped, int64_t d, uint32_t penalty) {
   uint64_t inc = std::min<uint64_t>((uint64_t(d * d) + (1u << 7)) >> 8, kPedMax);
-  return uint32_t(std::min<uint64_t>(parent_ped + inc, kPedMax));
+  return uint32_t(std::min<uint64_t>(uint64_t(parent_ped) + inc + penalty, kPedMax));
 }
 
-// Children of one parent in rank order: first child, then the zigzag merge
-std::vector<Child> children(uint32_t parent_ped, int64_t z, int64_t rr, int pam, int parent) {
+// Children of one parent in rank order: first child, then the zigzag merge.
+// The first child and each side's order follow the channel distance, and
+// the choice between the two side heads the full PED.
+std::vector<Child> children(uint32_t parent_ped, int64_t z, int64_t rr, int pam, int parent,
+                            const std::array<uint32_t, 32>& penalty) {
   int u0 = 0;
   for (int k = 0; k <= pam - 2; ++k)
     if (z > rr * (2 * k - pam + 2)) ++u0;
-  auto ped_of = [&](int u) { return child_ped(parent_ped, z - rr * (2 * u - (pam - 1))); };
+  auto ped_of = [&](int u) { return child_ped(parent_ped, z - rr * (2 * u - (pam - 1)), penalty[u]); };
 
   std::vector<Child> list;
   list.push_back({ped_of(u0), parent, 0, u0});
@@ -78,10 +82,33 @@ bool key_less(const Child& a, const Child& b) {
 
 int clamp_k(int k) { return std::clamp(k, 1, kMaxK); }
 
+// Survivor order of the minimum finder: each parent's contender starts at
+// its first child, the least (PED, parent slot) wins, and the winner's
+// contender moves to its next child
+std::vector<Child> picks(const std::vector<std::vector<Child>>& lists) {
+  std::vector<Child> order;
+  std::vector<size_t> head(lists.size(), 0);
+  for (;;) {
+    int best = -1;
+    for (int p = 0; p < int(lists.size()); ++p) {
+      if (head[p] >= lists[p].size()) continue;
+      if (best < 0 || lists[p][head[p]].ped < lists[best][head[best]].ped) best = p;
+    }
+    if (best < 0) break;
+    order.push_back(lists[best][head[best]++]);
+  }
+  return order;
+}
+
 }  // namespace
 
 std::vector<Record> tree(const SlotDesc& desc, const RColumns& cols, const Record& root, const Bundle& bundle,
                          TreeStats* stats, int search_k) {
+  return tree(desc, cols, root, bundle, Prior(), stats, search_k);
+}
+
+std::vector<Record> tree(const SlotDesc& desc, const RColumns& cols, const Record& root, const Bundle& bundle,
+                         const Prior& prior, TreeStats* stats, int search_k) {
   const int levels = 2 * desc.streams;
   const int members = bundle.members;
   std::vector<Record> in{root};
@@ -94,6 +121,9 @@ std::vector<Record> tree(const SlotDesc& desc, const RColumns& cols, const Recor
     const int column = j / 2;
     const int pam = pam_size(desc.mod_det[column]);
     const bool first_engine = e == m * levels;
+    std::array<uint32_t, 32> penalty{};
+    if (bundle.prior)
+      for (int u = 0; u < pam; ++u) penalty[u] = prior_penalty(prior.level[e], mod_bits(desc.mod_det[column]), u);
 
     // parents and passengers
     std::vector<Record> parents;
@@ -118,7 +148,8 @@ std::vector<Record> tree(const SlotDesc& desc, const RColumns& cols, const Recor
     // first children and sibling lists
     const int64_t rr = std::max<int64_t>(0, cols.r[j][j]);
     std::vector<std::vector<Child>> lists;
-    for (int p = 0; p < k_in; ++p) lists.push_back(children(parents[p].ped, parents[p].res[e], rr, pam, p));
+    for (int p = 0; p < k_in; ++p)
+      lists.push_back(children(parents[p].ped, parents[p].res[e], rr, pam, p, penalty));
 
     // SIC
     bool sic = false;
@@ -132,14 +163,18 @@ std::vector<Record> tree(const SlotDesc& desc, const RColumns& cols, const Recor
     }
 
     std::vector<Child> pool;
-    for (int p = 0; p < k_in; ++p) {
-      if (sic) {
-        pool.push_back(lists[p][0]);
-      } else {
-        pool.insert(pool.end(), lists[p].begin(), lists[p].end());
+    if (bundle.prior && !sic) {
+      pool = picks(lists);
+    } else {
+      for (int p = 0; p < k_in; ++p) {
+        if (sic) {
+          pool.push_back(lists[p][0]);
+        } else {
+          pool.insert(pool.end(), lists[p].begin(), lists[p].end());
+        }
       }
+      std::sort(pool.begin(), pool.end(), key_less);
     }
-    std::sort(pool.begin(), pool.end(), key_less);
 
     // K control
     int k_out;

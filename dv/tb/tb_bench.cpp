@@ -38,6 +38,8 @@ hx::Cfg cfg_from_words(const std::array<uint32_t, 8>& words) {
   cfg.k_policy = (words[0] >> 12) & 0x3u;
   cfg.sic_en = (words[0] >> 16) & 1u;
   cfg.report = (words[0] >> 17) & 1u;
+  cfg.prior = (words[0] >> 18) & 1u;
+  cfg.extrinsic = (words[0] >> 19) & 1u;
   for (int stream = 0; stream < 8; ++stream) cfg.mod[stream] = (words[1] >> (3 * stream)) & 0x7u;
   cfg.k_fixed = words[2] & 0x1Fu;
   cfg.k_low = (words[2] >> 8) & 0x1Fu;

@@ -91,7 +91,8 @@ std::array<uint32_t, 8> cfg_words(const hx::Cfg& cfg) {
   std::array<uint32_t, 8> words{};
   words[0] = (cfg.enable ? 1u : 0u) | ((cfg.streams & 0xFu) << 4) | ((cfg.antennas & 0xFu) << 8) |
              ((cfg.k_policy & 0x3u) << 12) | ((cfg.sic_en ? 1u : 0u) << 16) |
-             ((cfg.report ? 1u : 0u) << 17);
+             ((cfg.report ? 1u : 0u) << 17) | ((cfg.prior ? 1u : 0u) << 18) |
+             ((cfg.extrinsic ? 1u : 0u) << 19);
   for (int stream = 0; stream < 8; ++stream) words[1] |= (cfg.mod[stream] & 0x7u) << (3 * stream);
   words[2] = (cfg.k_fixed & 0x1Fu) | ((cfg.k_low & 0x1Fu) << 8) | ((cfg.k_high & 0x1Fu) << 16);
   words[3] = (cfg.k_gamma_low & 0x1Fu) | ((cfg.k_gamma_mid & 0x1Fu) << 8) |

@@ -218,7 +218,7 @@ module tb_regs_gate;
     if (irq !== 1'b0) fail("irq is not low after reset");
 
     // reset values
-    expect_read(AddrId, 32'h4858_0101, 1'b0);
+    expect_read(AddrId, 32'h4858_0102, 1'b0);
     expect_read(AddrCtrl, 32'h0000_0001, 1'b0);
     expect_read(AddrStatus, 32'h0000_0000, 1'b0);
     expect_read(AddrIrqStatus, 32'h0000_0000, 1'b0);

@@ -176,7 +176,7 @@ module tb_top_gate;
     if (pready !== 1'b1) fail("pready is not high once the internal reset has ended");
 
     // reset values through the register block and the configuration sets
-    expect_read(AddrId, 32'h4858_0101);
+    expect_read(AddrId, 32'h4858_0102);
     expect_read(AddrCtrl, 32'h0000_0001);
     expect_read(AddrStatus, 32'h0000_0000);
     expect_read(AddrStgShape, 32'h0000_0880);

@@ -72,7 +72,7 @@ bool is_status(const OutBeat& b) { return (b.tuser >> 14) & 1; }
 
 void test_reset_values() {
   Detector d;
-  CHECK(rd(d, 0x000) == 0x48580101);
+  CHECK(rd(d, 0x000) == 0x48580102);
   CHECK(rd(d, kCtrl) == 1);
   CHECK(rd(d, kStgShape) == 0x880);
   CHECK(rd(d, kStgMod) == 0x00249249);

@@ -24,8 +24,9 @@ module hx_pack_probe
     input  hx_cfg_rsp_t          cfg_rsp_i,
     input  hx_hard_t             hard_i,
     input  hx_report_t           report_i,
-    output logic          [31:0] bits_o     [23],
-    output logic          [63:0] probe_o    [32]
+    input  hx_prior_t            prior_i,
+    output logic          [31:0] bits_o     [24],
+    output logic          [63:0] probe_o    [34]
 );
 
   // WIDTHS
@@ -52,6 +53,7 @@ module hx_pack_probe
   assign bits_o[20] = $bits(hx_rmat_frac_t);
   assign bits_o[21] = $bits(hx_hard_t);
   assign bits_o[22] = $bits(hx_report_t);
+  assign bits_o[23] = $bits(hx_prior_t);
 
   // NAMED FIELDS
   assign probe_o[0] = 64'({cfg_i.mod[5], cfg_i.kappa_th, cfg_i.llr_clip});
@@ -96,6 +98,11 @@ module hx_pack_probe
   });
   assign probe_o[30] = 64'({hard_i.path[7], report_i.tag, report_i.evm[7], report_i.evm[0]});
   assign probe_o[31] = 64'({report_i.snr[7], report_i.snr[3], report_i.snr[0], report_i.evm[4]});
+  assign probe_o[32] = 64'({cfg_i.extrinsic, cfg_i.prior, eoj_i.prior_cut, slot_desc_i.extrinsic,
+                           slot_desc_i.prior, bnd_i.prior, vec_i.prior, vec_i.la[79], vec_i.la[0],
+                           vec_i.la[33]});
+  assign probe_o[33] = 64'({prior_i[15].neg, prior_i[15].weight[4], prior_i[0].weight[0],
+                           prior_i[7].neg});
 
 endmodule
 // verilator lint_on UNUSEDSIGNAL

@@ -45,10 +45,10 @@ void expect(const char* what, uint64_t got, uint64_t want) {
 int main() {
   Vhx_pack_probe probe;
   std::mt19937 rng(7);
-  const int widths[23] = {kCfgBits,  kJobBits,      kEojBits,   kChanBits, kRMatBits,     kGramBits,    kQrResBits,
+  const int widths[24] = {kCfgBits,  kJobBits,      kEojBits,   kChanBits, kRMatBits,     kGramBits,    kQrResBits,
                           kCtxBits,  kSlotDescBits, kBcastBits, kDoneBits, kDispatchBits, kVecBits,     kRecBits,
                           kBndBits,  kLlrVecBits,   kStatBits,  kErrBits,  kCfgReqBits,   kCfgRspBits,  kRMatFracBits,
-                          kHardBits, kReportBits};
+                          kHardBits, kReportBits, kPriorBits};
 
   for (int trial = 0; trial < 200; ++trial) {
     auto cfg = random_struct<Cfg>(rng);
@@ -71,6 +71,7 @@ int main() {
     auto rsp = random_struct<CfgRsp>(rng);
     auto hard = random_struct<HardDec>(rng);
     auto rep = random_struct<Report>(rng);
+    auto pri = random_struct<Prior>(rng);
 
     drive(probe.cfg_i, pack(cfg));
     drive(probe.job_i, pack(job));
@@ -92,12 +93,13 @@ int main() {
     drive(probe.cfg_rsp_i, pack(rsp));
     drive(probe.hard_i, pack(hard));
     drive(probe.report_i, pack(rep));
+    drive(probe.prior_i, pack(pri));
     probe.eval();
 
     if (trial == 0)
-      for (int i = 0; i < 23; ++i) expect("width", probe.bits_o[i], widths[i]);
+      for (int i = 0; i < 24; ++i) expect("width", probe.bits_o[i], widths[i]);
 
-    uint64_t want[32] = {
+    uint64_t want[34] = {
         Cat()(cfg.mod[5], 3)(cfg.kappa_th, 16)(cfg.llr_clip, 7).value,
         Cat()(cfg.enable, 1)(cfg.k_gamma_mid, 5)(cfg.ltv, 24).value,
         Cat()(job.tag, 8)(job.sigma2, 24)(job.cfg.htv, 24).value,
@@ -134,8 +136,13 @@ int main() {
             .value,
         Cat()(hard.path[7], 5)(rep.tag, 8)(rep.evm[7], 8)(rep.evm[0], 8).value,
         Cat()(rep.snr[7], 8)(rep.snr[3], 8)(rep.snr[0], 8)(rep.evm[4], 8).value,
+        Cat()(cfg.extrinsic, 1)(cfg.prior, 1)(eoj.prior_cut, 1)(sd.extrinsic, 1)(sd.prior, 1)(bnd.prior, 1)(
+            vec.prior, 1)(vec.la[79], 8)(vec.la[0], 8)(vec.la[33], 8)
+            .value,
+        Cat()(pri.level[15].neg, 5)(pri.level[15].weight[4], 24)(pri.level[0].weight[0], 24)(pri.level[7].neg, 5)
+            .value,
     };
-    for (int i = 0; i < 32; ++i) {
+    for (int i = 0; i < 34; ++i) {
       char name[32];
       std::snprintf(name, sizeof name, "probe %d", i);
       expect(name, probe.probe_o[i], want[i]);

@@ -49,6 +49,7 @@ int main() {
   round_trip<Done>("hx_done_t", kDoneBits, rng);
   round_trip<Dispatch>("hx_dispatch_t", kDispatchBits, rng);
   round_trip<Vec>("hx_vec_t", kVecBits, rng);
+  round_trip<Prior>("hx_prior_t", kPriorBits, rng);
   round_trip<Record>("hx_rec_t", kRecBits, rng);
   round_trip<Bundle>("hx_bnd_t", kBndBits, rng);
   round_trip<LlrVec>("hx_llr_vec_t", kLlrVecBits, rng);

@@ -472,7 +472,7 @@ bool is_status(const OutBeat& b) { return (b.tuser >> 14) & 1; }
 
 void test_detector(std::mt19937& rng) {
   Detector d;
-  CHECK(d.apb_read(0x000).prdata == 0x48580101);
+  CHECK(d.apb_read(0x000).prdata == 0x48580102);
   commit_report_set(d, 0, 2, 3, 0x1 | 0x3 << 3, true);
   commit_report_set(d, 1, 2, 3, 0x1 | 0x3 << 3, false);
   std::array<uint8_t, kMaxStreams> mods{1, 3};

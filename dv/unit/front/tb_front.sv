@@ -712,7 +712,7 @@ module tb_front;
     logic [31:0] data;
     int waits;
     reset_with_access(RegId, data, waits);
-    check_eq(64'(data), 64'h48580101, "identifier read in the first cycle after reset");
+    check_eq(64'(data), 64'h48580102, "identifier read in the first cycle after reset");
     $display("first access after reset: %0d wait cycles", waits);
   endtask
 
@@ -735,7 +735,7 @@ module tb_front;
         12'h1FC
     };
 
-    read_expect(RegId, 32'h48580101);
+    read_expect(RegId, 32'h48580102);
     read_expect(RegCtrl, 32'h1);
     read_expect(RegStatus, 32'h0);
     read_expect(RegIrqStatus, 32'h0);
