@@ -6,7 +6,10 @@ module hx_front_rawbuf
     input  logic    rst_ni,
     input  logic    wr_valid_i,
     output logic    wr_ready_o,
+    // verilator lint_off UNUSEDSIGNAL
+    // a priori LLRs are not stored yet
     input  hx_vec_t wr_data_i,
+    // verilator lint_on UNUSEDSIGNAL
     output logic    rd_valid_o,
     input  logic    rd_ready_i,
     output hx_vec_t rd_data_o

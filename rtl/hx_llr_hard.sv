@@ -12,7 +12,10 @@ module hx_llr_hard
     input  logic                                      rec_first_i,
     input  logic                                      rec_last_i,
     input  hx_sym_t  [MaxLevels-1:0]                  path_i,
+    // verilator lint_off UNUSEDSIGNAL
+    // the prior bit plays no part in the decisions
     input  hx_bnd_t                                   bnd_i,
+    // verilator lint_on UNUSEDSIGNAL
     input  logic     [    Pairs-1:0][            2:0] pair_member_i,
     input  logic                                      report_i,
     input  logic     [  Members-1:0]                  present_i,      // two cycles later

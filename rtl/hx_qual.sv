@@ -17,7 +17,10 @@ module hx_qual
     output logic       y_room_o,
     input  logic       leaf_valid_i,
     input  logic       leaf_first_i,
+    // verilator lint_off UNUSEDSIGNAL
+    // the prior bit plays no part in the report
     input  hx_bnd_t    leaf_bnd_i,
+    // verilator lint_on UNUSEDSIGNAL
     output logic       room_o,
     input  logic       hard_valid_i,
     input  hx_hard_t   hard_i,

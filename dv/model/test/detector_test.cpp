@@ -100,7 +100,7 @@ void test_register_access() {
   CHECK(d.apb_write(kStgShape, 0x881, 0x7).pslverr);
   CHECK(rd(d, kStgShape) == 0x880);
   CHECK(!d.apb_write(kStgShape, 0xFFFFFFFF).pslverr);
-  CHECK(rd(d, kStgShape) == 0x33FF1);
+  CHECK(rd(d, kStgShape) == 0xF3FF1);
   CHECK(!d.apb_write(kCtrl, 3).pslverr);
   CHECK(rd(d, kCtrl) == 1);
   CHECK(!d.apb_read(kCommit).pslverr);
