@@ -27,6 +27,7 @@ rtl/hx_lvl_bank.sv
 rtl/hx_lvl_fc.sv
 rtl/hx_lvl_out.sv
 rtl/hx_lvl_param.sv
+rtl/hx_lvl_prior.sv
 rtl/hx_out.sv
 rtl/hx_qr.sv
 rtl/hx_qr_factor.sv

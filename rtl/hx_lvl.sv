@@ -18,6 +18,7 @@ module hx_lvl
     input  logic            in_last_i,
     input  hx_rec_t         in_rec_i,
     input  hx_bnd_t         in_bnd_i,
+    input  hx_prior_t       in_pri_i,          // constant across the bundle's records
     // The last position keeps no residual of the record.
     // verilator lint_off UNUSEDSIGNAL
     input  hx_resv_t        in_res_i,          // residuals of the record two cycles earlier
@@ -31,6 +32,7 @@ module hx_lvl
     output logic            out_last_o,
     output hx_rec_t         out_rec_o,
     output hx_bnd_t         out_bnd_o,
+    output hx_prior_t       out_pri_o,
     output hx_resv_t        out_res_o,         // residuals of the record two cycles earlier
     output logic            out_next_valid_o,
     output hx_slot_t        out_next_slot_o,
@@ -122,6 +124,7 @@ module hx_lvl
   // FIRST-CHILD PIPELINE
   hx_slot_load_t fc_load;
   hx_res_t load_next;
+  hx_prior_lvl_t prior_level;
 
   hx_lvl_fc u_fc (
       .clk    (clk),
@@ -131,6 +134,7 @@ module hx_lvl
       .ped_i  (load_param.first ? '0 : in_rec_i.ped),
       .param_i(load_param),
       .next_i (load_next),
+      .prior_i(prior_level),
       .load_o (fc_load)
   );
 
@@ -206,6 +210,31 @@ module hx_lvl
       stage2_q <= stage1_q;
     end
   end
+
+  // PRIORS
+  hx_pen_t bank_penalty[2];
+  logic start;
+  logic emit_bank_q;
+
+  hx_lvl_prior #(
+      .Position(Position)
+  ) u_prior (
+      .clk           (clk),
+      .rst_ni        (rst_ni),
+      .test_en_i     (test_en_i),
+      .arrive_i      (in_valid_i && in_first_i),
+      .arrive_bank_i (arrive_bank_q),
+      .arrive_prior_i(in_bnd_i.prior),
+      .pam_i         (load_param.pam),
+      .prior_i       (in_pri_i),
+      .table_i       (stage1_valid_q && stage1_q.first && !stage1_q.through),
+      .table_bank_i  (stage1_q.bank),
+      .level_o       (prior_level),
+      .penalty_o     (bank_penalty),
+      .start_i       (start),
+      .start_bank_i  (emit_bank_q),
+      .prior_o       (out_pri_o)
+  );
 
   // the next-level residual arrives with the deeper ones
   hx_res_t next_res;
@@ -319,11 +348,9 @@ module hx_lvl
   );
 
   // EMISSION CONTROL
-  logic emit_bank_q;
   logic emitting_q;
   hx_sidx_t emit_index_q;
   bank_info_t emit_info;
-  logic start;
   logic active;
   hx_sidx_t emit_index;
   logic emit_through;
@@ -401,6 +428,7 @@ module hx_lvl
         .step_i     (emit_param.step),
         .rnext_i    (emit_param.rnext),
         .pam_i      (emit_param.pam),
+        .penalty_i  (bank_penalty[b]),
         .win_slot_o (bank_win_slot[b]),
         .win_cand_o (bank_win_cand[b]),
         .win_more_o (bank_win_more[b]),
@@ -641,9 +669,10 @@ module hx_lvl
     end
   end
 
+  // With priors a parent's later child can cost less than the survivor before it.
   a_ped_ascending :
   assert property (@(posedge clk) disable iff (!rst_ni)
-      out_valid_o && !out_first_o && out_rec_o.live && !out_ctl_q.through
+      out_valid_o && !out_first_o && out_rec_o.live && !out_ctl_q.through && !out_bnd_o.prior
       |-> out_rec_o.ped >= last_ped_q)
   else $error("hx_lvl %0d: survivors leave out of PED order", Position);
 

@@ -15,13 +15,13 @@ module hx_lvl_bank
     input  logic          [StepWidth-1:0] step_i,
     input  hx_rr_t                        rnext_i,
     input  logic          [          5:0] pam_i,
+    input  hx_pen_t                       penalty_i,    // the bundle's penalty of each symbol
     output hx_sidx_t                      win_slot_o,
     output hx_cand_t                      win_cand_o,
     output logic                          win_more_o,   // the winner has another child
     output hx_cnt_t                       sic_count_o   // first children with the best symbol
 );
 
-  localparam int unsigned Symbols = 2 ** SymWidth;
   localparam int unsigned SlotWidth = (Slots > 1) ? $clog2(Slots) : 1;
 
   typedef logic [SlotWidth-1:0] slot_t;
@@ -91,8 +91,14 @@ module hx_lvl_bank
   hx_side_t refill_up;
   hx_side_t refill_down;
   logic take_up;
+  hx_ped_t up_beyond;
+  hx_ped_t down_beyond;
 
+  // The penalty of the symbol past the next head is looked up beside the side choice, so that
+  // the step adds it to the square's step without a further adder behind the choice.
   assign take_up = pick_up(win_up, win_down);
+  assign up_beyond = penalty_i[win_up.sym+hx_sym_t'(2)];
+  assign down_beyond = penalty_i[win_down.sym-hx_sym_t'(2)];
 
   always_comb begin
     refill_cand = win_nxt;
@@ -100,11 +106,11 @@ module hx_lvl_bank
     refill_down = win_down;
     if (take_up) begin
       refill_nxt = side_cand(win_up);
-      refill_up  = side_step(win_up, 1'b1, win_base, step_i, rnext_i, pam_i);
+      refill_up  = side_step(win_up, 1'b1, win_base, step_i, rnext_i, pam_i, up_beyond);
     end else begin
       refill_nxt = side_cand(win_down);
       if (win_down.exists) begin
-        refill_down = side_step(win_down, 1'b0, win_base, step_i, rnext_i, pam_i);
+        refill_down = side_step(win_down, 1'b0, win_base, step_i, rnext_i, pam_i, down_beyond);
       end
     end
     if (!refill_i) begin
@@ -212,6 +218,23 @@ module hx_lvl_bank
   a_one_winner :
   assert property (@(posedge clk) disable iff (!rst_ni) win_i |-> $onehot(win_hot))
   else $error("hx_lvl_bank: comparison matrix has no single winner");
+
+  // With priors a later child can beat the one that just won, but never the contenders of its pick.
+  logic win_least;
+
+  always_comb begin
+    win_least = 1'b1;
+    for (int b = 0; b < int'(Slots); b++) begin
+      if (cur_q[b].valid
+          && (cur_q[b].ped < win_cur.ped || (cur_q[b].ped == win_cur.ped && b < int'(win_slot)))) begin
+        win_least = 1'b0;
+      end
+    end
+  end
+
+  a_least_contender :
+  assert property (@(posedge clk) disable iff (!rst_ni) win_i |-> win_least)
+  else $error("hx_lvl_bank: survivor is not the least contender of its pick");
 
   a_win_valid :
   assert property (@(posedge clk) disable iff (!rst_ni) win_i |-> win_cur.valid)

@@ -13,12 +13,14 @@ module hx_lvl_fc
     input  hx_lvl_slot_t  param_i,
     // verilator lint_on UNUSEDSIGNAL
     input  hx_res_t       next_i,   // the parent's next-level residual, two cycles after valid_i
+    input  hx_prior_lvl_t prior_i,  // the level's weights from the label's low bit, a cycle after valid_i
     output hx_slot_load_t load_o    // two cycles after valid_i
 );
 
   localparam int unsigned GridSize = MaxMult + 1;  // odd values -31 to 31
   localparam int unsigned Midpoints = GridSize - 1;
   localparam int unsigned Reach = 5;  // the first child and two symbols on each side
+  localparam int unsigned Beyond = 2;  // symbols a cycle's step looks past each side head
 
   typedef logic signed [DistWidth-1:0] dist_t;
 
@@ -183,7 +185,26 @@ module hx_lvl_fc
   logic signed [SymWidth+1:0] value0;
   assign value0 = (SymWidth + 2)'({sym0_q, 1'b0}) - (SymWidth + 2)'(pam_f1_q - 6'd1);
 
+  // penalties of the symbols from s0 - 6 to s0 + 6, beside the squares
+  hx_ped_t near_penalty[Reach+2];
+
+  always_comb begin
+    for (int n = 0; n < int'(Reach) + 2; n++) begin
+      near_penalty[n] = symbol_penalty(prior_i, sym0_q + hx_sym_t'(n) - hx_sym_t'(3));
+    end
+  end
+
+  square_t square[Reach];
+
+  always_comb begin
+    for (int n = 0; n < int'(Reach); n++) begin
+      square[n] = square_of(near_q[n]);
+    end
+  end
+
   square_t square_q[Reach];
+  logic [PenSqWidth-1:0] total_q[Reach];  // biased square plus the penalty times 2^8
+  logic [DiffWidth-1:0] reach_q[2*Beyond];  // rr step plus the penalty times 2^8 at s0 -+ 4, -+ 6
   hx_next_t prod0_q;
   logic [Reach-1:0] exists_f2_q;
   hx_sym_t sym0_f2_q;
@@ -194,8 +215,13 @@ module hx_lvl_fc
   always_ff @(posedge clk) begin
     if (f1_valid_q) begin
       for (int n = 0; n < int'(Reach); n++) begin
-        square_q[n] <= square_of(near_q[n]);
+        square_q[n] <= square[n];
+        total_q[n]  <= PenSqWidth'(square[n].square) + (PenSqWidth'(near_penalty[n+1]) << 8);
       end
+      reach_q[0]  <= DiffWidth'(step_f1_q) + (DiffWidth'(near_penalty[0]) << 8);
+      reach_q[1]  <= DiffWidth'(step_f1_q) + (DiffWidth'(near_penalty[1]) << 8);
+      reach_q[2]  <= DiffWidth'(step_f1_q) + (DiffWidth'(near_penalty[5]) << 8);
+      reach_q[3]  <= DiffWidth'(step_f1_q) + (DiffWidth'(near_penalty[6]) << 8);
       prod0_q     <= NextWidth'(rnext_f1_q * value0);
       exists_f2_q <= near_exists_q;
       sym0_f2_q   <= sym0_q;
@@ -208,15 +234,19 @@ module hx_lvl_fc
   // SLOT START VALUES
   // side head at offset n from the first child, with the square step to the one beyond it
   function automatic hx_side_t side_at(input logic [2:0] n, input logic [2:0] inner,
-                                       input hx_next_t next);
+                                       input logic [DiffWidth-1:0] reach, input hx_next_t next);
     hx_side_t side;
+    logic [DiffWidth:0] ahead_wide;
+    ahead_wide = (DiffWidth + 1)'(square_q[n].square) - (DiffWidth + 1)'(square_q[inner].square)
+                 + (DiffWidth + 1)'(reach);
     side.exists = exists_f2_q[n];
     side.big = square_q[n].big;
     side.square = square_q[n].square;
-    side.ped = child_ped(ped_f2_q, square_q[n].big, {1'b0, square_q[n].square});
+    side.ped = child_ped(ped_f2_q, square_q[n].big, total_q[n]);
     side.diff = square_q[n].big ? '0
               : DiffWidth'(square_q[n].square) - DiffWidth'(square_q[inner].square)
                 + DiffWidth'(step_f2_q);
+    side.ahead = square_q[n].big ? '0 : ahead_wide[DiffWidth] ? '1 : ahead_wide[DiffWidth-1:0];
     side.sym = sym0_f2_q + hx_sym_t'(n) - hx_sym_t'(2);
     side.next = next;
     return side;
@@ -235,29 +265,29 @@ module hx_lvl_fc
 
   always_comb begin
     cur.valid = 1'b1;
-    cur.ped = child_ped(ped_f2_q, square_q[2].big, {1'b0, square_q[2].square});
+    cur.ped = child_ped(ped_f2_q, square_q[2].big, total_q[2]);
     cur.sym = sym0_f2_q;
     cur.next = next0;
-    up_head = side_at(3, 2, next0 - twice_r);
-    up_after = side_at(4, 3, next0 - (twice_r <<< 1));
-    down_head = side_at(1, 2, next0 + twice_r);
-    down_after = side_at(0, 1, next0 + (twice_r <<< 1));
+    up_head = side_at(3, 2, reach_q[2], next0 - twice_r);
+    up_after = side_at(4, 3, reach_q[3], next0 - (twice_r <<< 1));
+    down_head = side_at(1, 2, reach_q[1], next0 + twice_r);
+    down_after = side_at(0, 1, reach_q[0], next0 + (twice_r <<< 1));
   end
 
   // The two heads share the parent PED, so the side that steps on is chosen by their
-  // increments, which keeps the PED adders off its select. The up head is lower when its own
-  // PED does not saturate and its increment is below the down head's.
+  // increments with penalties, which keeps the PED adders off its select. The up head is lower
+  // when its own PED does not saturate and its increment is below the down head's.
   logic [PedWidth:0] up_increment;
   logic [PedWidth:0] down_increment;
   logic up_saturates;
   logic down_saturates;
   logic take_up;
 
-  assign up_increment = (PedWidth + 1)'({1'b0, up_head.square} >> 8);
-  assign down_increment = (PedWidth + 1)'({1'b0, down_head.square} >> 8);
-  assign up_saturates = up_head.big || {1'b0, up_head.square} >= SqBig
+  assign up_increment = (PedWidth + 1)'(total_q[3] >> 8);
+  assign down_increment = (PedWidth + 1)'(total_q[1] >> 8);
+  assign up_saturates = square_q[3].big || total_q[3] >= SqBig
                         || up_increment >= {1'b0, ~ped_f2_q};
-  assign down_saturates = down_head.big || {1'b0, down_head.square} >= SqBig;
+  assign down_saturates = square_q[1].big || total_q[1] >= SqBig;
   assign take_up = up_head.exists
                    && (!down_head.exists
                        || (!up_saturates && (down_saturates || up_increment < down_increment)));

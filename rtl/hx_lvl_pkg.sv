@@ -19,6 +19,9 @@ package hx_lvl_pkg;
   localparam int unsigned RealRWidth = RWidth + 1;  // real R entry, -Im included
   localparam int unsigned FreeWidth = 3;  // bank-free count, 7 also unknown
   localparam int unsigned ChildWidth = 10;  // K_in times P, up to 512
+  localparam int unsigned Symbols = 2 ** SymWidth;  // symbol indices of the largest PAM size
+  localparam int unsigned PenWidth = PedWidth + 3;  // five weights before saturation
+  localparam int unsigned PenSqWidth = SqWidth + 1;  // biased square plus penalty times 2^8
 
   localparam hx_ped_t PedMax = '1;
   localparam logic [FreeWidth-1:0] FreeUnknown = '1;
@@ -30,6 +33,7 @@ package hx_lvl_pkg;
   typedef logic signed [NextWidth-1:0] hx_next_t;
   typedef logic [FreeWidth-1:0] hx_free_t;
   typedef hx_res_t [MaxLevels-1:0] hx_resv_t;
+  typedef hx_ped_t [Symbols-1:0] hx_pen_t;  // penalty of each symbol index of one level
 
   // PER-SLOT LEVEL PARAMETERS
   typedef struct packed {
@@ -96,6 +100,7 @@ package hx_lvl_pkg;
     hx_ped_t ped;
     logic [SqWidth-1:0] square;  // d^2 + 2^7 of the head, while not big
     logic [DiffWidth-1:0] diff;  // the square's step to the following symbol
+    logic [DiffWidth-1:0] ahead;  // that step plus the following symbol's penalty times 2^8
     hx_sym_t sym;
     hx_next_t next;
   } hx_side_t;
@@ -141,23 +146,30 @@ package hx_lvl_pkg;
     return up.exists && (!down.exists || side_ped(up) < side_ped(down));
   endfunction
 
-  // one step outward along a side
+  // one step outward along a side, with the penalty of the symbol beyond the new head
   function automatic hx_side_t side_step(input hx_side_t side, input logic up, input hx_ped_t base,
                                          input logic [StepWidth-1:0] step, input hx_rr_t rnext,
-                                         input logic [5:0] pam);
+                                         input logic [5:0] pam, input hx_ped_t beyond);
     hx_side_t next;
     logic [DiffWidth:0] square_wide;
+    logic [DiffWidth:0] total_wide;
     logic [DiffWidth:0] diff_wide;
+    logic [DiffWidth+1:0] ahead_wide;
     hx_next_t twice_r;
 
     square_wide = (DiffWidth + 1)'(side.square) + (DiffWidth + 1)'(side.diff);
+    total_wide  = (DiffWidth + 1)'(side.square) + (DiffWidth + 1)'(side.ahead);
     diff_wide   = (DiffWidth + 1)'(side.diff) + (DiffWidth + 1)'(step);
+    ahead_wide  = (DiffWidth + 2)'(diff_wide) + ((DiffWidth + 2)'(beyond) << 8);
     twice_r     = NextWidth'(rnext) <<< 1;
 
+    // The penalty has no bits below 2^8, so the shift of the total is the increment plus it.
     next.big    = side.big || (square_wide >= (DiffWidth + 1)'(SqBig));
     next.square = square_wide[SqWidth-1:0];
-    next.ped    = child_ped(base, next.big, square_wide[SqWidth:0]);
+    next.ped    = child_ped(base, side.big || (total_wide >= (DiffWidth + 1)'(SqBig)),
+                            total_wide[SqWidth:0]);
     next.diff   = diff_wide[DiffWidth] ? '1 : diff_wide[DiffWidth-1:0];
+    next.ahead  = (ahead_wide[DiffWidth+1:DiffWidth] != '0) ? '1 : ahead_wide[DiffWidth-1:0];
     if (up) begin
       next.sym = side.sym + 1'b1;
       next.exists = side.exists && ({1'b0, side.sym} + 6'd1 < pam);
@@ -183,6 +195,26 @@ package hx_lvl_pkg;
   endfunction
 
   // verilator lint_on UNUSEDSIGNAL
+
+  // Binary-reflected label of a symbol index, bit k counted from the least significant.
+  function automatic logic [SymWidth-1:0] gray_label(input hx_sym_t sym);
+    return sym ^ (sym >> 1);
+  endfunction
+
+  // Weights and signs ordered from the label's least significant bit, zero above the level's bits.
+  // penalty of one symbol: the weights of the label bits that disagree with their signs
+  function automatic hx_ped_t symbol_penalty(input hx_prior_lvl_t prior, input hx_sym_t sym);
+    logic [SymWidth-1:0] label;
+    logic [PenWidth-1:0] sum;
+    label = gray_label(sym);
+    sum = '0;
+    for (int k = 0; k < int'(MaxLevelBits); k++) begin
+      if (label[k] != prior.neg[k]) begin
+        sum = sum + PenWidth'(prior.weight[k]);
+      end
+    end
+    return (sum >= PenWidth'(PedMax)) ? PedMax : sum[PedWidth-1:0];
+  endfunction
 
   localparam hx_next_t ResMaxWide = hx_next_t'(2 ** (ResWidth - 1) - 1);
   localparam hx_next_t ResMinWide = -hx_next_t'(2 ** (ResWidth - 1));

@@ -14,6 +14,7 @@ module hx_tree
     output logic      root_ready_o,
     input  hx_rec_t   root_rec_i,
     input  hx_bnd_t   root_bnd_i,
+    input  hx_prior_t root_pri_i,
     output logic      leaf_valid_o,
     output logic      leaf_first_o,
     output logic      leaf_last_o,
@@ -32,6 +33,7 @@ module hx_tree
   logic chain_last[Engines+1];
   hx_rec_t chain_rec[Engines+1];
   hx_bnd_t chain_bnd[Engines+1];
+  hx_prior_t chain_pri[Engines+1];
   hx_resv_t chain_res[Engines+1];
   hx_free_t chain_free[Engines+1];
   logic chain_next_valid[Engines+1];
@@ -48,6 +50,7 @@ module hx_tree
   logic root_valid_q;
   hx_rec_t root_rec_q;
   hx_bnd_t root_bnd_q;
+  hx_prior_t root_pri_q;
   hx_resv_t root_res_q[2];
 
   assign root_ready_o = chain_free[0] <= RootLead;
@@ -65,6 +68,7 @@ module hx_tree
     if (root_take) begin
       root_rec_q <= root_rec_i;
       root_bnd_q <= root_bnd_i;
+      root_pri_q <= root_pri_i;
     end
     root_res_q[0] <= root_rec_q.res;
     root_res_q[1] <= root_res_q[0];
@@ -75,6 +79,7 @@ module hx_tree
   assign chain_last[0] = 1'b1;
   assign chain_rec[0] = root_rec_q;
   assign chain_bnd[0] = root_bnd_q;
+  assign chain_pri[0] = root_pri_q;
   assign chain_res[0] = root_res_q[1];
   assign chain_next_valid[0] = root_take;
   assign chain_next_slot[0] = root_bnd_i.slot;
@@ -93,6 +98,7 @@ module hx_tree
         .in_last_i       (chain_last[e]),
         .in_rec_i        (chain_rec[e]),
         .in_bnd_i        (chain_bnd[e]),
+        .in_pri_i        (chain_pri[e]),
         .in_res_i        (chain_res[e]),
         .in_next_valid_i (chain_next_valid[e]),
         .in_next_slot_i  (chain_next_slot[e]),
@@ -102,6 +108,7 @@ module hx_tree
         .out_last_o      (chain_last[e+1]),
         .out_rec_o       (chain_rec[e+1]),
         .out_bnd_o       (chain_bnd[e+1]),
+        .out_pri_o       (chain_pri[e+1]),
         .out_res_o       (chain_res[e+1]),
         .out_next_valid_o(chain_next_valid[e+1]),
         .out_next_slot_o (chain_next_slot[e+1]),
@@ -159,6 +166,8 @@ module hx_tree
   assert property (@(posedge clk) disable iff (!rst_ni)
       root_valid_i && !root_ready_o |=> root_valid_i && $stable(
       root_rec_i
+  ) && $stable(
+      root_pri_i
   ))
   else $error("hx_tree: root record withdrawn before it was taken");
 

@@ -78,6 +78,8 @@ int32_t r_value(Style style, bool diag) {
 bool perf_mode = false;
 bool reset_mode = false;  // a reset in the middle of every phase after the first
 int perf_streams = 8;
+// share of bundles with priors: half in random runs, all with +prior, none with +noprior
+double prior_share = 0.5;
 
 Slot make_slot(uint8_t tag) {
   Slot s;
@@ -146,9 +148,14 @@ std::vector<hx::Bcast> slot_beats(const Slot& s, uint8_t slot) {
   return beats;
 }
 
+// how a prior bundle's weights are drawn
+enum class Weights { kRandom, kStrong, kZero, kContradict, kCount };
+
 struct Bundle {
   uint8_t slot = 0;
   hx::Bundle bnd;
+  hx::Prior prior;  // driven with every bundle, zero or ignored without the option
+  Weights weights = Weights::kRandom;
   hx::Record root;
   std::vector<hx::Record> direct;  // the engine's input list itself, for directed cases
   bool reload_before = false;  // load the late slot contents before issuing this bundle
@@ -212,11 +219,51 @@ Bundle make_bundle(const Slot& s, uint8_t slot, uint8_t first_index) {
   const int mode = rand_int(0, 9);
   const int noise = mode < 4 ? 64 : (mode < 8 ? 2048 : 200000);
   for (int e = 0; e < hx::kMaxLevels; ++e) b.root.res[e] = rand_int(-(1 << 19), (1 << 19) - 1);
+  b.bnd.prior = chance(prior_share);
+  b.weights = static_cast<Weights>(rand_int(0, static_cast<int>(Weights::kCount) - 1));
+  // Unused entries carry random bits, which the engines must ignore, and a bundle without
+  // the option sometimes brings random weights as well.
+  const bool garbage = !b.bnd.prior && chance(0.3);
+  for (int e = 0; e < hx::kMaxLevels; ++e) {
+    b.prior.level[e].neg = static_cast<uint8_t>(rand_int(0, 31));
+    for (auto& w : b.prior.level[e].weight) w = garbage || chance(0.2) ? rand_int(0, (1 << 24) - 1) : 0;
+  }
   for (int m = 0; m < members; ++m) {
     std::array<int, hx::kMaxLevels> sym{};
     for (int l = 0; l < levels; ++l) {
       const int pam = hx::pam_size(s.desc.mod_det[l / 2]);
       sym[l] = 2 * rand_int(0, pam - 1) - (pam - 1);
+      if (!b.bnd.prior) continue;
+      // weights of the level's label bits; contradicting priors favour the other value of
+      // every bit of the symbol sent
+      const int bits = hx::mod_bits(s.desc.mod_det[l / 2]);
+      const int u = (sym[l] + pam - 1) / 2;
+      const int label = u ^ (u >> 1);
+      hx::PriorLevel& level = b.prior.level[m * levels + (levels - 1 - l)];
+      const int scale = rand_int(0, 22);
+      for (int t = 0; t < bits; ++t) {
+        const int bit = (label >> (bits - 1 - t)) & 1;
+        uint32_t w = 0;
+        bool neg = chance(0.5);
+        switch (b.weights) {
+          case Weights::kRandom:
+            w = static_cast<uint32_t>(rand_int(0, (1 << scale) - 1));
+            neg = chance(0.7) ? bit : !bit;
+            break;
+          case Weights::kStrong:
+            w = chance(0.3) ? (1u << 24) - 1 : static_cast<uint32_t>(rand_int(1 << 22, (1 << 24) - 1));
+            break;
+          case Weights::kZero:
+            w = 0;
+            break;
+          default:
+            w = static_cast<uint32_t>(rand_int(1 << 16, 1 << 23));
+            neg = !bit;
+            break;
+        }
+        level.weight[t] = w;
+        level.neg = static_cast<uint8_t>((level.neg & ~(1u << t)) | (neg ? 1u << t : 0u));
+      }
     }
     for (int j = 0; j < levels; ++j) {
       int64_t y = 0;
@@ -258,6 +305,214 @@ std::string describe(const hx::Record& r) {
   return s;
 }
 
+// PRIOR-MODE REFERENCE
+// Written from the sections on priors of doc/tree.rst: each parent's children in rank order
+// and the minimum finder's picks over them. Bundles without priors go to tree_ref.
+struct PriorCover {
+  uint64_t levels = 0;          // detected levels of prior bundles
+  uint64_t unordered = 0;       // levels whose survivors leave out of PED order
+  uint64_t gamma_below = 0;     // gamma decisions with the second survivor below the first
+  uint64_t saturated = 0;       // levels with a penalty of 2^24 - 1
+  uint64_t side_flips = 0;      // levels where a penalty turned the choice between side heads
+};
+
+PriorCover prior_cover;
+
+constexpr int64_t kPedMax = (1 << 24) - 1;
+
+int64_t level_penalty(const hx::PriorLevel& level, int bits, int u) {
+  const int label = u ^ (u >> 1);
+  int64_t sum = 0;
+  for (int t = 0; t < bits; ++t) {
+    if (((label >> (bits - 1 - t)) & 1) != ((level.neg >> t) & 1)) sum += level.weight[t];
+  }
+  return std::min(sum, kPedMax);
+}
+
+std::vector<hx::Record> prior_engine(int position, const hx::SlotDesc& desc, const hx::RColumns& columns,
+                                     const hx::Bundle& bundle, const hx::Prior& prior,
+                                     const std::vector<hx::Record>& in, lvlref::Stats* stats) {
+  if (!bundle.prior) return lvlref::engine(position, desc, columns, bundle, in, stats);
+  const lvlref::Geometry g = lvlref::geometry(position, desc.streams);
+  auto clear_done = [&](std::vector<hx::Record> list) {
+    for (hx::Record& r : list) std::fill(r.res.begin(), r.res.begin() + position + 1, 0);
+    return list;
+  };
+  if (g.member >= bundle.members) {
+    if (stats != nullptr) stats->through_levels += 1;
+    return clear_done(in);
+  }
+  const int j = g.level;
+  const int q = static_cast<int>(in.size());
+  std::vector<hx::Record> pass = in;
+  if (g.first && g.member > 0) {
+    const int m = g.member - 1;
+    for (int x = 0; x < q; ++x) {
+      pass[x].pass_live = static_cast<uint8_t>((pass[x].pass_live & ~(1u << m)) | (in[x].live ? 1u << m : 0u));
+      pass[x].pass_ped[m] = in[x].ped;
+    }
+  }
+  std::vector<hx::Record> parents;
+  if (g.first) {
+    parents.push_back(in[0]);
+    parents[0].ped = 0;
+  } else {
+    for (const hx::Record& r : in)
+      if (r.live) parents.push_back(r);
+  }
+  const int kin = static_cast<int>(parents.size());
+  const int pam = hx::pam_size(desc.mod_det[j / 2]);
+  const int bits = hx::mod_bits(desc.mod_det[j / 2]);
+  const int64_t rr = std::max<int64_t>(0, columns.r[j][j]);
+  std::vector<int64_t> penalty(pam);
+  bool saturated = false;
+  for (int u = 0; u < pam; ++u) {
+    penalty[u] = level_penalty(prior.level[position], bits, u);
+    saturated |= penalty[u] == kPedMax;
+  }
+
+  struct Child {
+    int64_t ped;
+    int slot;
+    int rank;
+    int u;
+  };
+  std::vector<std::vector<Child>> lists(kin);
+  bool flipped = false;
+  for (int slot = 0; slot < kin; ++slot) {
+    const int64_t z = parents[slot].res[position];
+    int u0 = 0;
+    for (int k = 0; k <= pam - 2; ++k) u0 += z > rr * (2 * k - pam + 2);
+    auto increment = [&](int u) {
+      const int64_t d = z - rr * (2 * u - (pam - 1));
+      return std::llabs(d) < (1 << 16) ? std::min((d * d + 128) >> 8, kPedMax) : kPedMax;
+    };
+    auto ped_of = [&](int u) { return std::min(int64_t{parents[slot].ped} + increment(u) + penalty[u], kPedMax); };
+    auto plain_of = [&](int u) { return std::min(int64_t{parents[slot].ped} + increment(u), kPedMax); };
+    std::vector<int> order{u0};
+    int up = u0 + 1;
+    int down = u0 - 1;
+    while (up < pam || down >= 0) {
+      const bool take_up = up < pam && (down < 0 || ped_of(up) < ped_of(down));
+      if (up < pam && down >= 0 && take_up != (plain_of(up) < plain_of(down))) flipped = true;
+      order.push_back(take_up ? up++ : down--);
+    }
+    for (int rank = 0; rank < pam; ++rank) lists[slot].push_back({ped_of(order[rank]), slot, rank, order[rank]});
+  }
+
+  // SIC on the best first child by full PED
+  int best = 0;
+  for (int slot = 1; slot < kin; ++slot)
+    if (lists[slot][0].ped < lists[best][0].ped) best = slot;
+  int agree = 0;
+  for (int slot = 0; slot < kin; ++slot) agree += lists[slot][0].u == lists[best][0].u;
+  const bool sic = desc.sic_en && kin >= 2 && 2 * agree > kin;
+
+  // the minimum finder: one contender a slot, least (PED, slot) wins and moves on
+  std::vector<Child> picks;
+  std::vector<size_t> head(kin, 0);
+  for (;;) {
+    int win = -1;
+    for (int slot = 0; slot < kin; ++slot) {
+      const size_t limit = sic ? 1 : lists[slot].size();
+      if (head[slot] >= limit) continue;
+      if (win < 0 || lists[slot][head[slot]].ped < lists[win][head[win]].ped) win = slot;
+    }
+    if (win < 0) break;
+    picks.push_back(lists[win][head[win]++]);
+  }
+
+  int kout = 0;
+  if (sic) {
+    kout = kin;
+  } else {
+    auto clamp_k = [](int k) { return k == 0 ? 1 : std::min(k, 16); };
+    const int64_t first = picks[0].ped;
+    const int64_t second = picks[1].ped;
+    int gamma_k = second <= first + desc.ltv ? desc.k_gamma_low
+                  : second <= first + desc.htv ? desc.k_gamma_mid
+                                               : desc.k_gamma_high;
+    gamma_k = std::max(2, clamp_k(gamma_k));
+    const int chan = clamp_k(desc.chan_k);
+    int request = 0;
+    switch (desc.k_policy) {
+      case hx::kKFixed: request = clamp_k(desc.k_fixed); break;
+      case hx::kKChannel: request = chan; break;
+      case hx::kKGamma: request = gamma_k; break;
+      default: request = std::min(chan, gamma_k); break;
+    }
+    kout = std::min(request, kin * pam);
+    const bool gamma_used = desc.k_policy == hx::kKGamma || (desc.k_policy == hx::kKMin && chan > 2);
+    if (stats != nullptr) {
+      stats->gamma_levels += desc.k_policy == hx::kKGamma || desc.k_policy == hx::kKMin;
+      stats->capped_levels += kout < request;
+    }
+    if (stats != nullptr) prior_cover.gamma_below += gamma_used && second < first;
+  }
+  picks.resize(kout);
+  if (stats != nullptr) {
+    prior_cover.levels += 1;
+    prior_cover.saturated += saturated;
+    prior_cover.side_flips += flipped;
+    for (size_t x = 1; x < picks.size(); ++x) {
+      if (picks[x].ped < picks[x - 1].ped) {
+        prior_cover.unordered += 1;
+        break;
+      }
+    }
+    stats->nodes += kin;
+    if (!sic)
+      for (const Child& c : picks) stats->nodes += c.rank < pam - 1;
+    stats->decisions += 1;
+    stats->k_sum += kout;
+    stats->sic_levels += sic;
+    stats->zero_diag_levels += rr == 0;
+    stats->passenger_only += std::max(0, q - kout);
+    for (size_t x = 1; x < picks.size(); ++x) stats->tied_survivors += picks[x].ped == picks[x - 1].ped;
+  }
+
+  const int n = std::max(kout, q);
+  std::vector<hx::Record> out(n);
+  for (int x = 0; x < n; ++x) {
+    hx::Record& o = out[x];
+    if (x < kout) {
+      const Child& c = picks[x];
+      const hx::Record& parent = parents[c.slot];
+      const int64_t value = 2 * c.u - (pam - 1);
+      o.live = true;
+      o.ped = static_cast<uint32_t>(c.ped);
+      for (int p = g.base; p < hx::kMaxLevels; ++p) o.path[p] = parent.path[p];
+      o.path[position] = static_cast<uint8_t>(c.u);
+      o.res = parent.res;
+      for (int d = 1; d <= j; ++d) {
+        const int p = position + d;
+        o.res[p] = clip(int64_t{parent.res[p]} - int64_t{columns.r[j - d][j]} * value, hx::kResWidth);
+      }
+    }
+    if (x < q) {
+      o.pass_live = pass[x].pass_live;
+      o.pass_ped = pass[x].pass_ped;
+      for (int p = 0; p < g.base; ++p) o.path[p] = pass[x].path[p];
+    }
+  }
+  return clear_done(out);
+}
+
+std::vector<hx::Record> prior_tree(const hx::SlotDesc& desc, const hx::RColumns& columns, const hx::Record& root,
+                                   const hx::Bundle& bundle, const hx::Prior& prior, lvlref::Stats* stats) {
+  std::vector<hx::Record> list{root};
+  for (int e = 0; e < hx::kMaxLevels; ++e) list = prior_engine(e, desc, columns, bundle, prior, list, stats);
+  for (hx::Record& r : list) r.res.fill(0);
+  return list;
+}
+
+// the priors an engine passes on: entries up to its own position are zero
+hx::Prior passed_prior(const hx::Prior& prior, int position) {
+  hx::Prior out = prior;
+  for (int e = 0; e <= position; ++e) out.level[e] = hx::PriorLevel{};
+  return out;
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -272,6 +527,7 @@ int main(int argc, char** argv) {
     if (a.rfind("+bundles=", 0) == 0) bundles_per_phase = std::stoi(a.substr(9));
     if (a.rfind("+phases=", 0) == 0) phases = std::stoi(a.substr(8));
     if (a == "+reset") reset_mode = true;
+    if (a == "+prior") prior_share = 1.0;
     if (a.rfind("+coverage=", 0) == 0) coverage_file = a.substr(10);
     if (a.rfind("+perf=", 0) == 0) {
       perf_mode = true;
@@ -300,6 +556,9 @@ int main(int argc, char** argv) {
   std::deque<Bundle> pending;
   std::deque<std::vector<hx::Record>> expected;
   std::deque<hx::Bundle> expected_bnd;
+  std::deque<hx::Prior> expected_pri;
+  uint64_t zero_weight_bundles = 0;
+  uint64_t contradicting_bundles = 0;
   std::deque<uint64_t> taken_cycles;
   uint64_t max_latency = 0;
   uint64_t last_leaf_start = 0;
@@ -345,6 +604,7 @@ int main(int argc, char** argv) {
     leaf_records += collecting.size();
     expected.pop_front();
     expected_bnd.pop_front();
+    expected_pri.pop_front();
     ++bundles_done;
     collecting.clear();
   };
@@ -353,6 +613,7 @@ int main(int argc, char** argv) {
   // producer: the list this engine receives, and records in flight for residuals
   std::vector<hx::Record> driving;
   hx::Bundle driving_bnd;
+  hx::Prior driving_pri;
   size_t drive_index = 0;
   std::deque<hx::Record> res_delay(2);
   // heads wait two cycles for their residuals
@@ -361,6 +622,7 @@ int main(int argc, char** argv) {
     bool last = false;
     hx::Record rec;
     hx::Bundle bnd;
+    hx::Prior pri;
   };
   std::deque<Head> head_wait(2);
   bool out_open = false;
@@ -405,9 +667,9 @@ int main(int argc, char** argv) {
       if (!b.direct.empty()) {
         list = b.direct;
       } else {
-        for (int e = 0; e < kPos; ++e) list = lvlref::engine(e, bs.desc, bs.columns, b.bnd, list, nullptr);
+        for (int e = 0; e < kPos; ++e) list = prior_engine(e, bs.desc, bs.columns, b.bnd, b.prior, list, nullptr);
       }
-      expected.push_back(lvlref::engine(kPos, bs.desc, bs.columns, b.bnd, list, &want));
+      expected.push_back(prior_engine(kPos, bs.desc, bs.columns, b.bnd, b.prior, list, &want));
       if (!b.direct.empty() && (expected.back().size() != 2 || expected.back()[0].ped != 19622 ||
                                 expected.back()[1].ped != 49145)) {
         std::printf("ERROR: the directed SIC case does not give PEDs 1.2 and 3.0 in order\n");
@@ -417,12 +679,23 @@ int main(int argc, char** argv) {
       hx::TreeStats model_stats;
       pending.push_back(b);
       const Slot& sl = gen_slots[s];
-      expected.push_back(hx::tree(sl.desc, hx::r_columns(sl.desc, sl.r), b.root, b.bnd, &model_stats));
+      expected.push_back(hx::tree(sl.desc, hx::r_columns(sl.desc, sl.r), b.root, b.bnd, b.prior, &model_stats));
       lvlref::Stats ref_stats;
-      const auto ref_list = lvlref::tree(sl.desc, sl.columns, b.root, b.bnd, &ref_stats);
+      const auto ref_list = b.bnd.prior ? prior_tree(sl.desc, sl.columns, b.root, b.bnd, b.prior, &ref_stats)
+                                        : lvlref::tree(sl.desc, sl.columns, b.root, b.bnd, &ref_stats);
+      // zero weights must give the search of a bundle without priors, record for record
+      if (b.bnd.prior && b.weights == Weights::kZero) {
+        hx::Bundle plain = b.bnd;
+        plain.prior = false;
+        if (hx::tree(sl.desc, hx::r_columns(sl.desc, sl.r), b.root, plain) != expected.back()) {
+          std::printf("ERROR: zero weights change the model's search on bundle %d of phase %d\n", i, phase);
+          ++errors;
+        }
+      }
       if (ref_list != expected.back() || ref_stats.nodes != model_stats.nodes ||
           ref_stats.decisions != model_stats.decisions || ref_stats.k_sum != model_stats.k_sum) {
-        std::printf("ERROR: model and tree_ref disagree on bundle %d of phase %d\n", i, phase);
+        std::printf("ERROR: model and %s disagree on bundle %d of phase %d\n",
+                    b.bnd.prior ? "the prior reference" : "tree_ref", i, phase);
         if (std::getenv("TB_TRACE")) {
           std::printf("  nodes %llu/%llu k_sum %llu/%llu sizes %zu/%zu\n",
                       (unsigned long long)model_stats.nodes, (unsigned long long)ref_stats.nodes,
@@ -450,6 +723,9 @@ int main(int argc, char** argv) {
       want.zero_diag_levels += ref_stats.zero_diag_levels;
 #endif
       expected_bnd.push_back(b.bnd);
+      expected_pri.push_back(b.prior);
+      zero_weight_bundles += b.bnd.prior && b.weights == Weights::kZero;
+      contradicting_bundles += b.bnd.prior && b.weights == Weights::kContradict;
     }
     // let the slot loads finish before the first root
     uint64_t wait_load = 4;
@@ -479,6 +755,7 @@ int main(int argc, char** argv) {
       bool start = false;
       std::vector<hx::Record> next_list;
       hx::Bundle next_bnd;
+      hx::Prior next_pri;
       if (!carry_on && may_issue && !pending.empty() && top->in_free_o <= 3 && chance(0.8)) {
         const Bundle b = pending.front();
         pending.pop_front();
@@ -488,10 +765,11 @@ int main(int argc, char** argv) {
           next_list = b.direct;
         } else {
           for (int e = 0; e < kPos; ++e) {
-            next_list = lvlref::engine(e, sl.desc, sl.columns, b.bnd, next_list, nullptr);
+            next_list = prior_engine(e, sl.desc, sl.columns, b.bnd, b.prior, next_list, nullptr);
           }
         }
         next_bnd = b.bnd;
+        next_pri = b.prior;
         if (std::getenv("TB_TRACE")) {
           std::printf("cycle %llu start slot %d records %zu\n",
                       static_cast<unsigned long long>(bench.cycle), b.slot, next_list.size());
@@ -512,6 +790,7 @@ int main(int argc, char** argv) {
       head.res[kPos] = in_rec.res[kPos];
       to_port(top->in_rec_i, hx::pack(head));
       top->in_bnd_i = static_cast<uint32_t>(hx::to_u64(hx::pack(driving_bnd)));
+      to_port(top->in_pri_i, hx::pack(driving_pri));
       {
         hx::Words rw(hx::words_for(hx::kMaxLevels * hx::kResWidth));
         for (int p = 0; p < hx::kMaxLevels; ++p) {
@@ -526,6 +805,7 @@ int main(int argc, char** argv) {
       top->root_valid_i = root_valid;
       if (root_valid) {
         to_port(top->root_rec_i, hx::pack(pending.front().root));
+        to_port(top->root_pri_i, hx::pack(pending.front().prior));
         top->root_bnd_i = static_cast<uint32_t>(hx::to_u64(hx::pack(pending.front().bnd)));
       }
       top->leaf_room_i = chance(room_p);
@@ -539,6 +819,7 @@ int main(int argc, char** argv) {
       if (start) {
         driving = next_list;
         driving_bnd = next_bnd;
+        driving_pri = next_pri;
         drive_index = 0;
       }
       res_delay.pop_front();
@@ -564,6 +845,11 @@ int main(int argc, char** argv) {
                         static_cast<unsigned long long>(bench.cycle));
             ++errors;
           }
+          if (!expected_pri.empty() && !(done.pri == passed_prior(expected_pri.front(), kPos))) {
+            std::printf("ERROR cycle %llu: passed-on priors differ\n",
+                        static_cast<unsigned long long>(bench.cycle));
+            ++errors;
+          }
           collecting.push_back(rec);
           if (done.last) {
             check_bundle();
@@ -586,6 +872,7 @@ int main(int argc, char** argv) {
           }
           out_open = !top->out_last_o;
           head_out.bnd = hx::unpack_as<hx::Bundle>(hx::from_u64(top->out_bnd_o, hx::kBndBits));
+          head_out.pri = hx::unpack_as<hx::Prior>(from_port(top->out_pri_o, hx::kPriorBits));
         }
         head_wait.push_back(head_out);
       }
@@ -680,6 +967,7 @@ int main(int argc, char** argv) {
         pending.clear();
         expected.clear();
         expected_bnd.clear();
+        expected_pri.clear();
         taken_cycles.clear();
         collecting.clear();
         if (std::getenv("TB_TRACE")) {
@@ -774,10 +1062,25 @@ int main(int argc, char** argv) {
   }
 #endif
   for (const auto& [name, count] : covered) {
-    std::printf("  %-24s %llu\n", name, static_cast<unsigned long long>(count));
+    std::printf("  %-26s %llu\n", name, static_cast<unsigned long long>(count));
     const bool exempt = count == want.through_levels && !through_possible;
     // the reset and contract runs have their own checks; the random runs must cover each item
     if (count == 0 && phases * bundles_per_phase >= 300 && !perf_mode && !reset_mode && !exempt) {
+      std::printf("ERROR: the run never exercised %s\n", name);
+      ++errors;
+    }
+  }
+  const std::pair<const char*, uint64_t> prior_covered[] = {
+      {"prior levels", prior_cover.levels},
+      {"prior levels out of order", prior_cover.unordered},
+      {"gamma, second below first", prior_cover.gamma_below},
+      {"saturated penalties", prior_cover.saturated},
+      {"side choices turned", prior_cover.side_flips},
+      {"zero-weight bundles", zero_weight_bundles},
+      {"contradicting bundles", contradicting_bundles}};
+  for (const auto& [name, count] : prior_covered) {
+    std::printf("  %-26s %llu\n", name, static_cast<unsigned long long>(count));
+    if (count == 0 && prior_share > 0 && phases * bundles_per_phase >= 300 && !perf_mode && !reset_mode) {
       std::printf("ERROR: the run never exercised %s\n", name);
       ++errors;
     }

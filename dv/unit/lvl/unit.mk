@@ -1,7 +1,7 @@
 LVL_DIR := dv/unit/lvl
 LVL_BUILD := $(BUILD)/unit/lvl
 LVL_RTL := rtl/hx_pkg.sv rtl/hx_lib/hx_clkgate.sv rtl/hx_lib/hx_rf_1r1w.sv rtl/hx_lvl_pkg.sv \
-  rtl/hx_lvl_param.sv rtl/hx_lvl_fc.sv rtl/hx_lvl_bank.sv rtl/hx_lvl_out.sv rtl/hx_kctl.sv rtl/hx_lvl.sv \
+  rtl/hx_lvl_param.sv rtl/hx_lvl_prior.sv rtl/hx_lvl_fc.sv rtl/hx_lvl_bank.sv rtl/hx_lvl_out.sv rtl/hx_kctl.sv rtl/hx_lvl.sv \
   rtl/hx_tree.sv
 LVL_CPP := $(CURDIR)/$(LVL_DIR)/tb_lvl.cpp $(CURDIR)/$(LVL_DIR)/tree_ref.cpp
 LVL_MODEL := $(CURDIR)/$(MODEL_BUILD)/libhx_model.a
@@ -33,12 +33,14 @@ $(LVL_BUILD)/engine%/Vhx_lvl: $(LVL_RTL) $(LVL_DIR)/tb_lvl.cpp $(LVL_DIR)/tree_r
 	  $(LVL_RTL) $(LVL_CPP) > $(@D)/build.log 2>&1 || { tail -n 40 $(@D)/build.log; exit 1; }
 
 # random runs, resets in mid-traffic, then the K = 10 latency and interval contract at 8x8
-# and with 4x4 bundles
+# and with 4x4 bundles, without priors and with priors on every bundle
 test-lvl-chain: $(LVL_BUILD)/chain/Vhx_tree
 	@for seed in $(LVL_SEEDS); do $(LVL_BUILD)/chain/Vhx_tree +seed=$$seed || exit 1; done
 	$(LVL_BUILD)/chain/Vhx_tree +seed=4 +reset
 	$(LVL_BUILD)/chain/Vhx_tree +seed=1 +perf=8 +phases=2 +bundles=200
 	$(LVL_BUILD)/chain/Vhx_tree +seed=1 +perf=4 +phases=2 +bundles=200
+	$(LVL_BUILD)/chain/Vhx_tree +seed=1 +perf=8 +phases=2 +bundles=200 +prior
+	$(LVL_BUILD)/chain/Vhx_tree +seed=1 +perf=4 +phases=2 +bundles=200 +prior
 
 $(addprefix test-lvl-engine-,$(LVL_POSITIONS)): test-lvl-engine-%: $(LVL_BUILD)/engine%/Vhx_lvl
 	@for seed in $(LVL_SEEDS); do $(LVL_BUILD)/engine$*/Vhx_lvl +seed=$$seed +phases=12 || exit 1; done
