@@ -25,6 +25,7 @@ rtl/hx_llr_slot.sv
 rtl/hx_lvl.sv
 rtl/hx_lvl_bank.sv
 rtl/hx_lvl_fc.sv
+rtl/hx_lvl_free.sv
 rtl/hx_lvl_out.sv
 rtl/hx_lvl_param.sv
 rtl/hx_lvl_prior.sv

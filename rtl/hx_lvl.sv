@@ -507,66 +507,27 @@ module hx_lvl
   end
 
   // BANK-FREE COUNT TO THE PREVIOUS ENGINE
-  logic arrive_bank_d;
-  logic in_bundle_d;
-  logic target_bank;
-  hx_cnt_t total_d;
-  logic total_known_d;
-  hx_free_t free_d;
-  hx_free_t free_q;
-  hx_cnt_t remaining;
-
-  // The count is read one cycle after it is formed, when the record that the
-  // previous engine is choosing now has arrived. The previous engine starts a
-  // bundle only after its last record, so an announced record is taken as the
-  // last of its bundle and the next bundle as bound for the other bank.
-  assign arrive_bank_d = (in_valid_i && in_last_i) ? !arrive_bank_q : arrive_bank_q;
-  assign in_bundle_d = in_valid_i ? !in_last_i : in_bundle_q;
-  assign target_bank = (in_next_valid_i || in_bundle_d) ? !arrive_bank_d : arrive_bank_d;
-
-  // the count uses K_out as registered, to keep the minimum finder off this path
-  assign total_known_d = emit_through || (kout_held_known && !start);
-  assign total_d = (emit_through || kout_held < emit_info.count) ? emit_info.count : kout_held;
-  assign remaining = total_d - hx_cnt_t'(emit_index_d);
-
-  // a bank is taken from its first record's arrival, which one-record bundles make visible
-  logic [1:0] loading_d;
-
-  always_comb begin
-    loading_d = '0;
-    if (in_valid_i) begin
-      loading_d[arrive_bank_q] = 1'b1;
-    end
-    if (stage1_valid_q) begin
-      loading_d[stage1_q.bank] = 1'b1;
-    end
-    if (in_next_valid_i) begin
-      loading_d[arrive_bank_d] = 1'b1;
-    end
-  end
-
-  always_comb begin
-    free_d = '0;
-    if (full_d[target_bank] || loading_d[target_bank]) begin
-      free_d = FreeUnknown;
-    end else if (emitting_d && emit_bank_d == target_bank) begin
-      if (!total_known_d || remaining >= hx_cnt_t'(FreeUnknown)) begin
-        free_d = FreeUnknown;
-      end else begin
-        free_d = hx_free_t'(remaining);
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_ni) begin
-    if (!rst_ni) begin
-      free_q <= FreeUnknown;  // no bundle may start toward an engine in reset
-    end else begin
-      free_q <= free_d;
-    end
-  end
-
-  assign in_free_o = free_q;
+  hx_lvl_free u_free (
+      .clk            (clk),
+      .rst_ni         (rst_ni),
+      .in_valid_i     (in_valid_i),
+      .in_last_i      (in_last_i),
+      .in_next_valid_i(in_next_valid_i),
+      .arrive_bank_i  (arrive_bank_q),
+      .in_bundle_i    (in_bundle_q),
+      .stage1_valid_i (stage1_valid_q),
+      .stage1_bank_i  (stage1_q.bank),
+      .full_i         (full_d),
+      .emitting_i     (emitting_d),
+      .emit_bank_i    (emit_bank_d),
+      .emit_index_i   (emit_index_d),
+      .through_i      (emit_through),
+      .start_i        (start),
+      .count_i        (emit_info.count),
+      .kout_i         (kout_held),
+      .kout_known_i   (kout_held_known),
+      .free_o         (in_free_o)
+  );
 
   // READS
   assign parent_re = active && (emit_through || win);

@@ -91,14 +91,8 @@ module hx_lvl_bank
   hx_side_t refill_up;
   hx_side_t refill_down;
   logic take_up;
-  hx_ped_t up_beyond;
-  hx_ped_t down_beyond;
 
-  // The penalty of the symbol past the next head is looked up beside the side choice, so that
-  // the step adds it to the square's step without a further adder behind the choice.
   assign take_up = pick_up(win_up, win_down);
-  assign up_beyond = penalty_i[win_up.sym+hx_sym_t'(2)];
-  assign down_beyond = penalty_i[win_down.sym-hx_sym_t'(2)];
 
   always_comb begin
     refill_cand = win_nxt;
@@ -106,11 +100,11 @@ module hx_lvl_bank
     refill_down = win_down;
     if (take_up) begin
       refill_nxt = side_cand(win_up);
-      refill_up  = side_step(win_up, 1'b1, win_base, step_i, rnext_i, pam_i, up_beyond);
+      refill_up  = side_step(win_up, 1'b1, win_base, step_i, rnext_i, pam_i, penalty_i);
     end else begin
       refill_nxt = side_cand(win_down);
       if (win_down.exists) begin
-        refill_down = side_step(win_down, 1'b0, win_base, step_i, rnext_i, pam_i, down_beyond);
+        refill_down = side_step(win_down, 1'b0, win_base, step_i, rnext_i, pam_i, penalty_i);
       end
     end
     if (!refill_i) begin

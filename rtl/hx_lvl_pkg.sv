@@ -146,11 +146,12 @@ package hx_lvl_pkg;
     return up.exists && (!down.exists || side_ped(up) < side_ped(down));
   endfunction
 
-  // one step outward along a side, with the penalty of the symbol beyond the new head
+  // one step outward along a side
   function automatic hx_side_t side_step(input hx_side_t side, input logic up, input hx_ped_t base,
                                          input logic [StepWidth-1:0] step, input hx_rr_t rnext,
-                                         input logic [5:0] pam, input hx_ped_t beyond);
+                                         input logic [5:0] pam, input hx_pen_t penalty);
     hx_side_t next;
+    hx_ped_t beyond;
     logic [DiffWidth:0] square_wide;
     logic [DiffWidth:0] total_wide;
     logic [DiffWidth:0] diff_wide;
@@ -160,8 +161,12 @@ package hx_lvl_pkg;
     square_wide = (DiffWidth + 1)'(side.square) + (DiffWidth + 1)'(side.diff);
     total_wide  = (DiffWidth + 1)'(side.square) + (DiffWidth + 1)'(side.ahead);
     diff_wide   = (DiffWidth + 1)'(side.diff) + (DiffWidth + 1)'(step);
-    ahead_wide  = (DiffWidth + 2)'(diff_wide) + ((DiffWidth + 2)'(beyond) << 8);
     twice_r     = NextWidth'(rnext) <<< 1;
+
+    // The new head's own penalty is already in its ahead sum. The lookup for the symbol past it
+    // runs beside the side choice, from the old head's symbol.
+    beyond = up ? penalty[side.sym+hx_sym_t'(2)] : penalty[side.sym-hx_sym_t'(2)];
+    ahead_wide = (DiffWidth + 2)'(diff_wide) + ((DiffWidth + 2)'(beyond) << 8);
 
     // The penalty has no bits below 2^8, so the shift of the total is the increment plus it.
     next.big    = side.big || (square_wide >= (DiffWidth + 1)'(SqBig));

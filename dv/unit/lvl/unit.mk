@@ -1,7 +1,7 @@
 LVL_DIR := dv/unit/lvl
 LVL_BUILD := $(BUILD)/unit/lvl
 LVL_RTL := rtl/hx_pkg.sv rtl/hx_lib/hx_clkgate.sv rtl/hx_lib/hx_rf_1r1w.sv rtl/hx_lvl_pkg.sv \
-  rtl/hx_lvl_param.sv rtl/hx_lvl_prior.sv rtl/hx_lvl_fc.sv rtl/hx_lvl_bank.sv rtl/hx_lvl_out.sv rtl/hx_kctl.sv rtl/hx_lvl.sv \
+  rtl/hx_lvl_param.sv rtl/hx_lvl_prior.sv rtl/hx_lvl_free.sv rtl/hx_lvl_fc.sv rtl/hx_lvl_bank.sv rtl/hx_lvl_out.sv rtl/hx_kctl.sv rtl/hx_lvl.sv \
   rtl/hx_tree.sv
 LVL_CPP := $(CURDIR)/$(LVL_DIR)/tb_lvl.cpp $(CURDIR)/$(LVL_DIR)/tree_ref.cpp
 LVL_MODEL := $(CURDIR)/$(MODEL_BUILD)/libhx_model.a
