@@ -213,14 +213,13 @@ module hx_lvl_bank
   assert property (@(posedge clk) disable iff (!rst_ni) win_i |-> $onehot(win_hot))
   else $error("hx_lvl_bank: comparison matrix has no single winner");
 
-  // With priors a later child can beat the one that just won, but never the contenders of its pick.
+  // With priors a later child can beat the one that just won, but never a contender of its pick.
   logic win_least;
 
   always_comb begin
     win_least = 1'b1;
     for (int b = 0; b < int'(Slots); b++) begin
-      if (cur_q[b].valid
-          && (cur_q[b].ped < win_cur.ped || (cur_q[b].ped == win_cur.ped && b < int'(win_slot)))) begin
+      if (cur_q[b].valid && cand_before(cur_q[b], win_cur, b < int'(win_slot))) begin
         win_least = 1'b0;
       end
     end

@@ -13,7 +13,7 @@ module hx_lvl_fc
     input  hx_lvl_slot_t  param_i,
     // verilator lint_on UNUSEDSIGNAL
     input  hx_res_t       next_i,   // the parent's next-level residual, two cycles after valid_i
-    input  hx_prior_lvl_t prior_i,  // the level's weights from the label's low bit, a cycle after valid_i
+    input  hx_prior_lvl_t prior_i,  // the level's weights, a cycle after valid_i
     output hx_slot_load_t load_o    // two cycles after valid_i
 );
 
@@ -204,7 +204,7 @@ module hx_lvl_fc
 
   square_t square_q[Reach];
   logic [PenSqWidth-1:0] total_q[Reach];  // biased square plus the penalty times 2^8
-  logic [DiffWidth-1:0] reach_q[2*Beyond];  // rr step plus the penalty times 2^8 at s0 -+ 4, -+ 6
+  logic [DiffWidth-1:0] reach_q[2*Beyond];  // 8 rr^2 plus the penalty times 2^8, s0 -6 to s0 + 6
   hx_next_t prod0_q;
   logic [Reach-1:0] exists_f2_q;
   hx_sym_t sym0_f2_q;
@@ -285,8 +285,7 @@ module hx_lvl_fc
 
   assign up_increment = (PedWidth + 1)'(total_q[3] >> 8);
   assign down_increment = (PedWidth + 1)'(total_q[1] >> 8);
-  assign up_saturates = square_q[3].big || total_q[3] >= SqBig
-                        || up_increment >= {1'b0, ~ped_f2_q};
+  assign up_saturates = square_q[3].big || total_q[3] >= SqBig || up_increment >= {1'b0, ~ped_f2_q};
   assign down_saturates = square_q[1].big || total_q[1] >= SqBig;
   assign take_up = up_head.exists
                    && (!down_head.exists

@@ -3,28 +3,28 @@ module hx_lvl_free
   import hx_pkg::*;
   import hx_lvl_pkg::*;
 (
-    input  logic     clk,
-    input  logic     rst_ni,
+    input  logic           clk,
+    input  logic           rst_ni,
     // arrivals
-    input  logic     in_valid_i,
-    input  logic     in_last_i,
-    input  logic     in_next_valid_i,
-    input  logic     arrive_bank_i,     // bank of the record at the input
-    input  logic     in_bundle_i,       // a bundle's records are arriving
-    input  logic     stage1_valid_i,
-    input  logic     stage1_bank_i,
+    input  logic           in_valid_i,
+    input  logic           in_last_i,
+    input  logic           in_next_valid_i,
+    input  logic           arrive_bank_i,    // bank of the record at the input
+    input  logic           in_bundle_i,      // a bundle's records are arriving
+    input  logic           stage1_valid_i,
+    input  logic           stage1_bank_i,
     // banks as they stand after this cycle
     input  logic     [1:0] full_i,
-    input  logic     emitting_i,
-    input  logic     emit_bank_i,
-    input  hx_sidx_t emit_index_i,
+    input  logic           emitting_i,
+    input  logic           emit_bank_i,
+    input  hx_sidx_t       emit_index_i,
     // the emitting bundle
-    input  logic     through_i,
-    input  logic     start_i,
-    input  hx_cnt_t  count_i,           // records loaded
-    input  hx_cnt_t  kout_i,            // K_out as registered
-    input  logic     kout_known_i,
-    output hx_free_t free_o
+    input  logic           through_i,
+    input  logic           start_i,
+    input  hx_cnt_t        count_i,          // records loaded
+    input  hx_cnt_t        kout_i,           // K_out as registered
+    input  logic           kout_known_i,
+    output hx_free_t       free_o
 );
 
   logic arrive_bank_d;

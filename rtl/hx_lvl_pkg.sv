@@ -156,6 +156,7 @@ package hx_lvl_pkg;
     logic [DiffWidth:0] total_wide;
     logic [DiffWidth:0] diff_wide;
     logic [DiffWidth+1:0] ahead_wide;
+    logic total_big;
     hx_next_t twice_r;
 
     square_wide = (DiffWidth + 1)'(side.square) + (DiffWidth + 1)'(side.diff);
@@ -165,14 +166,14 @@ package hx_lvl_pkg;
 
     // The new head's own penalty is already in its ahead sum. The lookup for the symbol past it
     // runs beside the side choice, from the old head's symbol.
-    beyond = up ? penalty[side.sym+hx_sym_t'(2)] : penalty[side.sym-hx_sym_t'(2)];
-    ahead_wide = (DiffWidth + 2)'(diff_wide) + ((DiffWidth + 2)'(beyond) << 8);
+    beyond      = up ? penalty[side.sym+hx_sym_t'(2)] : penalty[side.sym-hx_sym_t'(2)];
+    ahead_wide  = (DiffWidth + 2)'(diff_wide) + ((DiffWidth + 2)'(beyond) << 8);
 
     // The penalty has no bits below 2^8, so the shift of the total is the increment plus it.
+    total_big   = side.big || (total_wide >= (DiffWidth + 1)'(SqBig));
     next.big    = side.big || (square_wide >= (DiffWidth + 1)'(SqBig));
     next.square = square_wide[SqWidth-1:0];
-    next.ped    = child_ped(base, side.big || (total_wide >= (DiffWidth + 1)'(SqBig)),
-                            total_wide[SqWidth:0]);
+    next.ped    = child_ped(base, total_big, total_wide[SqWidth:0]);
     next.diff   = diff_wide[DiffWidth] ? '1 : diff_wide[DiffWidth-1:0];
     next.ahead  = (ahead_wide[DiffWidth+1:DiffWidth] != '0) ? '1 : ahead_wide[DiffWidth-1:0];
     if (up) begin
@@ -212,7 +213,7 @@ package hx_lvl_pkg;
     logic [SymWidth-1:0] label;
     logic [PenWidth-1:0] sum;
     label = gray_label(sym);
-    sum = '0;
+    sum   = '0;
     for (int k = 0; k < int'(MaxLevelBits); k++) begin
       if (label[k] != prior.neg[k]) begin
         sum = sum + PenWidth'(prior.weight[k]);

@@ -5,29 +5,29 @@ module hx_lvl_prior
 #(
     parameter int unsigned Position = 0
 ) (
-    input  logic          clk,
-    input  logic          rst_ni,
-    input  logic          test_en_i,
+    input  logic                clk,
+    input  logic                rst_ni,
+    input  logic                test_en_i,
     // first record of a bundle at the engine's input
-    input  logic          arrive_i,
-    input  logic          arrive_bank_i,
-    input  logic          arrive_prior_i,  // the bundle carries priors
-    input  logic    [5:0] pam_i,           // PAM size of this position in the record's slot
+    input  logic                arrive_i,
+    input  logic                arrive_bank_i,
+    input  logic                arrive_prior_i,     // the bundle carries priors
+    input  logic          [5:0] pam_i,              // this position's PAM size
     // Entries up to this position are read here or were read by earlier engines.
     // verilator lint_off UNUSEDSIGNAL
-    input  hx_prior_t     prior_i,
+    input  hx_prior_t           prior_i,
     // verilator lint_on UNUSEDSIGNAL
     // the same record a cycle later
-    input  logic          table_i,
-    input  logic          table_bank_i,
-    output hx_prior_lvl_t level_o,         // weights from the label's low bit, zero above
-    output hx_pen_t       penalty_o[2],
+    input  logic                table_i,
+    input  logic                table_bank_i,
+    output hx_prior_lvl_t       level_o,            // from the label's low bit
+    output hx_pen_t             penalty_o     [2],
     // first record of an emitted bundle, unused at the last position, which passes nothing on
     // verilator lint_off UNUSEDSIGNAL
-    input  logic          start_i,
-    input  logic          start_bank_i,
+    input  logic                start_i,
+    input  logic                start_bank_i,
     // verilator lint_on UNUSEDSIGNAL
-    output hx_prior_t     prior_o          // zero at positions up to this one
+    output hx_prior_t           prior_o             // zero up to this position
 );
 
   localparam int unsigned Passed = MaxLevels - 1 - Position;  // positions the next engines read
@@ -137,8 +137,11 @@ module hx_lvl_prior
 
   // ASSERTIONS
   a_table_after_arrival :
-  assert property (@(posedge clk) disable iff (!rst_ni)
-      table_i |-> $past(arrive_i) && $past(arrive_bank_i) == table_bank_i)
+  assert property (@(posedge clk) disable iff (!rst_ni) table_i |-> $past(
+      arrive_i
+  ) && $past(
+      arrive_bank_i
+  ) == table_bank_i)
   else $error("hx_lvl_prior %0d: table written without the bundle's weights", Position);
 
 endmodule
