@@ -96,7 +96,9 @@ significant) is bit b − 1 − t of c. The level's penalty of symbol u is
 
 so a bit whose label disagrees with the sign of its prior costs the prior's
 magnitude. Zero weights give π = 0 for every symbol, and a bundle without the
-option has zero weights everywhere.
+option has zero weights everywhere. The engines do not rely on that. They take
+π = 0 for a bundle whose ``prior`` bit is clear, whatever its weights, and
+ignore the weights of bits t >= b and the entries of pass-through positions.
 
 A child's PED is then min(2^24 − 1, parent PED + increment + π(u)), exact
 before the saturation. It is called the full PED below where the difference
@@ -399,6 +401,68 @@ pass-through bundles and once the bank's survivors have left. The first-child
 pipeline, the parent and passenger arrays, the residual update and the
 handshake counters stay on the free-running clock.
 
+Penalties in the engine
+-----------------------
+
+We add the penalties where they cost no stage. The table gives the cycle in
+which each value is registered, counted from the arrival a of a bundle's first
+record, the arrival p of each parent, or a win w.
+
+==========================================  ======  ============================
+value                                       cycle   formed from
+==========================================  ======  ============================
+level weights (``hx_lvl_prior``)            a       ``in_pri_i[Position]``
+penalty table of the loading bank           a + 1   level weights
+π of u0 - 3 to u0 + 3, beside the squares   p + 1   level weights, slicer's u0
+first child and side heads, full PEDs       p + 2   one add of the parent PED
+a side's next head and its ahead sum        w       table at the head's u ± 2
+==========================================  ======  ============================
+
+* On the arrival of a bundle's first record, the engine's own entry of
+  ``in_pri_i`` is turned around for the level's bit count b, so that weight k
+  belongs to bit k of the label counted from its least significant bit, and
+  registered. A bundle without ``prior`` registers zero weights.
+* In the cycle after, the registered weights fill the penalty table of the
+  bank the bundle loads: 32 entries of 24 bits, each min(2^24 - 1, the sum of
+  the weights of the disagreeing bits). The table is written then and not on
+  arrival, because the bank may still emit its previous bundle in the arrival
+  cycle and the one after, and it is first read for a win after its first
+  load at a + 2. Each bank has its own table.
+* The square stage forms π of the seven symbols u0 - 3 to u0 + 3 from the
+  registered weights, beside the multipliers. It registers, for the first
+  child and the four side symbols, the biased square plus π · 2^8, and for
+  u0 ± 2 and u0 ± 3 the step 8 rr^2 plus π · 2^8. Because π has no bits
+  below 2^8, the rounding shift of the first sum is the increment plus π.
+  The third stage therefore keeps its one addition of the parent PED, and
+  chooses the side that gives the lookahead contender from those sums as it
+  did from the increments.
+* Each side head keeps, beside its exact square D and its first difference
+  F, the sum A = F + π(next) · 2^8 (``ahead``), where next is the symbol the
+  side steps to. A step forms the new head's PED as the parent PED plus
+  (D + A) >> 8, saturated, which is one addition after the one of D and A,
+  as before. Its new A is F + 8 rr^2 + π · 2^8 of the symbol after that,
+  read from the bank's table at the old head's u ± 2.
+
+The table read and the A adder run beside the choice between the winner's two
+heads, which compares their registered full PEDs as it did without priors, so
+no adder follows that choice. A saturated D or F keeps A saturated, and a side
+whose D is saturated keeps its PED at 2^24 - 1.
+
+An engine passes on the entries of ``in_pri_i`` above its own position.
+Three bundles can be alive in an engine at once, one leaving, one waiting in
+the other bank, and one arriving for the bank that is still leaving, because
+the arriving one's first record comes up to two cycles before that bank's
+last record leaves. The engine therefore keeps the entries per bank from the
+first record's arrival, and copies them into an output register when the
+bundle's first record is chosen. ``out_pri_o`` is that register, with zeros at
+positions up to ``Position``, and is held while the bundle's records leave.
+
+The cost at position 1 is about 9,600 registers: 5,250 for the passed
+priors (three copies of 14 entries), 2,432 for the ``ahead`` sums of the 64
+side heads, 1,536 for the two tables and 447 for the weights and the sums of
+the square stage. The two tables and the three copies of the passed priors
+run on gated clocks that tick only when they are written.
+
 Parent and passenger arrays
 ---------------------------
 
@@ -587,15 +651,34 @@ record at the first engine) and the bank's idle branch, which its gated clock
 never reaches.
 
 The chain testbench was also built with the simulator, and its random run and
-the 8x8 contract run pass there as well.
+the 8x8 contract run pass there as well. The coverage build and the simulator
+runs were made before the priors were added and have not been repeated.
+
+Half of the bundles of the random and reset runs carry priors. Their weights
+are drawn in one of four ways per bundle: random (with signs that agree with
+the symbol sent 70% of the time, at a random scale of up to 2^22), strong
+(2^22 to 2^24 - 1, and 2^24 - 1 itself for 30% of the bits), zero, and
+contradicting (2^16 to 2^23 against every bit of the symbol sent). Unused
+weight entries carry random values, and 30% of the bundles without priors
+bring random weights, which must be ignored. The chain compares every record
+of a prior bundle with the model's prior-mode ``tree``, and checks that the
+model agrees with a prior reference in ``tb_lvl.cpp`` written from this
+document and that it gives the search without priors for zero weights. The
+single engines compare with that reference and check ``out_pri_o`` on every
+record. Each random run also prints how many prior levels, levels whose
+survivors leave out of PED order, γ decisions with the second survivor below
+the first, saturated penalties, side choices that a penalty turned,
+zero-weight bundles and contradicting bundles it saw, and fails when one of
+them is zero. Both contract runs are repeated with priors on every bundle and
+give the same 200-cycle latency, no gap and the same cycle count.
 
 The engines assert that survivors of bundles without priors leave in PED
-order, that a PED never falls
-along a path, that live records come first and number K_out, that a bundle
-has max(K_out, Q) records, that emission never stops inside a bundle, that a
-bank is never written while it is full or emitting, and that the first win
-comes three cycles after the last parent when the engine and the next one are
-free. They also assert that every record was announced in the cycle before it
+order, that every survivor is the least contender of its pick (the lower slot
+on equal PEDs) in both modes, that a PED never falls along a path, that live
+records come first and number K_out, that a bundle has max(K_out, Q) records,
+that emission never stops inside a bundle, that a bank is never written while
+it is full or emitting, and that the first win comes three cycles after the
+last parent when the engine and the next one are free. They also assert that every record was announced in the cycle before it
 arrived, with its own slot. The tree asserts that a root is never taken for a
 slot whose parameters are not ready (see Timing), which every unit and
 top-level test checks.
@@ -688,3 +771,31 @@ the residual update, so no stage behind the arrays was re-timed and the
 engine keeps its cycle counts. An earlier synthesis of position 8 with both
 arrays in flops gave 143,645 cells, of them 43,335 registers, and 21,720 µm²,
 and met the clock with 46 ps to spare.
+
+With the priors, position 1 was synthesized by ``make paths-hx_lvl
+PNR_PARAMS=Position=1`` on the commit before them and on b9917ee, each in the
+default build and the builds of seeds 1 and 2. Position 0 was not run.
+
+=======  =======  =========  ======  =================  ===========================
+commit   cells    registers  µm²     slack (ps),        latest path of the default
+                                     default, 1, 2      build
+=======  =======  =========  ======  =================  ===========================
+17fd76d  97,182   21,810     15,517  3, 25, 11          ``in_rec_i`` to
+                                                        ``u_fc.near_q``
+b9917ee  128,916  31,398     20,722  23, 40, 49         ``in_rec_i`` to
+                                                        ``u_fc.near_q``
+=======  =======  =========  ======  =================  ===========================
+
+The priors add 9,588 registers and 5,205 µm² (34%) at position 1, most of it
+in the passed priors, the ``ahead`` sums and the tables (see Penalties in the
+engine). The slicer path from ``in_rec_i`` stays the latest in all three
+builds. Next come the new paths of the square stage, from ``u_fc.sym0_q`` and
+the registered weights through the penalty sum to ``u_fc.total_q``, with 25,
+53 and 54 ps to spare in the three builds, and the table's write from the
+weights with 36 ps in the default build. No path into a bank's side registers
+is among the eight latest paths of any of the three builds. With ideal clocks,
+the latest path from the comparison matrix to a ``down_q`` or ``up_q``
+register of the default build had -265 and -212 ps before the priors and -65
+and -123 ps with them, and that from ``u_fc.square_q`` to a ``down_q``
+register -66 and -8 ps. Those figures leave out the clock gates' delay, which
+the estimate counts. No layout of the engine with priors was run.

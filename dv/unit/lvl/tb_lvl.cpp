@@ -78,8 +78,11 @@ int32_t r_value(Style style, bool diag) {
 bool perf_mode = false;
 bool reset_mode = false;  // a reset in the middle of every phase after the first
 int perf_streams = 8;
-// share of bundles with priors: half in random runs, all with +prior, none with +noprior
+// share of bundles with priors: half in random runs, none in contract runs, all with +prior
 double prior_share = 0.5;
+// every slot at fixed K by its tag: two phases give K = 1 to 7 and 9 to 15 on the slots
+// used from the start and 8 and 16 on the slot loaded halfway
+bool ksweep_mode = false;
 
 Slot make_slot(uint8_t tag) {
   Slot s;
@@ -103,6 +106,12 @@ Slot make_slot(uint8_t tag) {
   d.sic_en = chance(0.3);
   d.ltv = static_cast<uint32_t>(rand_int(0, 40000));
   d.htv = d.ltv + static_cast<uint32_t>(rand_int(0, 200000));
+  if (ksweep_mode) {
+    d.k_policy = hx::kKFixed;
+    d.k_fixed = static_cast<uint8_t>(tag >= 200 ? 8 * (tag - 199) : tag % 16 + 1);
+    d.sic_en = false;
+    d.streams = static_cast<uint8_t>(8 - tag % 5);
+  }
   if (perf_mode) {
     d.streams = static_cast<uint8_t>(perf_streams);
     for (int i = 0; i < hx::kMaxStreams; ++i) d.mod_det[i] = static_cast<uint8_t>(rand_int(3, 4));
@@ -314,6 +323,10 @@ struct PriorCover {
   uint64_t gamma_below = 0;     // gamma decisions with the second survivor below the first
   uint64_t saturated = 0;       // levels with a penalty of 2^24 - 1
   uint64_t side_flips = 0;      // levels where a penalty turned the choice between side heads
+  uint64_t sic = 0;             // prior levels under SIC
+  uint64_t gamma = 0;           // prior levels with a K decision from gamma
+  uint32_t kout_seen = 0;       // bit k: a prior level kept k survivors
+  uint32_t streams_seen = 0;    // bit n: a prior level of a slot with n streams
 };
 
 PriorCover prior_cover;
@@ -447,13 +460,19 @@ std::vector<hx::Record> prior_engine(int position, const hx::SlotDesc& desc, con
       stats->gamma_levels += desc.k_policy == hx::kKGamma || desc.k_policy == hx::kKMin;
       stats->capped_levels += kout < request;
     }
-    if (stats != nullptr) prior_cover.gamma_below += gamma_used && second < first;
+    if (stats != nullptr) {
+      prior_cover.gamma_below += gamma_used && second < first;
+      prior_cover.gamma += gamma_used;
+    }
   }
   picks.resize(kout);
   if (stats != nullptr) {
     prior_cover.levels += 1;
     prior_cover.saturated += saturated;
     prior_cover.side_flips += flipped;
+    prior_cover.sic += sic;
+    prior_cover.kout_seen |= 1u << kout;
+    prior_cover.streams_seen |= 1u << desc.streams;
     for (size_t x = 1; x < picks.size(); ++x) {
       if (picks[x].ped < picks[x - 1].ped) {
         prior_cover.unordered += 1;
@@ -528,12 +547,15 @@ int main(int argc, char** argv) {
     if (a.rfind("+phases=", 0) == 0) phases = std::stoi(a.substr(8));
     if (a == "+reset") reset_mode = true;
     if (a == "+prior") prior_share = 1.0;
+    if (a == "+ksweep") ksweep_mode = true;
     if (a.rfind("+coverage=", 0) == 0) coverage_file = a.substr(10);
     if (a.rfind("+perf=", 0) == 0) {
       perf_mode = true;
       perf_streams = std::stoi(a.substr(6));
     }
   }
+  // the contract runs carry priors only when asked to
+  if (perf_mode && prior_share < 1.0) prior_share = 0.0;
   rng.seed(seed);
 
   Top* top = new Top;
@@ -1076,6 +1098,8 @@ int main(int argc, char** argv) {
       {"gamma, second below first", prior_cover.gamma_below},
       {"saturated penalties", prior_cover.saturated},
       {"side choices turned", prior_cover.side_flips},
+      {"prior SIC levels", prior_cover.sic},
+      {"prior gamma decisions", prior_cover.gamma},
       {"zero-weight bundles", zero_weight_bundles},
       {"contradicting bundles", contradicting_bundles}};
   for (const auto& [name, count] : prior_covered) {
@@ -1085,6 +1109,23 @@ int main(int argc, char** argv) {
       ++errors;
     }
   }
+  // prior levels with every survivor count from 1 to 16 and slots of every stream count
+  const uint32_t all_k = ((1u << (hx::kMaxK + 1)) - 1) & ~1u;
+  const uint32_t all_streams = ((1u << (hx::kMaxStreams + 1)) - 1) & ~1u;
+  std::printf("  prior K_out seen           %05x of %05x%s\n", prior_cover.kout_seen, all_k,
+              ksweep_mode ? "" : " (checked in the K sweep)");
+  std::printf("  prior stream counts seen   %03x of %03x\n", prior_cover.streams_seen, all_streams);
+  if (ksweep_mode && prior_share > 0 && prior_cover.kout_seen != all_k) {
+    std::printf("ERROR: the prior levels missed a K_out\n");
+    ++errors;
+  }
+#ifndef HX_TB_ENGINE
+  if (prior_cover.streams_seen != all_streams && prior_share > 0 && phases * bundles_per_phase >= 300 &&
+      !perf_mode && !reset_mode) {
+    std::printf("ERROR: the prior levels missed a stream count\n");
+    ++errors;
+  }
+#endif
   std::printf("  slot loads in mid-traffic %llu\n", static_cast<unsigned long long>(reloads));
   if (reloads == 0 && !perf_mode && !reset_mode) {
     std::printf("ERROR: no slot was loaded in mid-traffic\n");

@@ -32,11 +32,13 @@ $(LVL_BUILD)/engine%/Vhx_lvl: $(LVL_RTL) $(LVL_DIR)/tb_lvl.cpp $(LVL_DIR)/tree_r
 	  -GPosition=$* --Mdir $(@D) --top-module hx_lvl \
 	  $(LVL_RTL) $(LVL_CPP) > $(@D)/build.log 2>&1 || { tail -n 40 $(@D)/build.log; exit 1; }
 
-# random runs, resets in mid-traffic, then the K = 10 latency and interval contract at 8x8
-# and with 4x4 bundles, without priors and with priors on every bundle
+# random runs, resets in mid-traffic, a sweep of fixed K from 1 to 16 with priors on every
+# bundle, then the K = 10 latency and interval contract at 8x8 and with 4x4 bundles, without
+# priors and with priors on every bundle
 test-lvl-chain: $(LVL_BUILD)/chain/Vhx_tree
 	@for seed in $(LVL_SEEDS); do $(LVL_BUILD)/chain/Vhx_tree +seed=$$seed || exit 1; done
 	$(LVL_BUILD)/chain/Vhx_tree +seed=4 +reset
+	$(LVL_BUILD)/chain/Vhx_tree +seed=5 +phases=2 +ksweep +prior
 	$(LVL_BUILD)/chain/Vhx_tree +seed=1 +perf=8 +phases=2 +bundles=200
 	$(LVL_BUILD)/chain/Vhx_tree +seed=1 +perf=4 +phases=2 +bundles=200
 	$(LVL_BUILD)/chain/Vhx_tree +seed=1 +perf=8 +phases=2 +bundles=200 +prior
