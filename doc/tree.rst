@@ -291,10 +291,10 @@ the previous one started it. The root is therefore accepted when the first
 engine's count is 3 or less. The count resets to 7, so the root port is closed
 during reset and in the first cycle after it.
 
-The count is formed one cycle before it is read. It is 7 while the bank is
-loading, is full or emits a bundle whose K_out was not registered a cycle
-earlier, the number of emission cycles left while it emits a decided bundle,
-and 0 when the bank is idle. Because a record that the previous engine chooses
+The count is formed one cycle before it is read, in ``hx_lvl_free``. It is 7
+while the bank is loading, is full or emits a bundle whose K_out was not
+registered a cycle earlier, the number of emission cycles left while it emits
+a decided bundle, and 0 when the bank is idle. Because a record that the previous engine chooses
 in the cycle the count is formed arrives before the count is read, each engine
 tells the next one, a cycle ahead, that a record is coming. An engine starts a
 bundle only after the final record of the one before, so the receiving engine
@@ -667,10 +667,15 @@ document and that it gives the search without priors for zero weights. The
 single engines compare with that reference and check ``out_pri_o`` on every
 record. Each random run also prints how many prior levels, levels whose
 survivors leave out of PED order, γ decisions with the second survivor below
-the first, saturated penalties, side choices that a penalty turned,
-zero-weight bundles and contradicting bundles it saw, and fails when one of
-them is zero. Both contract runs are repeated with priors on every bundle and
-give the same 200-cycle latency, no gap and the same cycle count.
+the first, saturated penalties, side choices that a penalty turned, prior
+levels under SIC and with a γ decision, zero-weight bundles and contradicting
+bundles it saw, and fails when one of them is zero or when no prior level of
+some stream count was seen. A further chain run gives every slot a fixed K
+from 1 to 16 by its tag, with SIC off, 4 to 8 streams and priors on every
+bundle, and fails unless prior levels kept every K_out from 1 to 16. The
+contract runs carry no priors, and both are repeated with priors on every
+bundle, which give the same 200-cycle latency, no gap and the same cycle
+count.
 
 The engines assert that survivors of bundles without priors leave in PED
 order, that every survivor is the least contender of its pick (the lower slot
