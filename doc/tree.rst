@@ -423,8 +423,8 @@ a side's next head and its ahead sum        w       table at the head's u ± 2
   belongs to bit k of the label counted from its least significant bit, and
   registered. A bundle without ``prior`` registers zero weights.
 * In the cycle after, the registered weights fill the penalty table of the
-  bank the bundle loads: 32 entries of 24 bits, each min(2^24 - 1, the sum of
-  the weights of the disagreeing bits). The table is written then and not on
+  bank the bundle loads. It has 32 entries of 24 bits, each min(2^24 - 1, the
+  sum of the weights of the disagreeing bits). The table is written then and not on
   arrival, because the bank may still emit its previous bundle in the arrival
   cycle and the one after, and it is first read for a win after its first
   load at a + 2. Each bank has its own table.
