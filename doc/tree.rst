@@ -651,8 +651,10 @@ record at the first engine) and the bank's idle branch, which its gated clock
 never reaches.
 
 The chain testbench was also built with the simulator, and its random run and
-the 8x8 contract run pass there as well. The coverage build and the simulator
-runs were made before the priors were added and have not been repeated.
+the 8x8 contract run pass there as well. With the priors, the simulator's
+build of the chain passes the random run of seed 1, the K sweep and the 8x8
+contract run with and without priors. The coverage build was made before the
+priors were added and has not been repeated.
 
 Half of the bundles of the random and reset runs carry priors. Their weights
 are drawn in one of four ways per bundle: random (with signs that agree with
