@@ -50,6 +50,9 @@ rtl/hx_qual_err.sv
 rtl/hx_qual_log2.sv
 rtl/hx_regs.sv
 rtl/hx_rot.sv
+rtl/hx_rot_prior.sv
+rtl/hx_rot_recip.sv
 rtl/hx_rot_row.sv
+rtl/hx_rot_seed.sv
 rtl/hx_tree.sv
 rtl/hx_detector.sv

@@ -14,7 +14,9 @@ module hx_rot
     output logic         root_valid_o,
     input  logic         root_ready_i,
     output hx_rec_t      root_rec_o,
-    output hx_bnd_t      root_bnd_o
+    output hx_bnd_t      root_bnd_o,
+    output hx_prior_t    root_pri_o,
+    output hx_la_t       root_la_o
 );
 
   localparam int unsigned RowWidth = MaxAntennas * $bits(hx_cplx16_t);
@@ -24,6 +26,18 @@ module hx_rot
   localparam int unsigned DescBits = $bits(hx_slot_desc_t);
   localparam int unsigned PositionWidth = $clog2(MaxLevels);
   localparam int unsigned RowCountWidth = $clog2(MaxStreams + 1);
+  localparam int unsigned PairWidth = $clog2(MaxBits / 2 + 1);
+  localparam int unsigned ColumnWidth = PairWidth + 3;
+
+  typedef logic [PairWidth-1:0] pairs_t;  // LLR count or position in pairs
+  typedef logic [2:0] label_bits_t;
+  typedef logic [16:0] recip_t;
+  typedef logic [4:0] exponent_t;
+
+  typedef struct packed {
+    pairs_t offset;  // first LLR of the detection column
+    label_bits_t bits;  // label bits per axis
+  } column_t;
 
   typedef logic [3:0] streams_t;
   typedef logic [3:0] members_t;
@@ -62,7 +76,7 @@ module hx_rot
   end
 
   // SLOT CAPTURE
-  // Rotation keeps only the stream count, antenna count and tag of a load, and needs no last flag.
+  // Rotation keeps the shape, tag and prior factor of a load, and needs no last flag.
   // verilator lint_off UNUSEDSIGNAL
   hx_slot_desc_t bcast_desc;
   logic bcast_last_unused;
@@ -72,6 +86,14 @@ module hx_rot
   streams_t [NumSlots-1:0] slot_streams_q;
   hx_tag_t [NumSlots-1:0] slot_tag_q;
   logic [3:0] load_antennas_q;
+  streams_t load_streams_q;
+  hx_mod_e [MaxStreams-1:0] load_mod_q;
+  logic [MaxStreams-1:0][2:0] load_perm_q;
+  logic [NumSlots-1:0] slot_prior_q;
+  pairs_t [NumSlots-1:0] slot_pairs_q;
+  logic [NumSlots-1:0] slot_zero_q;
+  exponent_t [NumSlots-1:0] slot_exponent_q;
+  recip_t [NumSlots-1:0] slot_recip_q;
   row_t qh_wdata;
 
   assign bcast_desc = hx_slot_desc_t'(bcast_i.payload[DescBits-1:0]);
@@ -83,11 +105,19 @@ module hx_rot
     if (!rst_ni) begin
       slot_streams_q  <= '0;
       slot_tag_q      <= '0;
+      slot_prior_q    <= '0;
       load_antennas_q <= '0;
+      load_streams_q  <= '0;
+      load_mod_q      <= '0;
+      load_perm_q     <= '0;
     end else if (desc_beat) begin
       slot_streams_q[bcast_i.slot] <= bcast_desc.streams;
       slot_tag_q[bcast_i.slot]     <= bcast_desc.tag;
+      slot_prior_q[bcast_i.slot]   <= bcast_desc.prior;
       load_antennas_q              <= bcast_desc.antennas;
+      load_streams_q               <= bcast_desc.streams;
+      load_mod_q                   <= bcast_desc.mod_det;
+      load_perm_q                  <= bcast_desc.perm;
     end
   end
 
@@ -101,9 +131,69 @@ module hx_rot
     end
   end
 
+  // OUTPUT LAYOUT
+  // Each Q1^H row beat also writes its detection column's place in the LLR vector, so that
+  // the column table is read beside the row.
+  column_t column_wdata;
+  pairs_t  load_pairs;
+
+  always_comb begin
+    column_wdata.bits   = hx_mod_bits(load_mod_q[bcast_i.index]);
+    column_wdata.offset = '0;
+    load_pairs          = '0;
+    for (int k = 0; k < MaxStreams; k++) begin
+      if (4'(k) < load_streams_q) begin
+        load_pairs = load_pairs + pairs_t'(hx_mod_bits(load_mod_q[k]));
+        if (load_perm_q[k] < load_perm_q[bcast_i.index]) begin
+          column_wdata.offset = column_wdata.offset + pairs_t'(hx_mod_bits(load_mod_q[k]));
+        end
+      end
+    end
+  end
+
+  // PRIOR FACTOR
+  logic recip_done;
+  hx_slot_t recip_slot;
+  logic recip_zero;
+  exponent_t recip_exponent;
+  recip_t recip_value;
+
+  hx_rot_recip u_recip (
+      .clk         (clk),
+      .rst_ni      (rst_ni),
+      .start_i     (desc_beat),
+      .slot_i      (bcast_i.slot),
+      .inv_sigma2_i(bcast_desc.inv_sigma2),
+      .llr_scale_i (bcast_desc.llr_scale),
+      .done_o      (recip_done),
+      .slot_o      (recip_slot),
+      .zero_o      (recip_zero),
+      .exponent_o  (recip_exponent),
+      .recip_o     (recip_value)
+  );
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_pairs_q    <= '0;
+      slot_zero_q     <= '0;
+      slot_exponent_q <= '0;
+      slot_recip_q    <= '0;
+    end else begin
+      if (qh_beat) begin
+        slot_pairs_q[bcast_i.slot] <= load_pairs;
+      end
+      if (recip_done) begin
+        slot_zero_q[recip_slot]     <= recip_zero;
+        slot_exponent_q[recip_slot] <= recip_exponent;
+        slot_recip_q[recip_slot]    <= recip_value;
+      end
+    end
+  end
+
   logic qh_re;
   logic [QhAddrWidth-1:0] qh_raddr;
   logic [RowWidth-1:0] qh_rdata;
+  column_t column_rdata;
 
   // JOB REGISTER
   logic job_valid_q;
@@ -229,6 +319,19 @@ module hx_rot
       .rdata(qh_rdata)
   );
 
+  hx_rf_1r1w #(
+      .Words(QhWords),
+      .Width(ColumnWidth)
+  ) u_columns (
+      .clk  (clk),
+      .we   (qh_beat),
+      .waddr({bcast_i.slot, bcast_i.index}),
+      .wdata(column_wdata),
+      .re   (qh_re),
+      .raddr(qh_raddr),
+      .rdata(column_rdata)
+  );
+
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
       rows_left_q      <= '0;
@@ -272,8 +375,77 @@ module hx_rot
       .out_im_o   (land_im)
   );
 
+  // PRIOR CONVERSION
+  // The conversion takes the issued row's detection column and lands with the row. Its
+  // selects follow continuing rather than pop, to keep root_ready_i off these paths.
+  hx_slot_t convert_slot;
+  hx_la_t la_q;
+  logic land_prior_valid;
+  hx_prior_lvl_t land_prior_re;
+  hx_prior_lvl_t land_prior_im;
+
+  assign convert_slot = continuing ? issue_slot_q : job_slot_q;
+
+  always_ff @(posedge clk) begin
+    if (vec_valid_i && !continuing) begin
+      la_q <= vec_i.la;
+    end
+  end
+
+  hx_rot_prior u_prior (
+      .clk        (clk),
+      .rst_ni     (rst_ni),
+      .load_i     (continuing || vec_valid_i),
+      .in_valid_i (issue_valid),
+      .enable_i   (slot_prior_q[convert_slot]),
+      .la_i       (continuing ? la_q : vec_i.la),
+      .offset_i   (column_rdata.offset),
+      .bits_i     (column_rdata.bits),
+      .zero_i     (slot_zero_q[convert_slot]),
+      .exponent_i (slot_exponent_q[convert_slot]),
+      .recip_i    (slot_recip_q[convert_slot]),
+      .out_valid_o(land_prior_valid),
+      .out_re_o   (land_prior_re),
+      .out_im_o   (land_prior_im)
+  );
+
+  // RAW PRIORS
+  // A member's raw LLRs are placed one cycle after its pop, from la_q, so that the wide
+  // buffer write hangs off registered controls. The first row lands a cycle later still.
+  logic   placed_valid_q;
+  logic   placed_open_q;
+  logic   placed_buffer_q;
+  logic   placed_prior_q;
+  pairs_t placed_base_q;
+  pairs_t fill_pairs_q;  // LLR pairs already in the filling buffer
+  hx_la_t placed_la;
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      placed_valid_q <= 1'b0;
+      placed_open_q <= 1'b0;
+      placed_buffer_q <= 1'b0;
+      placed_prior_q <= 1'b0;
+      placed_base_q <= '0;
+      fill_pairs_q <= '0;
+    end else begin
+      placed_valid_q <= pop;
+      if (pop) begin
+        placed_open_q   <= opening;
+        placed_buffer_q <= fill_q;
+        placed_prior_q  <= slot_prior_q[job_slot_q];
+        placed_base_q   <= opening ? '0 : fill_pairs_q;
+        fill_pairs_q    <= (opening ? '0 : fill_pairs_q) + slot_pairs_q[job_slot_q];
+      end
+    end
+  end
+
+  assign placed_la = placed_prior_q ? la_q << {placed_base_q, 4'b0000} : '0;
+
   // BUNDLE BUFFERS, UPDATE
   hx_res_t [1:0][MaxLevels-1:0] buf_res_q;
+  hx_prior_t [1:0] buf_pri_q;
+  hx_la_t [1:0] buf_la_q;
 
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -290,6 +462,7 @@ module hx_rot
         if (pop && fill_q == 1'(b)) begin
           if (opening) begin
             buf_state_q[b]           <= BufFilling;
+            buf_bnd_q[b].prior       <= slot_prior_q[job_slot_q];
             buf_bnd_q[b].slot        <= job_slot_q;
             buf_bnd_q[b].tag         <= job_tag_q;
             buf_bnd_q[b].first_index <= job_index_q;
@@ -326,9 +499,27 @@ module hx_rot
     end
   end
 
+  // The priors are cleared a cycle after the opening, still a cycle ahead of the first land.
+  always_ff @(posedge clk) begin
+    if (placed_valid_q) begin
+      if (placed_open_q) begin
+        buf_pri_q[placed_buffer_q] <= '0;
+        buf_la_q[placed_buffer_q]  <= placed_la;
+      end else begin
+        buf_la_q[placed_buffer_q] <= buf_la_q[placed_buffer_q] | placed_la;
+      end
+    end
+    if (land_prior_valid) begin
+      buf_pri_q[land_tag.buffer][land_tag.position]      <= land_prior_im;
+      buf_pri_q[land_tag.buffer][land_tag.position+1'b1] <= land_prior_re;
+    end
+  end
+
   // ROOT RECORD
   assign root_valid_o = buf_state_q[out_q] == BufClosed && buf_rows_q[out_q] == '0;
   assign root_bnd_o   = buf_bnd_q[out_q];
+  assign root_pri_o   = buf_pri_q[out_q];
+  assign root_la_o    = buf_la_q[out_q];
 
   always_comb begin
     root_rec_o      = '0;
@@ -338,6 +529,15 @@ module hx_rot
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  function automatic logic la_in_range(input hx_la_t la, input pairs_t pairs);
+    for (int k = 0; k < MaxBits; k++) begin
+      if (la[k] == hx_llr_t'(-128) || (32'(k) >= 2 * 32'(pairs) && la[k] != '0)) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
   // The assertions sample rst_ni to disable themselves, which is not a second reset style.
   // verilator lint_off SYNCASYNCNET
   a_vec_tag :
@@ -364,8 +564,25 @@ module hx_rot
       root_rec_o
   ) && $stable(
       root_bnd_o
+  ) && $stable(
+      root_pri_o
+  ) && $stable(
+      root_la_o
   ))
   else $error("hx_rot: root record changed before it was taken");
+
+  a_plain_bundle :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      root_valid_o && !root_bnd_o.prior |-> root_pri_o == '0 && root_la_o == '0)
+  else $error("hx_rot: priors in a bundle of slot %0d, which has none", root_bnd_o.slot);
+
+  // The conversion takes magnitudes of 0 to 127, and the raw LLRs are merged by OR.
+  a_la_range :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      pop && slot_prior_q[job_slot_q] |-> la_in_range(
+      vec_i.la, slot_pairs_q[job_slot_q]
+  ))
+  else $error("hx_rot: a priori LLR of -128, or one past the vector's LLR count");
 
   a_bundle_fits :
   assert property (@(posedge clk) disable iff (!rst_ni)

@@ -1,8 +1,9 @@
 CTX_UNIT_DIR := dv/unit/ctx
 CTX_UNIT_BUILD := $(BUILD)/unit/ctx
 CTX_UNIT_RTL := rtl/hx_pkg.sv $(sort $(wildcard rtl/hx_lib/*.sv)) \
-  rtl/hx_ctx.sv rtl/hx_rot_row.sv rtl/hx_rot.sv $(CTX_UNIT_DIR)/tb_ctx_rot.sv
-CTX_UNIT_MODEL := $(addprefix dv/model/,hx_pack.cpp hx_ctx.cpp hx_rot.cpp)
+  rtl/hx_ctx.sv rtl/hx_rot_row.sv rtl/hx_rot_prior.sv rtl/hx_rot_seed.sv \
+  rtl/hx_rot_recip.sv rtl/hx_rot.sv $(CTX_UNIT_DIR)/tb_ctx_rot.sv
+CTX_UNIT_MODEL := $(addprefix dv/model/,hx_pack.cpp hx_ctx.cpp hx_rot.cpp hx_prior.cpp)
 CTX_UNIT_CPP := $(CURDIR)/$(CTX_UNIT_DIR)/ctx_rot_main.cpp $(addprefix $(CURDIR)/,$(CTX_UNIT_MODEL))
 CTX_UNIT_SEED ?= 1
 
