@@ -67,6 +67,9 @@ struct Knobs {
   bool full_bundles = false;  // every vector is offered at once, so bundles fill
   bool early_done = false;    // a rejected job's done may come before its context
   bool check_timing = false;
+  double prior_rate = 0.0;    // jobs whose set has the prior option
+  double stray_la_rate = 0.0;  // jobs without the option whose vectors still carry LLRs
+  double factor_extreme_rate = 0.0;  // inv_sigma2 and llr_scale drawn from their corners
 };
 
 class Bench {
@@ -127,6 +130,8 @@ class Bench {
     cfg.llr_scale = uint8_t(rand_int(0, 255));
     cfg.llr_clip = uint8_t(rand_int(0, 127));
     cfg.report = chance(0.5);
+    cfg.prior = chance(knobs.prior_rate);
+    cfg.extrinsic = chance(0.5);
     if (!rejected) {
       std::vector<uint8_t> order(streams);
       for (int i = 0; i < streams; ++i) order[i] = uint8_t(i);
@@ -145,12 +150,19 @@ class Bench {
       for (auto& x : c.r_frac.diag) x = uint8_t(rand_int(0, 15));
       for (auto& x : c.r_frac.off) x = {uint8_t(rand_int(0, 15)), uint8_t(rand_int(0, 15))};
       c.inv_sigma2 = uint32_t(rand_int(0, (1 << 24) - 1));
+      if (chance(knobs.factor_extreme_rate)) draw_factor(c);
       c.kappa = uint16_t(rand_int(0, 65535));
       c.chan_k = uint8_t(rand_int(1, 16));
       c.singular = chance(0.1);
+      const int bytes = llr_bytes(slot_desc(c));
+      const bool carries_la = cfg.prior || chance(knobs.stray_la_rate);
       for (int v = 0; v < vectors; ++v) {
         Vec vec;
         for (auto& y : vec.y) y = {sample(extreme), sample(extreme)};
+        vec.prior = cfg.prior;
+        if (carries_la)
+          for (int k = 0; k < bytes; ++k)
+            vec.la[k] = extreme ? int8_t(chance(0.5) ? -127 : 127) : int8_t(rand_int(-127, 127));
         vec.tag = c.job.tag;
         vec.job_end = v == vectors - 1;
         job.vecs.push_back(vec);
@@ -164,6 +176,37 @@ class Bench {
     if (!rejected) {
       accepted_.push_back(id);
       for (int v = 0; v < vectors; ++v) vec_queue_.push_back({id, v});
+    }
+  }
+
+  // f = inv_sigma2 * llr_scale from its corners: zero, one, the largest, and every exponent
+  void draw_factor(Ctx& c) {
+    uint8_t& scale = c.job.cfg.llr_scale;
+    switch (rand_int(0, 5)) {
+      case 0:
+        scale = 0;
+        return;
+      case 1:
+        c.inv_sigma2 = 0;
+        return;
+      case 2:
+        c.inv_sigma2 = chance(0.5) ? 1u : (1u << 24) - 1;
+        scale = chance(0.5) ? 1 : 255;
+        return;
+      default: {
+        const int e = next_exponent_++ % 32;  // in turn, so that every one is reached
+        if (e == 31) {
+          // only a scale with more than one bit set reaches 2^31
+          scale = 255;
+          c.inv_sigma2 = uint32_t(rand_int(((1u << 31) + 254) / 255, (1 << 24) - 1));
+          return;
+        }
+        const int shift = rand_int(std::max(0, e - 23), std::min(7, e));
+        const int length = e - shift + 1;
+        scale = uint8_t(1u << shift);
+        c.inv_sigma2 = (1u << (length - 1)) | uint32_t(rng_() & ((1u << (length - 1)) - 1));
+        return;
+      }
     }
   }
 
@@ -271,6 +314,9 @@ class Bench {
   int max_bundle_gap = 0;
   int max_load_cycles = 0;
   int min_settle = 1 << 30;  // last beat of a load to the first root record of its slot
+  uint64_t exponents_seen = 0;  // bit e: a prior bundle of factor exponent e was compared
+  bool zero_factor_seen = false;
+  bool saturated_seen = false;
 
  private:
   void drive() {
@@ -371,12 +417,8 @@ class Bench {
     }
   }
 
-  static Words words_of(const VlWide<9>& wide, int bits) {
-    Words w(words_for(bits));
-    for (size_t i = 0; i < w.size(); ++i) w[i] = wide[i];
-    return w;
-  }
-  static Words words_of(const VlWide<20>& wide, int bits) {
+  template <std::size_t N>
+  static Words words_of(const VlWide<N>& wide, int bits) {
     Words w(words_for(bits));
     for (size_t i = 0; i < w.size(); ++i) w[i] = wide[i];
     return w;
@@ -450,6 +492,47 @@ class Bench {
     if (latency > kRotLatency) fail("8x8 root record %d cycles after its vector", latency);
   }
 
+  // Converted priors against prior_levels, raw ones against bundle_la
+  void check_priors(const JobSpec& job, const std::vector<Vec>& members, const Bundle& b) {
+    const SlotDesc desc = slot_desc(job.ctx);
+    Prior prior;
+    unpack(words_of(top_->root_pri_o, kPriorBits).data(), prior);
+    const Prior expected = prior_levels(desc, members);
+    if (prior != expected) {
+      for (int e = 0; e < kMaxLevels; ++e) {
+        const PriorLevel& got = prior.level[e];
+        const PriorLevel& want = expected.level[e];
+        if (got.neg != want.neg || got.weight != want.weight) {
+          fail("tag %02x vector %d position %d (inv_sigma2 %u, llr_scale %u): neg %02x weights "
+               "%u %u %u %u %u, expected %02x %u %u %u %u %u",
+               b.tag, b.first_index, e, desc.inv_sigma2, desc.llr_scale, got.neg, got.weight[0],
+               got.weight[1], got.weight[2], got.weight[3], got.weight[4], want.neg,
+               want.weight[0], want.weight[1], want.weight[2], want.weight[3], want.weight[4]);
+          break;
+        }
+      }
+    }
+    const Words la_words = words_of(top_->root_la_o, 8 * kMaxBits);
+    const BundleLa expected_la = bundle_la(desc, members);
+    for (int k = 0; k < kMaxBits; ++k) {
+      const int8_t got = int8_t(la_words[k / 4] >> (8 * (k % 4)));
+      if (got != expected_la[k]) {
+        fail("tag %02x vector %d raw prior %d = %d, expected %d", b.tag, b.first_index, k, got,
+             expected_la[k]);
+        break;
+      }
+    }
+    if (desc.prior) {
+      const PriorFactor factor = prior_factor(desc.inv_sigma2, desc.llr_scale);
+      if (factor.zero)
+        zero_factor_seen = true;
+      else
+        exponents_seen |= 1ull << factor.e;
+      for (const PriorLevel& level : expected.level)
+        for (uint32_t w : level.weight) saturated_seen |= w == kPedMax;
+    }
+  }
+
   bool switch_in_time(const JobSpec& job) const {
     if (root_job_ == 0) return false;
     const JobSpec& previous = jobs_[accepted_[root_job_ - 1]];
@@ -507,6 +590,7 @@ class Bench {
     }
     if (pack(rec) != pack(expected)) fail("root record differs from the model's");
     if (pack(b) != pack(expected_bundle)) fail("bundle sideband differs from the model's");
+    check_priors(job, members, b);
     // With vectors always offered and the tree always ready, bundles follow each other by
     // their row count (two cycles for one row), across a job change too when the next job was
     // loaded in time.
@@ -539,6 +623,7 @@ class Bench {
   std::deque<std::pair<int, int>> vec_queue_;
   int accepted_count_ = 0;
   uint8_t next_tag_ = 0;
+  int next_exponent_ = 0;
 
   bool ctx_offer_ = false;
   bool vec_offer_ = false;
@@ -587,6 +672,103 @@ bool test_sizes(uint64_t seed) {
   std::printf("sizes: first root record at least %d cycles after its load's last beat\n",
               bench.min_settle);
   return report(bench, "sizes", ok);
+}
+
+// Every stream count and bundle size with priors on, at full rate, with the timing of sizes.
+bool test_prior_sizes(uint64_t seed) {
+  Bench bench("prior_sizes", seed);
+  bench.knobs.full_bundles = true;
+  bench.knobs.check_timing = true;
+  bench.knobs.prior_rate = 1.0;
+  bench.knobs.factor_extreme_rate = 0.5;
+  bench.reset(4);
+  for (int streams = 1; streams <= 8; ++streams) {
+    bench.add_job(streams, 64, false);
+    bench.add_job(streams, 1 + streams, false);
+  }
+  bool ok = bench.run_until_idle(20000);
+  std::printf("prior_sizes: 8x8 latency %d cycles, largest gap between bundles %d cycles\n",
+              bench.max_latency, bench.max_bundle_gap);
+  return report(bench, "prior_sizes", ok);
+}
+
+// A one-member bundle at one stream after a full one, then a job change: the next job's first
+// bundle waits for the full bundle's buffer, one cycle past the bundle timing of sizes.
+bool test_tail_switch(uint64_t seed) {
+  Bench bench("tail_switch", seed);
+  bench.knobs.full_bundles = true;
+  bench.knobs.check_timing = true;
+  bench.reset(4);
+  for (int streams = 1; streams <= 8; ++streams) {
+    bench.add_job(streams, 64, false);
+    bench.add_job(streams, 1 + streams, false);
+  }
+  bench.add_job(1, 17, false);
+  bench.add_job(2, 9, false);
+  bool ok = bench.run_until_idle(20000);
+  std::printf("tail_switch: largest gap between bundles %d cycles\n", bench.max_bundle_gap);
+  return report(bench, "tail_switch", ok);
+}
+
+// Prior and plain jobs in turn at every shape, at full rate with the timing of sizes. Each
+// job ends in a bundle of one member, so a one-row bundle meets a job change at one stream.
+bool test_prior_switch(uint64_t seed) {
+  Bench bench("prior_switch", seed);
+  bench.knobs.full_bundles = true;
+  bench.knobs.check_timing = true;
+  bench.knobs.factor_extreme_rate = 0.5;
+  bench.reset(4);
+  for (int streams = 1; streams <= 8; ++streams)
+    for (int job = 0; job < 4; ++job) {
+      bench.knobs.prior_rate = job % 2 ? 0.0 : 1.0;
+      bench.add_job(streams, 2 * bundle_limit(streams) + 1, false);
+    }
+  bool ok = bench.run_until_idle(20000);
+  std::printf("prior_switch: 8x8 latency %d cycles, largest gap between bundles %d cycles\n",
+              bench.max_latency, bench.max_bundle_gap);
+  return report(bench, "prior_switch", ok);
+}
+
+// Prior and plain jobs mixed under random stalls, with the factor's corners: every exponent
+// from 0 to 31, f = 0 and saturated weights must each be compared at least once.
+bool test_prior_mix(uint64_t seed) {
+  Bench bench("prior_mix", seed);
+  bench.knobs.ctx_rate = 0.5;
+  bench.knobs.vec_rate = 0.6;
+  bench.knobs.root_rate = 0.6;
+  bench.knobs.hold_rate = 0.2;
+  bench.knobs.done_rate = 0.3;
+  bench.knobs.reject_rate = 0.1;
+  bench.knobs.extreme_rate = 0.05;
+  bench.knobs.early_done = true;
+  bench.knobs.prior_rate = 0.6;
+  bench.knobs.stray_la_rate = 0.5;
+  bench.knobs.factor_extreme_rate = 0.7;
+  bench.reset(4);
+  bench.add_random_jobs(600);
+  bool ok = bench.run_until_idle(3000000);
+  std::printf("prior_mix: exponents seen %016llx, f = 0 %s, saturated weights %s\n",
+              (unsigned long long)bench.exponents_seen, bench.zero_factor_seen ? "seen" : "not seen",
+              bench.saturated_seen ? "seen" : "not seen");
+  if (bench.exponents_seen != 0xffffffffull || !bench.zero_factor_seen || !bench.saturated_seen) {
+    bench.fail("a corner of the prior factor was not reached");
+    ok = false;
+  }
+  return report(bench, "prior_mix", ok);
+}
+
+// Bundles gather members of prior jobs while the tree is ready only now and then.
+bool test_prior_gather(uint64_t seed) {
+  Bench bench("prior_gather", seed);
+  bench.knobs.vec_rate = 0.05;
+  bench.knobs.root_period = 150;
+  bench.knobs.root_high = 3;
+  bench.knobs.max_streams = 4;
+  bench.knobs.prior_rate = 0.8;
+  bench.knobs.stray_la_rate = 1.0;
+  bench.reset(4);
+  bench.add_random_jobs(60);
+  return report(bench, "prior_gather", bench.run_until_idle(400000));
 }
 
 // The ring fills with 64 held contexts and the next one waits until a done pulse.
@@ -696,6 +878,28 @@ bool test_reset(uint64_t seed) {
   return report(bench, "reset", ok);
 }
 
+// Reset in mid-traffic of prior jobs, with new traffic from the first cycle after reset.
+bool test_prior_reset(uint64_t seed) {
+  Bench bench("prior_reset", seed);
+  bench.knobs.vec_rate = 0.7;
+  bench.knobs.reject_rate = 0.2;
+  bench.knobs.early_done = true;
+  bench.knobs.prior_rate = 0.7;
+  bench.knobs.stray_la_rate = 0.5;
+  bench.knobs.factor_extreme_rate = 0.5;
+  bench.reset(4);
+  bool ok = true;
+  for (int round = 0; round < 4 && ok; ++round) {
+    bench.add_random_jobs(40);
+    const int cycles = bench.rand_int(50, 1500);
+    for (int i = 0; i < cycles && bench.errors() == 0; ++i) bench.step();
+    bench.reset(bench.rand_int(1, 5));
+    bench.add_random_jobs(30);
+    ok = bench.run_until_idle(200000);
+  }
+  return report(bench, "prior_reset", ok);
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -717,7 +921,13 @@ int main(int argc, char** argv) {
                         {"trickle", test_trickle},
                         {"early", test_early},
                         {"short", test_short},
-                        {"reset", test_reset}};
+                        {"reset", test_reset},
+                        {"tail_switch", test_tail_switch},
+                        {"prior_sizes", test_prior_sizes},
+                        {"prior_switch", test_prior_switch},
+                        {"prior_mix", test_prior_mix},
+                        {"prior_gather", test_prior_gather},
+                        {"prior_reset", test_prior_reset}};
   int failed = 0;
   int ran = 0;
   for (const Test& t : tests) {

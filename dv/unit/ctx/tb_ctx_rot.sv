@@ -16,6 +16,8 @@ module tb_ctx_rot
     input  logic         root_ready_i,
     output hx_rec_t      root_rec_o,
     output hx_bnd_t      root_bnd_o,
+    output hx_prior_t    root_pri_o,
+    output hx_la_t       root_la_o,
     output hx_bcast_t    bcast_o,
     output logic         dispatch_offer_o,
     output logic         dispatch_fire_o,
@@ -51,7 +53,9 @@ module tb_ctx_rot
       .root_valid_o    (root_valid_o),
       .root_ready_i    (root_ready_i),
       .root_rec_o      (root_rec_o),
-      .root_bnd_o      (root_bnd_o)
+      .root_bnd_o      (root_bnd_o),
+      .root_pri_o      (root_pri_o),
+      .root_la_o       (root_la_o)
   );
 
   assign dispatch_offer_o = dispatch_valid;
