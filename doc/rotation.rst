@@ -12,15 +12,20 @@ Design
 The unit has four parts:
 
 * a slot table, with one 1R1W register file of 64 words of 256 bits (word
-  8·slot + row holds row ``row`` of Q1^H) and, in flops, the stream count and
-  tag of each slot;
+  8·slot + row holds row ``row`` of Q1^H), a second one of 64 words of 9
+  bits beside it (the place of detection column ``row`` in the LLR vector)
+  and, in flops, the stream count, tag, prior bit, LLR count and prior
+  factor of each slot;
 * the job register, which holds the head dispatched job (slot, tag, stream
   count, next vector index) and takes the next one in the cycle the last
   vector is popped;
 * an issue stage with eight complex multiply-accumulate units, which forms
-  one row of ŷ = Q1^H y per cycle;
-* two bundle buffers used in turn, each holding one root record and its
-  sideband while it is filled and until the tree takes it.
+  one row of ŷ = Q1^H y per cycle, and beside it the prior conversion
+  (hx_rot_prior), which turns the a priori LLRs of that row's detection
+  column into weights;
+* two bundle buffers used in turn, each holding one root record, its
+  sideband, its converted priors and its raw a priori LLRs while it is
+  filled and until the tree takes it.
 
 The rotation pipeline has three stages (hx_rot_row holds the first two).
 In the issue cycle the 32 real products of one Q1^H row and the vector are
@@ -189,7 +194,9 @@ A priori LLRs
 
 A job whose slot descriptor has ``prior`` set brings the raw a priori LLRs
 of each vector in ``vec_i.la``, in output order (position k of the vector's
-B LLRs, with −128 already read as −127 and zeros at and beyond B). Rotation
+B LLRs, with −128 already read as −127 and zeros at and beyond B). In this
+section B is the vector's LLR count, not the bundle size of the table
+above. Rotation
 hands the tree their magnitudes in PED units, in engine order, and the LLR
 generator the raw values in output order. For a job without the option both
 are zero and nothing is pushed.
@@ -247,6 +254,83 @@ top level pushes it into the LLR generator's FIFO in the cycle the tree
 takes a root with ``root_bnd_o.prior`` set, and the tree takes such a root
 only while that FIFO has room.
 
+The slot's ``prior`` bit alone decides. ``vec_i.prior`` is not read, and a
+vector of a job without the option gives zero priors and zero raw values
+even if its ``vec_i.la`` is not zero.
+
+Reciprocal
+~~~~~~~~~~
+
+hx_rot_recip forms the factor of a slot while the slot is loaded, starting
+from the BcDesc beat. One set of registers is stepped through six cycles,
+which is enough because loads come at least 18 cycles apart (an assertion).
+
+==========  ==============================================================
+cycle       step
+==========  ==============================================================
+0           f = ``inv_sigma2`` · ``llr_scale`` (24 × 8 bits) is registered
+1           a priority encoder gives e, f is shifted left by 31 − e and
+            its top 16 bits are fn
+2           the seed s is read from a table of 128 entries of 16 bits,
+            indexed by fn[14:8], and holds the rounded reciprocal of the
+            middle of the entry's interval, 2^31 / (2^15 + 256j + 128)
+3           the Newton error d = 2^31 − fn·s, which fits 24 signed bits
+4           s1 = s + floor(s·d / 2^31), a step of −253 to 254
+5           the remainder 2^31 − s1·fn, which lies in [0, 2fn)
+6           r = s1 + 1 where the remainder is at least fn, else s1, written
+            into the slot's flops with e and a flag for f = 0
+==========  ==============================================================
+
+The Newton step never overshoots and falls short by at most one for any fn,
+so one compare finishes the quotient. The generator of the table,
+``dv/unit/ctx/gen_rot_seed.py``, checks this for all 32,768 values of fn and
+writes ``rtl/hx_rot_seed.sv``. The slot's factor is written six cycles
+after its BcDesc beat, long before the job can be dispatched.
+
+Conversion
+~~~~~~~~~~
+
+The conversion follows the rows, so row r (detection column r) converts
+that column's 2·b_r LLRs into the two levels it fills. Each Q1^H row beat
+of a load also writes word 8·slot + row of the column table, with the
+column's first LLR in pairs (off_i / 2) and b_i, from the load's ``perm`` and
+``mod_det``. The column table is read with the same enable and address as
+the Q1^H table, so its word is ready in the issue cycle. Its pipeline has
+the three stages of the rotation pipeline and lands with the row:
+
+* In the issue cycle, five pairs of LLRs starting at the column's first
+  pair are selected from the vector, the two axes' b_i LLRs are taken from
+  them, and their magnitudes and signs are registered. For a slot without
+  the option the magnitudes and signs are registered as zero.
+* The second stage forms the ten products x = a·r (7 × 17 bits).
+* The third shifts {x, 13 zero bits} right by e, adds one and drops the
+  lowest bit, which gives both the left shift for h ≤ 0 and the rounded
+  right shift for h > 0 of the rule above. The result saturates to
+  2^24 − 1, and every non-zero a of a slot with f = 0 saturates. The
+  weights are written into the bundle buffer with the row's residuals, at
+  the same two positions.
+
+The first row of a vector selects from ``vec_i.la`` and later rows from a
+copy of it (``la_q``), which is loaded whenever a vector is offered and no
+row is pending. The selects and the stage registers' enables follow the
+pending-row count rather than the pop, to keep ``root_ready_i`` off these
+paths.
+
+Buffers
+~~~~~~~
+
+Each bundle buffer also holds an ``hx_prior_t`` (2000 bits) and an
+``hx_la_t`` (640 bits). The raw values of a member are placed in the cycle
+after its pop, from ``la_q``, at the member's first pair (the running sum of
+the slot's LLR pairs over the members before it). They are ORed into the
+buffer, so the raw values at and beyond the LLR count must be zero (an
+assertion). The first member's placement overwrites the buffer and clears
+its priors, a cycle after the opening and a cycle before the first row
+lands. The buffer is then neither offered nor written by an older bundle,
+because it was free or its bundle was taken. ``root_pri_o`` and
+``root_la_o`` are read from the output buffer like ``root_rec_o``, so they
+stay stable while ``root_valid_o`` waits.
+
 Timing
 ------
 
@@ -261,7 +345,9 @@ row is read in that cycle.
 
 At 8x8 the vector is popped in cycle t, its last row is issued in cycle
 t + 7 and written in cycle t + 9, and root_valid_o rises in cycle t + 10.
-That is the 10 cycles of the latency budget.
+That is the 10 cycles of the latency budget. The prior conversion lands
+with the rows and the raw values are placed a cycle after the pop, so the
+timing is the same for every job, with or without priors.
 
 Assertions
 ----------
@@ -269,8 +355,15 @@ Assertions
 * A popped vector carries the job's tag, and a vector is popped only while
   a job is held.
 * A dispatched job's tag equals the tag of the slot's last BcDesc beat.
-* root_rec_o and root_bnd_o stay stable while root_valid_o is high and
-  root_ready_i is low.
+* root_rec_o, root_bnd_o, root_pri_o and root_la_o stay stable while
+  root_valid_o is high and root_ready_i is low.
+* A bundle without ``prior`` offers zero priors and zero raw values.
+* A popped vector of a prior job has no raw value of −128 and none at or
+  beyond its LLR count.
+* Every factor satisfies r·fn ≤ 2^31 < (r + 1)·fn, fn has its bit 15 set,
+  and no load starts while the last one is being stepped.
+* Every row issued by the conversion is one its stage registers were
+  loaded for, and a prior column lies inside the vector's 80 LLRs.
 * A bundle never has more than B members, and members·L never exceeds 16.
 * The inputs obey the same stability rule (checked on dispatch_i and vec_i).
 * Every issued row was read from the table in the cycle before.
@@ -281,8 +374,39 @@ Verification
 
 Rotation is tested together with the context store by the unit testbench in
 ``dv/unit/ctx`` (``make test-ctx``), which compares every root record and
-sideband with the model's ``rotate`` function and checks the bundle rules
-and timing above. Its tests are listed in ``doc/context.rst``. That
+sideband with the model's ``rotate`` function, ``root_pri_o`` with
+``prior_levels`` and ``root_la_o`` with ``bundle_la``, and checks the bundle
+rules and timing above. Its first tests are listed in ``doc/context.rst``.
+In those, no set has the prior option. The tests below add it. Vectors of
+prior jobs carry random L_A from −127 to 127 on their B positions.
+
+============  ==================================================================
+test          content
+============  ==================================================================
+tail_switch   the jobs of sizes, then a one-stream job of 17 vectors and a
+              two-stream job, so a one-member bundle after a full one meets a
+              job change, with the bundle timing of sizes
+prior_sizes   the jobs of sizes with the option on in every set, with the
+              8x8 latency and bundle interval checked
+prior_switch  prior and plain jobs in turn at every stream count, each ending
+              in a one-member bundle, timing checked
+prior_mix     600 random jobs, 60 % with the option, half of the others with
+              non-zero ``vec_i.la``, random stalls; f = 0, every exponent e
+              from 0 to 31 and a saturated weight must each be compared
+prior_gather  bundles of up to four streams gather members of prior jobs while
+              the tree is ready for 3 cycles in 150
+prior_reset   reset in mid-traffic of prior and plain jobs four times, new
+              traffic from the first cycle after reset
+============  ==================================================================
+
+On seeds 1 to 4, tail_switch fails. The two-stream job's first bundle of 8
+rows is offered 9 cycles after the one-member bundle before it, and the
+testbench allows max(R, 2) cycles for a bundle of R rows. The job's first
+vector waits a cycle for the buffer of the full bundle before the one-member
+bundle, because that buffer's bundle has not been taken yet. The one-row
+exception in the timing above does not say whether it covers the bundle
+after a one-row bundle, and the testbench assumes it does not. The case
+needs no prior. That
 testbench uses the flop build of the Q1^H table. The macro build, whose
 model returns random bits wherever the read data is undefined, is run at the
 top level by ``make test-macro``.
