@@ -331,6 +331,16 @@ because it was free or its bundle was taken. ``root_pri_o`` and
 ``root_la_o`` are read from the output buffer like ``root_rec_o``, so they
 stay stable while ``root_valid_o`` waits.
 
+The feature adds about 7,300 flops to the unit: 5,280 in the two buffers,
+640 in ``la_q``, 576 in the column table (flops, being below the size that
+goes to a macro), about 400 in the conversion pipeline and the rest in the
+reciprocal and the slot factors. Synthesized alone (``make paths-hx_rot``),
+the unit has 64,601 cells, 9,649 of them registers, against 24,650 and
+2,338 before. The estimate of the layout meets the 2.5 ns clock in the slow
+corner with 16 ps to spare (17 ps before), on the existing path from
+``vec_valid_i`` into the rotation products. The slowest new path is the
+Newton step of the reciprocal, with 61 ps to spare.
+
 Timing
 ------
 
