@@ -222,7 +222,7 @@ ample time).
 
 Each a priori LLR L_A of a vector converts to a weight and a sign:
 
-* a = |L_A|, 0 to 127;
+* a = \|L_A\|, 0 to 127;
 * x = a·r, below 2^23;
 * with h = e − 12, the weight is w = min(2^24 − 1, x·2^(−h)) for h ≤ 0, and
   w = min(2^24 − 1, (x + 2^(h−1)) >> h) for h > 0;
