@@ -324,7 +324,9 @@ Each bundle buffer also holds an ``hx_prior_t`` (2000 bits) and an
 after its pop, from ``la_q``, at the member's first pair (the running sum of
 the slot's LLR pairs over the members before it). They are ORed into the
 buffer, so the raw values at and beyond the LLR count must be zero (an
-assertion). The first member's placement overwrites the buffer and clears
+assertion). Only members after the first are shifted, and they belong to
+jobs of at most four streams, so the shifter takes only the low 40 LLRs of
+``la_q``. The first member's placement overwrites the buffer and clears
 its priors, a cycle after the opening and a cycle before the first row
 lands. The buffer is then neither offered nor written by an older bundle,
 because it was free or its bundle was taken. ``root_pri_o`` and
@@ -335,11 +337,11 @@ The feature adds about 7,300 flops to the unit: 5,280 in the two buffers,
 640 in ``la_q``, 576 in the column table (flops, being below the size that
 goes to a macro), about 400 in the conversion pipeline and the rest in the
 reciprocal and the slot factors. Synthesized alone (``make paths-hx_rot``),
-the unit has 64,601 cells, 9,649 of them registers, against 24,650 and
+the unit has 62,990 cells, 9,649 of them registers, against 24,650 and
 2,338 before. The estimate of the layout meets the 2.5 ns clock in the slow
-corner with 16 ps to spare (17 ps before), on the existing path from
-``vec_valid_i`` into the rotation products. The slowest new path is the
-Newton step of the reciprocal, with 61 ps to spare.
+corner with 17 ps to spare, as before, on the existing path from
+``vec_valid_i`` into the rotation products. No path of the conversion, the
+placement or the reciprocal is among the worst paths that the run reports.
 
 Timing
 ------

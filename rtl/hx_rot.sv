@@ -28,6 +28,7 @@ module hx_rot
   localparam int unsigned RowCountWidth = $clog2(MaxStreams + 1);
   localparam int unsigned PairWidth = $clog2(MaxBits / 2 + 1);
   localparam int unsigned ColumnWidth = PairWidth + 3;
+  localparam int unsigned SharedLlrs = MaxBits / 2;  // LLRs of a vector that shares a bundle
 
   typedef logic [PairWidth-1:0] pairs_t;  // LLR count or position in pairs
   typedef logic [2:0] label_bits_t;
@@ -440,7 +441,18 @@ module hx_rot
     end
   end
 
-  assign placed_la = placed_prior_q ? la_q << {placed_base_q, 4'b0000} : '0;
+  // Only members after the first are shifted. They belong to jobs of at most four streams,
+  // whose vectors hold at most 40 LLRs, so the shifter takes the low half of la_q.
+  always_comb begin
+    placed_la = '0;
+    if (placed_prior_q) begin
+      if (placed_base_q == '0) begin
+        placed_la = la_q;
+      end else begin
+        placed_la = hx_la_t'(la_q[SharedLlrs-1:0]) << {placed_base_q, 4'b0000};
+      end
+    end
+  end
 
   // BUNDLE BUFFERS, UPDATE
   hx_res_t [1:0][MaxLevels-1:0] buf_res_q;
