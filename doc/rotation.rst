@@ -418,7 +418,7 @@ vector waits a cycle for the buffer of the full bundle before the one-member
 bundle, because that buffer's bundle has not been taken yet. The one-row
 exception in the timing above does not say whether it covers the bundle
 after a one-row bundle, and the testbench assumes it does not. The case
-needs no prior. That
+needs no prior, and the RTL without the feature fails it in the same cycle. That
 testbench uses the flop build of the Q1^H table. The macro build, whose
 model returns random bits wherever the read data is undefined, is run at the
 top level by ``make test-macro``.
