@@ -36,7 +36,7 @@ std::vector<OutBeat> vector_beats(const LlrVec& v) {
 OutBeat status_beat(const Eoj& e) {
   OutBeat beat;
   beat.tdata[0] = uint32_t(e.tag) | uint32_t(e.status & 0xF) << 8 | uint32_t(e.sigma2_clamped) << 12 |
-                  uint32_t(e.delivered & 0x7F) << 16 | uint32_t(e.declared & 0x7F) << 24;
+                  uint32_t(e.prior_cut) << 13 | uint32_t(e.delivered & 0x7F) << 16 | uint32_t(e.declared & 0x7F) << 24;
   beat.tdata[1] = uint32_t(e.group) | uint32_t(e.set & 0x7) << 16;
   beat.tkeep = 0xFFFF;
   beat.tuser = user_word(e.tag, 0, true);

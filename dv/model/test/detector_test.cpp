@@ -292,6 +292,8 @@ void test_output_packing() {
   CHECK(s.tdata[1] == (0xBEEFu | 6u << 16));
   CHECK(s.tdata[2] == 0 && s.tdata[3] == 0);
   CHECK(s.tuser == (3 | 1 << 14) && s.tlast && s.tkeep == 0xFFFF);
+  e.prior_cut = true;
+  CHECK(status_beat(e).tdata[0] == (3u | 1u << 8 | 1u << 12 | 1u << 13 | 5u << 16 | 64u << 24));
 }
 
 // Noise-free vectors at every modulation and stream count give the sent symbols
@@ -433,6 +435,248 @@ void test_random_order() {
   CHECK((rd(d, kStatus) & 1) == 0);
 }
 
+// A PRIORI LLRS
+
+constexpr uint32_t kShapePrior = 1u << 18, kShapeExtrinsic = 1u << 19;
+
+struct PriorShape {
+  int streams;
+  int antennas;
+  uint32_t mod_word;  // modulation of original stream i in bits [3i+2:3i]
+  uint32_t options;   // STG_SHAPE bits beyond enable, streams and antennas
+};
+
+int shape_bytes(const PriorShape& shape) {
+  int bytes = 0;
+  for (int o = 0; o < shape.streams; ++o) bytes += 2 * (int((shape.mod_word >> (3 * o)) & 7) + 1);
+  return bytes;
+}
+
+void commit_shape(Detector& d, int set, const PriorShape& shape) {
+  CHECK(!d.apb_write(kStgShape, 1u | uint32_t(shape.streams) << 4 | uint32_t(shape.antennas) << 8 | shape.options)
+             .pslverr);
+  CHECK(!d.apb_write(kStgMod, shape.mod_word).pslverr);
+  CHECK(!d.apb_write(kCommit, uint32_t(set)).pslverr);
+}
+
+// One job as the beats of its packet: header, channel, noise, and every
+// vector's beat followed by its prior beats (none for prior-less jobs)
+struct PriorJob {
+  std::vector<Beat> beats;
+  std::vector<int> vector_beat;  // index of each vector's beat
+  std::vector<std::vector<int8_t>> la;
+};
+
+Beat random_samples(std::mt19937& rng, int antennas) {
+  std::normal_distribution<double> gauss(0.0, 0.7);
+  Beat b;
+  for (int a = 0; a < antennas; ++a) {
+    const int i = int(std::clamp(std::lround(gauss(rng) * 2048), -32768L, 32767L));
+    const int q = int(std::clamp(std::lround(gauss(rng) * 2048), -32768L, 32767L));
+    b.w[a] = uint32_t(uint16_t(i)) | uint32_t(uint16_t(q)) << 16;
+  }
+  return b;
+}
+
+std::vector<int8_t> random_la(std::mt19937& rng, int bytes) {
+  std::vector<int8_t> la(bytes);
+  for (int8_t& v : la) v = int8_t(std::uniform_int_distribution<int>(-128, 127)(rng));
+  return la;
+}
+
+Beat prior_beat(const std::vector<int8_t>& la, int j) {
+  Beat b;
+  for (int k = 0; k < 32 && 32 * j + k < int(la.size()); ++k)
+    b.w[k / 4] |= uint32_t(uint8_t(la[32 * j + k])) << (8 * (k % 4));
+  return b;
+}
+
+PriorJob build_job(std::mt19937& rng, int set, const PriorShape& shape, int declared, int vectors, bool with_priors,
+                   const std::vector<std::vector<int8_t>>& la) {
+  PriorJob job;
+  job.beats.push_back(header(set, declared, 0x4321));
+  for (int c = 0; c < shape.streams; ++c) job.beats.push_back(random_samples(rng, shape.antennas));
+  job.beats.push_back(noise(uint32_t(std::uniform_int_distribution<int>(200, 20000)(rng))));
+  const int bytes = shape_bytes(shape);
+  for (int v = 0; v < vectors; ++v) {
+    job.vector_beat.push_back(int(job.beats.size()));
+    job.beats.push_back(random_samples(rng, shape.antennas));
+    if (!with_priors) continue;
+    for (int j = 0; j < (bytes + 31) / 32; ++j) job.beats.push_back(prior_beat(la[v], j));
+  }
+  job.la = la;
+  return job;
+}
+
+// Sends the beats up to and including index last, with TLAST there
+void send_beats(Detector& d, const std::vector<Beat>& beats, int last) {
+  for (int b = 0; b <= last; ++b) d.in_beat(beats[b].w, b == last);
+}
+
+struct JobOut {
+  std::vector<std::vector<OutBeat>> vectors;
+  OutBeat status;
+  bool complete = false;
+};
+
+JobOut collect(Detector& d) {
+  JobOut out;
+  std::vector<OutBeat> packet;
+  for (const OutBeat& b : drain(d)) {
+    if (is_status(b)) {
+      out.status = b;
+      out.complete = packet.empty();
+      continue;
+    }
+    packet.push_back(b);
+    if (b.tlast) {
+      out.vectors.push_back(packet);
+      packet.clear();
+    }
+  }
+  return out;
+}
+
+bool prior_cut(const OutBeat& b) { return (b.tdata[0] >> 13) & 1; }
+
+// Runs one job through a fresh detector, with TLAST on beat last (the final
+// beat when negative)
+JobOut run_job(const PriorShape& shape, const PriorJob& job, int last = -1) {
+  Detector d;
+  commit_shape(d, 2, shape);
+  send_beats(d, job.beats, last < 0 ? int(job.beats.size()) - 1 : last);
+  return collect(d);
+}
+
+// With every prior zero, a job of a set with the prior option, with or
+// without the extrinsic option, leaves the same beats as the same job
+// without the option, at every stream count and modulation and every K
+// policy, with and without SIC
+void test_prior_zero(std::mt19937& rng) {
+  int jobs = 0;
+  for (int n = 1; n <= 8; ++n)
+    for (int trial = 0; trial < 12; ++trial) {
+      PriorShape plain{n, std::uniform_int_distribution<int>(n, 8)(rng), 0, 0};
+      for (int o = 0; o < n; ++o) plain.mod_word |= uint32_t(std::uniform_int_distribution<int>(0, 4)(rng)) << (3 * o);
+      plain.options = uint32_t(trial % 4) << 12 | uint32_t(trial / 4 % 2) << 16;
+      const int count = std::uniform_int_distribution<int>(1, 12)(rng);
+      std::vector<std::vector<int8_t>> zero(count, std::vector<int8_t>(shape_bytes(plain), 0));
+      std::mt19937 same = rng;
+      const PriorJob without = build_job(rng, 2, plain, count, count, false, zero);
+      const PriorJob with = build_job(same, 2, plain, count, count, true, zero);
+      const JobOut want = run_job(plain, without);
+      CHECK(int(want.vectors.size()) == count && status_code(want.status) == kStOk);
+      for (uint32_t options : {kShapePrior, kShapePrior | kShapeExtrinsic, kShapeExtrinsic}) {
+        PriorShape shape = plain;
+        shape.options |= options;
+        const JobOut got = run_job(shape, options == kShapeExtrinsic ? without : with);
+        CHECK(got.vectors == want.vectors);
+        CHECK(got.status == want.status);
+        ++jobs;
+      }
+    }
+  std::printf("zero priors: %d jobs leave the beats of the job without priors\n", jobs);
+}
+
+// TLAST on every beat of a prior job's vectors: on a vector beat or a prior
+// beat but the last, the vector is detected with the missing priors read as
+// zero, the job is TRUNCATED with the prior-cut flag, also on the declared
+// last vector; on a vector's last prior beat before the declared count the
+// job is TRUNCATED without the flag; after the last vector's priors, OVERLONG
+void test_prior_tlast(std::mt19937& rng) {
+  const PriorShape shapes[] = {
+      {8, 8, 0x00924924, kShapePrior},                    // 8 x 1024-QAM, B = 80, three prior beats
+      {2, 3, 0x00000000, kShapePrior | kShapeExtrinsic},  // 2 x QPSK, B = 4, one prior beat
+      {4, 4, 0x00000324, kShapePrior | kShapeExtrinsic},  // three 1024-QAM and a 16-QAM, B = 34
+  };
+  for (const PriorShape& shape : shapes) {
+    const int bytes = shape_bytes(shape);
+    const int prior_beats = (bytes + 31) / 32;
+    const int declared = 3;
+    std::vector<std::vector<int8_t>> la;
+    for (int v = 0; v < declared; ++v) la.push_back(random_la(rng, bytes));
+    std::mt19937 same = rng;
+    const PriorJob job = build_job(rng, 2, shape, declared, declared, true, la);
+    const JobOut full = run_job(shape, job);
+    CHECK(status_code(full.status) == kStOk && !prior_cut(full.status));
+    CHECK(delivered(full.status) == declared && int(full.vectors.size()) == declared);
+
+    // the priors move the result: the same job with zero priors differs
+    std::mt19937 again = same;
+    std::vector<std::vector<int8_t>> zero(declared, std::vector<int8_t>(bytes, 0));
+    CHECK(run_job(shape, build_job(again, 2, shape, declared, declared, true, zero)).vectors != full.vectors);
+
+    for (int v = 0; v < declared; ++v)
+      for (int j = -1; j < prior_beats; ++j) {
+        const int last = job.vector_beat[v] + 1 + j;
+        const JobOut got = run_job(shape, job, last);
+        CHECK(delivered(got.status) == v + 1 && int(got.vectors.size()) == v + 1 && got.complete);
+        for (int w = 0; w < v && w < int(got.vectors.size()); ++w) CHECK(got.vectors[w] == full.vectors[w]);
+        if (j == prior_beats - 1) {
+          CHECK(status_code(got.status) == (v + 1 < declared ? kStTruncated : kStOk));
+          CHECK(!prior_cut(got.status));
+          if (int(got.vectors.size()) == v + 1) CHECK(got.vectors[v] == full.vectors[v]);
+          continue;
+        }
+        CHECK(status_code(got.status) == kStTruncated);
+        CHECK(prior_cut(got.status));
+
+        // the vector as if its priors beyond the ones received were zero
+        std::vector<std::vector<int8_t>> kept = la;
+        for (int k = 32 * (j + 1); k < bytes; ++k) kept[v][k] = 0;
+        std::mt19937 replay = same;
+        const JobOut want = run_job(shape, build_job(replay, 2, shape, declared, declared, true, kept));
+        if (int(got.vectors.size()) == v + 1) CHECK(got.vectors[v] == want.vectors[v]);
+      }
+
+    // one and three beats after the last vector's priors
+    for (int extra : {1, 3}) {
+      PriorJob longer = job;
+      for (int k = 0; k < extra; ++k) longer.beats.push_back(random_samples(rng, 8));
+      const JobOut got = run_job(shape, longer);
+      CHECK(status_code(got.status) == kStOverlong && !prior_cut(got.status));
+      CHECK(delivered(got.status) == declared && got.vectors == full.vectors);
+    }
+  }
+}
+
+// -128 is read as -127, and bytes at and beyond B are ignored
+void test_prior_bytes(std::mt19937& rng) {
+  const PriorShape shapes[] = {
+      {8, 8, 0x00924924, kShapePrior | kShapeExtrinsic},
+      {2, 2, 0x00000000, kShapePrior},
+      {1, 2, 0x00000004, kShapePrior | kShapeExtrinsic},
+  };
+  for (const PriorShape& shape : shapes) {
+    const int bytes = shape_bytes(shape);
+    const int count = 4;
+    std::vector<std::vector<int8_t>> la;
+    for (int v = 0; v < count; ++v) {
+      la.push_back(random_la(rng, bytes));
+      for (int k = 0; k < bytes; k += 3) la[v][k] = -127;
+    }
+    std::mt19937 same = rng;
+    const PriorJob base = build_job(rng, 2, shape, count, count, true, la);
+    const JobOut want = run_job(shape, base);
+
+    std::vector<std::vector<int8_t>> low = la;
+    for (auto& v : low)
+      for (int k = 0; k < bytes; k += 3) v[k] = -128;
+    std::mt19937 replay = same;
+    CHECK(run_job(shape, build_job(replay, 2, shape, count, count, true, low)).vectors == want.vectors);
+
+    PriorJob padded = base;
+    const int prior_beats = (bytes + 31) / 32;
+    for (int v = 0; v < count; ++v) {
+      Beat& last = padded.beats[padded.vector_beat[v] + prior_beats];
+      for (int k = bytes - 32 * (prior_beats - 1); k < 32; ++k)
+        last.w[k / 4] |= uint32_t(std::uniform_int_distribution<int>(1, 255)(rng)) << (8 * (k % 4));
+    }
+    const JobOut got = run_job(shape, padded);
+    CHECK(got.vectors == want.vectors && got.status == want.status);
+  }
+}
+
 }  // namespace
 
 int main() {
@@ -445,6 +689,10 @@ int main() {
   test_output_packing();
   test_random_order();
   test_noise_free();
+  std::mt19937 rng(17);
+  test_prior_zero(rng);
+  test_prior_tlast(rng);
+  test_prior_bytes(rng);
   std::printf("%s: detector model checks\n", hx_test::failures ? "FAIL" : "PASS");
   return hx_test::failures ? 1 : 0;
 }
