@@ -110,14 +110,14 @@ std::vector<LlrVec> llr(const SlotDesc& desc, const std::vector<Record>& records
         if (!seen[bit] || c.z < least[bit]) least[bit] = c.z;
         seen[bit] = true;
       }
-      const int64_t min0 = least[0], min1 = least[1];
+      // The extrinsic difference is rounded as L_APP is, half away from zero,
+      // so that a zero L_A returns L_APP bit for bit.
+      int64_t diff = least[1] - least[0];
+      if (extrinsic) diff -= 16 * int64_t(la[m * lay.bytes + k]);
       int value;
-      if (seen[0] && seen[1] && extrinsic) {
-        const int64_t diff = min1 - min0 - 16 * int64_t(la[m * lay.bytes + k]);
-        value = int(std::clamp<int64_t>(floor_shift(diff + 8, 4), -127, 127));
-      } else if (seen[0] && seen[1]) {
-        value = min1 >= min0 ? int(std::min<int64_t>(127, (min1 - min0 + 8) >> 4))
-                             : -int(std::min<int64_t>(127, (min0 - min1 + 8) >> 4));
+      if (seen[0] && seen[1]) {
+        value = diff >= 0 ? int(std::min<int64_t>(127, (diff + 8) >> 4))
+                          : -int(std::min<int64_t>(127, (-diff + 8) >> 4));
       } else if (seen[0]) {
         value = desc.llr_clip;
       } else if (seen[1]) {
