@@ -29,6 +29,11 @@ $(MODEL_BUILD)/%: $(MODEL_DIR)/test/%.cpp $(MODEL_DIR)/test/check.h $(MODEL_BUIL
 
 $(MODEL_BUILD)/prior_test: $(MODEL_DIR)/test/bundle_gen.h
 
+# The second tree reference of the level engine bench, against the model
+$(MODEL_BUILD)/tree_ref_check: $(MODEL_DIR)/test/tree_ref_check.cpp $(MODEL_DIR)/test/check.h \
+    $(MODEL_DIR)/test/bundle_gen.h dv/unit/lvl/tree_ref.cpp dv/unit/lvl/tree_ref.h $(MODEL_BUILD)/libhx_model.a
+	$(MODEL_CXX) $(MODEL_CXXFLAGS) -Idv/unit/lvl $< dv/unit/lvl/tree_ref.cpp $(MODEL_BUILD)/libhx_model.a -o $@.$$$$ && \
+	  mv -f $@.$$$$ $@
 
 $(MODEL_BUILD)/hx_model_cli: $(MODEL_DIR)/test/hx_model_cli.cpp $(MODEL_BUILD)/libhx_model.a
 	$(MODEL_CXX) $(MODEL_CXXFLAGS) $< $(MODEL_BUILD)/libhx_model.a -o $@.$$$$ && mv -f $@.$$$$ $@
@@ -46,13 +51,14 @@ MODEL_RUN_PY = HX_MODEL_CLI=$(MODEL_BUILD)/hx_model_cli $(MODEL_PYTHON)
 
 # Every step runs and the target fails afterwards if any step failed.
 model-check: $(MODEL_BUILD)/pack_selftest $(MODEL_BUILD)/probe/pack_probe $(MODEL_BUILD)/detector_test $(MODEL_BUILD)/tree_test \
-    $(MODEL_BUILD)/prior_test $(MODEL_BUILD)/qual_test $(MODEL_BUILD)/hx_model_cli
+    $(MODEL_BUILD)/prior_test $(MODEL_BUILD)/tree_ref_check $(MODEL_BUILD)/qual_test $(MODEL_BUILD)/hx_model_cli
 	@status=0; \
 	$(MODEL_BUILD)/pack_selftest || status=1; \
 	$(MODEL_BUILD)/probe/pack_probe || status=1; \
 	$(MODEL_BUILD)/detector_test || status=1; \
 	$(MODEL_BUILD)/tree_test || status=1; \
 	$(MODEL_BUILD)/prior_test || status=1; \
+	$(MODEL_BUILD)/tree_ref_check || status=1; \
 	$(MODEL_BUILD)/qual_test || status=1; \
 	$(MODEL_RUN_PY) dv/scripts/model_check.py || status=1; \
 	$(MODEL_RUN_PY) dv/tests/cases/gen_cases.py --check || status=1; \

@@ -27,6 +27,19 @@ bool key_less(const Child& a, const Child& b) {
   return std::tie(a.ped, a.slot, a.rank) < std::tie(b.ped, b.slot, b.rank);
 }
 
+// Max-log penalty of index u: the weights of the label bits that disagree
+// with their prior's sign, bit t being bit bits-1-t of the Gray label
+int64_t penalty(const hx::PriorLevel& level, int bits, int u) {
+  const int label = u ^ (u >> 1);
+  int64_t sum = 0;
+  for (int t = 0; t < bits; ++t) {
+    const int bit = (label >> (bits - 1 - t)) & 1;
+    const int sign = (level.neg >> t) & 1;
+    if (bit != sign) sum += level.weight[t];
+  }
+  return std::min(sum, kPedMax);
+}
+
 // no later engine reads the residuals of this position or earlier ones, so they leave as zero
 std::vector<hx::Record> clear_done(int position, std::vector<hx::Record> records) {
   for (hx::Record& rec : records) {
@@ -76,6 +89,13 @@ hx::RColumns real_columns(int streams, const hx::RMat& r) {
 std::vector<hx::Record> engine(int position, const hx::SlotDesc& desc,
                                const hx::RColumns& columns, const hx::Bundle& bundle,
                                const std::vector<hx::Record>& in, Stats* stats) {
+  return engine(position, desc, columns, bundle, hx::Prior{}, in, stats);
+}
+
+std::vector<hx::Record> engine(int position, const hx::SlotDesc& desc,
+                               const hx::RColumns& columns, const hx::Bundle& bundle,
+                               const hx::Prior& prior, const std::vector<hx::Record>& in,
+                               Stats* stats) {
   const Geometry g = geometry(position, desc.streams);
   if (g.member >= bundle.members) {
     if (stats != nullptr) stats->through_levels += 1;
@@ -114,9 +134,21 @@ std::vector<hx::Record> engine(int position, const hx::SlotDesc& desc,
   const int pam = hx::pam_size(desc.mod_det[j / 2]);
   const int64_t rr = std::max<int64_t>(0, columns.r[j][j]);
 
+  // penalties of a prior bundle, zero otherwise
+  std::vector<int64_t> pi(pam, 0);
+  bool weighted = false;
+  if (bundle.prior) {
+    const int bits = hx::mod_bits(desc.mod_det[j / 2]);
+    for (int u = 0; u < pam; ++u) {
+      pi[u] = penalty(prior.level[position], bits, u);
+      weighted |= pi[u] != 0;
+    }
+  }
+
   // children in zigzag order per parent
   std::vector<Child> all;
   std::vector<Child> firsts;
+  std::vector<std::vector<Child>> lists(kin);
   for (int slot = 0; slot < kin; ++slot) {
     const int64_t z = parents[slot].rec->res[position];
     int u0 = 0;
@@ -125,11 +157,11 @@ std::vector<hx::Record> engine(int position, const hx::SlotDesc& desc,
         ++u0;
       }
     }
-    // distance in units of 2^-11, increment rounded half up to 2^-14
+    // distance in units of 2^-11, increment rounded half up to 2^-14, then the penalty
     auto ped_of = [&](int u) {
       const int64_t d = z - rr * (2 * u - (pam - 1));
       const int64_t inc = std::llabs(d) < (1 << 16) ? std::min((d * d + 128) >> 8, kPedMax) : kPedMax;
-      return std::min(parents[slot].ped + inc, kPedMax);
+      return std::min(parents[slot].ped + inc + pi[u], kPedMax);
     };
     std::vector<int> order{u0};
     int up = u0 + 1;
@@ -144,6 +176,7 @@ std::vector<hx::Record> engine(int position, const hx::SlotDesc& desc,
     for (int rank = 0; rank < pam; ++rank) {
       Child c{ped_of(order[rank]), slot, rank, order[rank]};
       all.push_back(c);
+      lists[slot].push_back(c);
       if (rank == 0) {
         firsts.push_back(c);
       }
@@ -151,6 +184,22 @@ std::vector<hx::Record> engine(int position, const hx::SlotDesc& desc,
   }
   std::sort(all.begin(), all.end(), key_less);
   std::sort(firsts.begin(), firsts.end(), key_less);
+
+  // minimum finder of a prior bundle: each slot offers its next child, and the
+  // least (PED, slot) wins
+  std::vector<size_t> next(kin, 0);
+  auto pick = [&]() {
+    int win = -1;
+    for (int slot = 0; slot < kin; ++slot) {
+      if (next[slot] == lists[slot].size()) {
+        continue;
+      }
+      if (win < 0 || lists[slot][next[slot]].ped < lists[win][next[win]].ped) {
+        win = slot;
+      }
+    }
+    return lists[win][next[win]++];
+  };
 
   // K control
   int count = 0;
@@ -164,11 +213,20 @@ std::vector<hx::Record> engine(int position, const hx::SlotDesc& desc,
     survivors = firsts;
     kout = kin;
   } else {
+    // the first two survivors; with priors the second can be the cheaper
+    if (bundle.prior) {
+      survivors.push_back(pick());
+      survivors.push_back(pick());
+    } else {
+      survivors.assign(all.begin(), all.begin() + 2);
+    }
+    const int64_t first = survivors[0].ped;
+    const int64_t second = survivors[1].ped;
     const int chan = clamp_k(desc.chan_k);
     int gamma_k = 0;
-    if (all[1].ped <= all[0].ped + desc.ltv) {
+    if (second <= first + desc.ltv) {
       gamma_k = desc.k_gamma_low;
-    } else if (all[1].ped <= all[0].ped + desc.htv) {
+    } else if (second <= first + desc.htv) {
       gamma_k = desc.k_gamma_mid;
     } else {
       gamma_k = desc.k_gamma_high;
@@ -182,7 +240,14 @@ std::vector<hx::Record> engine(int position, const hx::SlotDesc& desc,
       default: request = std::min(chan, gamma_k); break;
     }
     kout = std::min(request, kin * pam);
-    survivors.assign(all.begin(), all.begin() + kout);
+    if (bundle.prior) {
+      while (static_cast<int>(survivors.size()) < kout) {
+        survivors.push_back(pick());
+      }
+      survivors.resize(kout);
+    } else {
+      survivors.assign(all.begin(), all.begin() + kout);
+    }
     if (stats != nullptr) {
       stats->gamma_levels += desc.k_policy == hx::kKGamma || desc.k_policy == hx::kKMin;
       stats->capped_levels += kout < request;
@@ -200,8 +265,10 @@ std::vector<hx::Record> engine(int position, const hx::SlotDesc& desc,
     stats->sic_levels += sic;
     stats->zero_diag_levels += rr == 0;
     stats->passenger_only += std::max(0, q - kout);
+    stats->weighted_levels += weighted;
     for (size_t x = 1; x < survivors.size(); ++x) {
       stats->tied_survivors += survivors[x].ped == survivors[x - 1].ped;
+      stats->falling_survivors += survivors[x].ped < survivors[x - 1].ped;
     }
   }
 
@@ -240,9 +307,15 @@ std::vector<hx::Record> engine(int position, const hx::SlotDesc& desc,
 
 std::vector<hx::Record> tree(const hx::SlotDesc& desc, const hx::RColumns& columns,
                              const hx::Record& root, const hx::Bundle& bundle, Stats* stats) {
+  return tree(desc, columns, root, bundle, hx::Prior{}, stats);
+}
+
+std::vector<hx::Record> tree(const hx::SlotDesc& desc, const hx::RColumns& columns,
+                             const hx::Record& root, const hx::Bundle& bundle,
+                             const hx::Prior& prior, Stats* stats) {
   std::vector<hx::Record> list{root};
   for (int e = 0; e < hx::kMaxLevels; ++e) {
-    list = engine(e, desc, columns, bundle, list, stats);
+    list = engine(e, desc, columns, bundle, prior, list, stats);
   }
   for (hx::Record& rec : list) {
     rec.res.fill(0);

@@ -29,6 +29,8 @@ struct Stats {
   uint64_t passenger_only = 0;  // records past K_out
   uint64_t through_levels = 0;
   uint64_t zero_diag_levels = 0;  // rr = 0
+  uint64_t weighted_levels = 0;  // a prior bundle's level with a non-zero penalty
+  uint64_t falling_survivors = 0;  // a survivor below the PED of the one before it
 };
 
 Geometry geometry(int position, int streams);
@@ -42,8 +44,18 @@ std::vector<hx::Record> engine(int position, const hx::SlotDesc& desc,
                                const hx::RColumns& columns, const hx::Bundle& bundle,
                                const std::vector<hx::Record>& in, Stats* stats);
 
+// The same for a bundle with the prior option, taking entry `position` of its
+// converted priors. Without the option in the sideband the priors are not read.
+std::vector<hx::Record> engine(int position, const hx::SlotDesc& desc,
+                               const hx::RColumns& columns, const hx::Bundle& bundle,
+                               const hx::Prior& prior, const std::vector<hx::Record>& in,
+                               Stats* stats);
+
 // All sixteen engines; leaf records carry res = 0.
 std::vector<hx::Record> tree(const hx::SlotDesc& desc, const hx::RColumns& columns,
                              const hx::Record& root, const hx::Bundle& bundle, Stats* stats);
+std::vector<hx::Record> tree(const hx::SlotDesc& desc, const hx::RColumns& columns,
+                             const hx::Record& root, const hx::Bundle& bundle,
+                             const hx::Prior& prior, Stats* stats);
 
 }  // namespace lvlref
