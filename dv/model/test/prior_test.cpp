@@ -552,13 +552,15 @@ void test_extrinsic() {
 }
 
 // Extrinsic LLRs of random prior bundles equal L_APP less L_A before the
-// single saturation, and L_APP's sign agrees with the hard decision
+// single saturation, a zero L_A gives L_APP, and L_APP's sign agrees with the
+// hard decision
 void test_extrinsic_random(std::mt19937& rng) {
   for (int trial = 0; trial < 500; ++trial) {
     const int n = draw(rng, 1, 4);
     SlotDesc desc = hx_test::random_desc(rng, n, draw(rng, -1, 4), kKFixed, draw(rng, 1, 16), false);
     TreeCase c = hx_test::random_case(rng, desc, true);
     desc.prior = true;
+    std::shuffle(desc.perm.begin(), desc.perm.begin() + n, rng);
     desc.inv_sigma2 = uint32_t(draw(rng, 1, (1 << 24) - 1)) >> draw(rng, 0, 16);
     desc.llr_scale = uint8_t(draw(rng, 1, 255));
     desc.llr_clip = uint8_t(draw(rng, 1, 127));
@@ -571,9 +573,22 @@ void test_extrinsic_random(std::mt19937& rng) {
     desc.extrinsic = true;
     const auto ext = llr(desc, leaves, c.bundle, la);
     const auto zero = llr(desc, leaves, c.bundle, BundleLa{});
+    const auto decisions = hard_decisions(desc, leaves, c.bundle);
+    const auto offset = llr_offsets(desc);
     for (int m = 0; m < c.bundle.members; ++m)
       for (int k = 0; k < bytes; ++k) {
         const int a = app[m].llr[k], x = ext[m].llr[k], l = la[m * bytes + k];
+
+        // L_APP never opposes the label of the least-z candidate
+        for (int i = 0; i < n; ++i) {
+          const int bits = mod_bits(desc.mod_det[i]);
+          if (k < offset[i] || k >= offset[i] + 2 * bits) continue;
+          const int axis = (k - offset[i]) / bits;
+          const int u = decisions[m].index[2 * desc.perm[i] + axis];
+          const int label = ((u ^ (u >> 1)) >> (bits - 1 - (k - offset[i]) % bits)) & 1;
+          CHECK(label == 0 ? a >= 0 : a <= 0);
+        }
+
         CHECK(zero[m].llr[k] == a);
         if (std::abs(a) == desc.llr_clip && std::abs(a) != 127) continue;
         // away from saturation the two differ by L_A within one code of rounding
