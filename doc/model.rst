@@ -25,6 +25,9 @@ hx_qr.cpp           ``qr()``, sorted MMSE QR of ``qr.rst``: the order from
 hx_cond.cpp         ``cond()``, κ, channel K and column scaling of ``cond.rst``
 hx_ctx.cpp          ``slot_desc()`` and the context broadcast beats
 hx_rot.cpp          ``rotate()``, root record and bundle sideband
+hx_prior.cpp        conversion of a priori LLRs into PED units, their
+                    permutation into engine positions and the penalties of
+                    ``rotation.rst`` and ``tree.rst``
 hx_tree.cpp         ``r_columns()`` and ``tree()`` of ``tree.rst``
 hx_llr.cpp          ``llr()``, ``hard_decisions()`` and ``hard_dec()`` of
                     ``llr.rst``
@@ -90,6 +93,57 @@ evaluation cannot change it. ``qual_test`` checks it against the formula.
 passenger fields of every member. ``TreeStats`` adds up the visited nodes,
 K decisions and chosen K as ``stat_o`` would over the bundle.
 
+A priori LLRs
+~~~~~~~~~~~~~
+
+The prior option is split the same way as the units that carry it:
+
+.. code-block:: c++
+
+    PriorFactor prior_factor(uint32_t inv_sigma2, uint8_t llr_scale);
+    uint32_t prior_weight(const PriorFactor&, int magnitude);
+    Prior prior_levels(const SlotDesc&, const std::vector<Vec>& members);
+    BundleLa bundle_la(const SlotDesc&, const std::vector<Vec>& members);
+    uint32_t prior_penalty(const PriorLevel&, int bits, int u);
+    int llr_bytes(const SlotDesc&);
+    std::array<int, kMaxStreams> llr_offsets(const SlotDesc&);
+    std::vector<Record> tree(const SlotDesc&, const RColumns&, const Record& root,
+                             const Bundle&, const Prior&, TreeStats* = nullptr,
+                             int search_k = 0);
+    std::vector<LlrVec> llr(const SlotDesc&, const std::vector<Record>&, const Bundle&,
+                            const BundleLa&);
+
+``prior_factor()`` forms e, fn and r of the slot from f = ``inv_sigma2`` ·
+``llr_scale``, with ``zero`` set for f = 0. The model takes r as the exact
+floor of 2^31 / fn, which is what the seed table and Newton step of the
+rotation unit must produce. ``prior_weight()`` converts one magnitude of 0 to
+127 into PED units with the rounding and saturation of ``rotation.rst``.
+
+``prior_levels()`` gives the ``hx_prior_t`` of a bundle from its members'
+raw values (``Vec::la``, in output order), as rotation hands it to the tree.
+Engine position e = mL + L − 1 − (2i + a) takes the weights and sign bits of
+the b_i bits of axis a of detection column i, and every other field is zero.
+``bundle_la()`` gives the raw values as the LLR generator's FIFO holds them,
+member m's position k at index m·B + k. Both return zeros for a slot without
+the prior option. ``llr_bytes()`` and ``llr_offsets()`` are B and off_i of
+``llr.rst``.
+
+``prior_penalty()`` is π(u) of ``tree.rst`` for one level. The prior-mode
+``tree()`` adds π to every child PED of a bundle whose sideband has
+``prior`` set and ignores the priors otherwise. The first child and each
+side's order stay on the channel distance, the next child of a parent is the
+side head of lower full PED, and the survivors are taken as the minimum
+finder takes them, each pick the contender of least (PED, parent slot). The
+K decision and SIC use the full PEDs of the first two survivors and of the
+first children. With every weight zero the function returns the records and
+statistics of the search without priors.
+
+The four-argument ``llr()`` is the LLR generator of a slot with ``prior``
+set. With ``extrinsic`` also set, a bit with both values in the list returns
+D = M1 − M0 − 16·L_A rounded and saturated once, and a bit with one value
+the clip value. Without ``extrinsic``, or for a slot without ``prior``, it
+returns the a posteriori LLRs of the three-argument ``llr()``.
+
 ``search_k`` exists for the model checks only. When it is above zero, every
 engine keeps that many survivors (at most ``kMaxSearchK`` = 256, and never
 more than the children it has) in place of its K decision, and SIC is not
@@ -114,6 +168,15 @@ counters, error log and DONE stay with the status beat. Report beats count
 neither as vector packets nor as status beats. The sums cover the vectors the
 job delivered, so a truncated job reports over those it received and an
 overlong job over the declared count.
+
+A job of a set with the prior option takes ⌈B/32⌉ prior beats after each
+vector beat and keeps the bytes below B in ``Vec::la``, with −128 read as
+−127. A TLAST on a vector beat or on a prior beat before the vector's last
+one ends the job as TRUNCATED with ``Eoj::prior_cut`` set, which the status
+beat carries in bit 13, and the vector is detected with the values that did
+not arrive left at zero. The last prior beat is the end of the vector, so a
+TLAST there or a beat after the declared count follows the rules of a
+vector beat without priors.
 
 A job is detected when its packet ends, with full bundles of B members and
 the last bundle part-filled. The results of a vector do not depend on its
@@ -233,7 +296,8 @@ detector_test             reset values, register access rules, staging and
                           precedence, truncated and overlong jobs, counters,
                           CNT_CLR, error log and interrupts, CTRL.IN_EN,
                           output packing, noise-free detection at every stream
-                          count and modulation
+                          count and modulation, and the prior input rules
+                          below
 qual_test                 the extra fraction bits of R against the scaling
                           product, the broadcast's eighteenth beat,
                           ``hard_dec()`` against ``hard_decisions()``, SHAPE
@@ -251,6 +315,10 @@ tree_test                 bundles against single vectors, K cap, SIC lists,
                           hand-computed distances and first children, a hard
                           decision between two negative metrics, every leaf
                           of 2x2 16-QAM kept at ``search_k`` = 256
+prior_test                conversion, penalties, prior-mode search and
+                          extrinsic LLRs, as listed below
+tree_ref_check            the prior-mode ``tree()`` against the second tree
+                          reference of ``dv/unit/lvl``, as listed below
 model_check.py            the double-precision K-best at full K against
                           exhaustive ML, model decisions at full K (through
                           ``search_k``) against exhaustive ML on 2x2 QPSK and
@@ -260,6 +328,53 @@ model_check.py            the double-precision K-best at full K against
                           channels
 gen_cases.py --check      the directed case files, as described above
 ========================  ======================================================
+
+The prior option is checked in three programs.
+
+* ``prior_test`` checks ``prior_factor()`` at f = 0 (from either operand),
+  f = 1, f = 2^12, f = 2^24 and f = 2^32 − 1, and at both ends and 40 random
+  points of every octave e = 0 to 31, with r·fn ≤ 2^31 < (r + 1)·fn. For
+  every magnitude of every such f the weight must lie within half a PED unit
+  plus 2^−14 of a·2^28/f, compared exactly in integers, and a saturated
+  weight must have an exact value that reaches 2^24 − 1 within that bound.
+  It checks penalties by hand and against a direct count of disagreeing
+  label bits, and the permutation of a two-stream slot with a swapped
+  permutation and mixed modulations.
+* ``prior_test`` also runs the search. 6,144 random prior bundles (every
+  stream count, equal and mixed modulations, the four K policies, SIC on and
+  off, K from 1 to 16) with zero weights must give the records and
+  statistics of the same bundles without priors. On 4,000 bundles with
+  random weights, each leaf's PED is recomputed level by level from the
+  root and must never fall and must end at the record's PED. On 3,000
+  one-stream bundles at fixed K, where the parents of the second engine are
+  known, each survivor must be the least contender at its pick. Two cases
+  are worked by hand. In the first, a second survivor below the first gives
+  K_γ = ``k_gamma_low`` with LTV = HTV = 0. In the second, SIC decided on
+  full PEDs does not apply where channel PEDs alone would apply it.
+* ``prior_test`` checks the extrinsic output on hand-built lists. These
+  cover both values, bit 0 only and bit 1 only, channel evidence of +90
+  codes with L_A = +100 (output +90, not 27), single saturation at both
+  ends, and rounding at every half code. On 500 random bundles, a zero L_A
+  must return L_APP, extrinsic and a posteriori values must differ by L_A
+  within one code, and L_APP must agree in sign with the hard decision.
+* ``detector_test`` sends prior jobs of 8 x 1024-QAM (three prior beats),
+  2 x QPSK (one) and a mixed four-stream shape of B = 34 (two) with TLAST on
+  every vector and prior beat of three vectors, and one and three beats
+  after the last prior beat. It checks the status code, bit 13, the
+  delivered count and that a cut vector equals the same vector sent with
+  the missing priors zero. Jobs with every prior zero must leave the beats
+  of the same job without the option, with and without the extrinsic option
+  (288 jobs over every stream count, modulation, K policy and SIC setting).
+  −128 must act as −127, and non-zero bytes at and beyond B must change
+  nothing.
+* ``tree_ref_check`` runs the model's prior-mode ``tree()`` and
+  ``lvlref::tree()`` on 6,144 random prior bundles and about 3,000 more with
+  zero weights or with the option off in the sideband, and compares the
+  records, nodes, decisions and K sum. It runs the reference engine by
+  engine on one bundle in eight and checks that no live record falls below
+  its parent's PED. It fails if any of SIC, γ, capped, tied, falling,
+  penalized, rr = 0 or saturated cases did not occur. ``make
+  build/model/tree_ref_check`` builds it alone.
 
 ``make model-check-k16`` runs ``model_check.py --only ml-k16`` on its own. It
 sends the same 2x2 QPSK and 16-QAM inputs as the full-K check through the
@@ -347,3 +462,15 @@ model makes.
 * T[127] is 1021, the value of its formula in ``quality.rst``.
 * The detection slot in ``hx_bnd_t`` is taken in turn over accepted jobs,
   modulo 8. It changes no output.
+* The extrinsic LLR is rounded half away from zero, as L_APP is. For
+  D = M1 − M0 − 16·L_A it is min(127, (D + 8) >> 4) for D ≥ 0 and
+  −min(127, (−D + 8) >> 4) for D < 0. The arithmetic shift of (D + 8) would
+  round half upward and give 0 where L_APP gives −1 (D = −8 with L_A = 0),
+  so a job with all priors zero would not leave the beats of the same job
+  without the option.
+* r is 2^15 when fn = 0xFFFF (f = 2^32 − 1, or 65,535 from
+  ``inv_sigma2`` = 257 and ``llr_scale`` = 255), so its range is
+  2^15 ≤ r ≤ 2^16.
+* The hard decision of a prior job, and so the EVM of its report, is the
+  candidate of least z, whose z includes the penalties. With the extrinsic
+  option the LLR signs need not encode it.
