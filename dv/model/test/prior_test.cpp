@@ -235,8 +235,8 @@ void check_paths(const TreeCase& c, const std::vector<Record>& leaves) {
         const int64_t s = 2 * u - (pam - 1);
         const int64_t d = res[e] - std::max<int64_t>(0, c.cols.r[j][j]) * s;
         const uint64_t inc = std::min<uint64_t>((uint64_t(d * d) + 128) >> 8, kPedMax);
-        const uint64_t next =
-            std::min<uint64_t>(ped + inc + prior_penalty(c.prior.level[e], mod_bits(c.desc.mod_det[j / 2]), u), kPedMax);
+        const uint32_t pi = prior_penalty(c.prior.level[e], mod_bits(c.desc.mod_det[j / 2]), u);
+        const uint64_t next = std::min<uint64_t>(ped + inc + pi, kPedMax);
         CHECK(next >= ped);
         ped = next;
         for (int l = 0; l < j; ++l) {

@@ -31,9 +31,9 @@ void check_rising(const TreeCase& c) {
       for (const Record& rec : out) {
         if (!rec.live) continue;
         const Record* parent = nullptr;
+        const int base = member * levels;
         for (const Record& p : list)
-          if (p.live && std::equal(p.path.begin() + member * levels, p.path.begin() + e, rec.path.begin() + member * levels))
-            parent = &p;
+          if (p.live && std::equal(p.path.begin() + base, p.path.begin() + e, rec.path.begin() + base)) parent = &p;
         CHECK(parent != nullptr);
         if (parent != nullptr) CHECK(rec.ped >= parent->ped);
       }
