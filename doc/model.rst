@@ -281,8 +281,8 @@ It also checks the two expectations that the model alone can settle:
 Checks
 ------
 
-``make model-check`` is part of the default test run and takes a few
-seconds. Every step runs, and the target fails if any step fails.
+``make model-check`` is part of the default test run and takes about half a
+minute from a clean build. Every step runs, and the target fails if any step fails.
 
 ========================  ======================================================
 step                      what it checks
