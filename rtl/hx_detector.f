@@ -22,6 +22,8 @@ rtl/hx_kctl.sv
 rtl/hx_llr.sv
 rtl/hx_llr_hard.sv
 rtl/hx_llr_slot.sv
+rtl/hx_llr_prior.sv
+rtl/hx_llr_extrinsic.sv
 rtl/hx_lvl.sv
 rtl/hx_lvl_bank.sv
 rtl/hx_lvl_fc.sv

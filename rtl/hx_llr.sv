@@ -20,7 +20,10 @@ module hx_llr
     input  logic        out_room_i,
     output logic        hard_valid_o,
     output hx_hard_t    hard_o,
-    input  logic        qual_room_i
+    input  logic        qual_room_i,
+    input  logic        la_push_i,
+    input  hx_la_t      la_i,
+    output logic        la_room_o
 );
 
   localparam int unsigned Pairs = MaxStreams;
@@ -62,6 +65,8 @@ module hx_llr
     logic job_end;
     logic [BytesWidth-1:0] vec_bytes;
     logic [6:0] clip;
+    logic prior;
+    logic extrinsic;
   } meta_t;
 
   // COMMON
@@ -165,6 +170,8 @@ module hx_llr
   logic [7:0] slot_scale;
   logic [6:0] slot_clip;
   logic slot_report;
+  logic slot_prior;
+  logic slot_extrinsic;
 
   hx_llr_slot u_slot (
       .clk          (clk),
@@ -180,7 +187,9 @@ module hx_llr
       .factor_o     (slot_factor),
       .scale_o      (slot_scale),
       .clip_o       (slot_clip),
-      .report_o     (slot_report)
+      .report_o     (slot_report),
+      .prior_o      (slot_prior),
+      .extrinsic_o  (slot_extrinsic)
   );
 
   // STAGE 1: LABELS, WEIGHTS AND PRODUCTS
@@ -276,6 +285,8 @@ module hx_llr
     meta_d.job_end = in_bnd_q.job_end;
     meta_d.vec_bytes = slot_bytes;
     meta_d.clip = slot_clip;
+    meta_d.prior = slot_prior;
+    meta_d.extrinsic = slot_extrinsic;
   end
 
   logic s1_valid_q;
@@ -383,6 +394,7 @@ module hx_llr
   plane_t update0;
   plane_t update1;
   metric_t [Positions-1:0] position_metric;
+  logic [Positions-1:0][2:0] position_member;
 
   always_comb begin
     logic [2:0] member;
@@ -392,6 +404,7 @@ module hx_llr
         s2_member_plane_q[1][position],
         s2_member_plane_q[0][position]
       };
+      position_member[position] = member;
       position_metric[position] = s2_metric_q[member];
       take0[position] = s2_valid_q && s2_used_q[position] && s2_present_q[member]
           && !s2_labels_q[position];
@@ -437,7 +450,26 @@ module hx_llr
     end
   end
 
+  // A PRIORI LLRS
+  // The entry of a prior bundle is read when its final record is in stage 1
+  // and registered in the FIFO, so it is a flop by the time stage 4 uses it.
+  hx_la_t la_entry;
+  logic   la_pop;
+
+  assign la_pop = s1_valid_q && s1_last_q && s1_meta_q.prior;
+
+  hx_llr_prior u_prior (
+      .clk   (clk),
+      .rst_ni(rst_ni),
+      .push_i(la_push_i),
+      .la_i  (la_i),
+      .room_o(la_room_o),
+      .pop_i (la_pop),
+      .la_o  (la_entry)
+  );
+
   // STAGE 4: LLRS
+  hx_llr_t [Positions-1:0] app_d;  // a posteriori
   hx_llr_t [Positions-1:0] llr_d;
 
   // M1 - M0 lies within (-2^21, 2^21), so one sign bit above the metric is
@@ -463,21 +495,42 @@ module hx_llr
 
       if (has0_q[position] && has1_q[position]) begin
         if (!gap[MetricWidth]) begin
-          llr_d[position] = hx_llr_t'({1'b0, clipped});
+          app_d[position] = hx_llr_t'({1'b0, clipped});
         end else begin
-          llr_d[position] = -hx_llr_t'({1'b0, clipped});
+          app_d[position] = -hx_llr_t'({1'b0, clipped});
         end
       end else if (has0_q[position]) begin
-        llr_d[position] = hx_llr_t'({1'b0, s3_meta_q.clip});
+        app_d[position] = hx_llr_t'({1'b0, s3_meta_q.clip});
       end else if (has1_q[position]) begin
-        llr_d[position] = -hx_llr_t'({1'b0, s3_meta_q.clip});
+        app_d[position] = -hx_llr_t'({1'b0, s3_meta_q.clip});
       end else begin
-        llr_d[position] = '0;
+        app_d[position] = '0;
+      end
+    end
+  end
+
+  hx_llr_t [Positions-1:0] extrinsic_d;
+
+  hx_llr_extrinsic u_extrinsic (
+      .min0_i(min0_q),
+      .min1_i(min1_q),
+      .la_i  (la_entry),
+      .llr_o (extrinsic_d)
+  );
+
+  always_comb begin
+    for (int unsigned position = 0; position < Positions; position++) begin
+      if (s3_meta_q.extrinsic && has0_q[position] && has1_q[position]) begin
+        llr_d[position] = extrinsic_d[position];
+      end else begin
+        llr_d[position] = app_d[position];
       end
     end
   end
 
   // HARD DECISIONS
+  logic [Members-1:0] hard_replace;
+
   hx_llr_hard u_hard (
       .clk          (clk),
       .rst_ni       (rst_ni),
@@ -491,7 +544,8 @@ module hx_llr
       .present_i    (s2_present_q),
       .metric_i     (s2_metric_q),
       .hard_valid_o (hard_valid_o),
-      .hard_o       (hard_o)
+      .hard_o       (hard_o),
+      .replace_o    (hard_replace)
   );
 
   // BUNDLE BUFFERS
@@ -590,8 +644,28 @@ module hx_llr
   // ASSERTIONS
   // The assertions sample rst_ni to disable themselves, which is not a second reset style.
   // verilator lint_off SYNCASYNCNET
-  logic in_bundle_q;
-  logic room_q;
+  logic   in_bundle_q;
+  logic   room_q;
+
+  // label of every position in its member's hard decision so far, for the sign check
+  plane_t decision_label_q;
+  plane_t app_negative;
+  plane_t app_positive;
+
+  always_ff @(posedge clk) begin
+    for (int unsigned position = 0; position < Positions; position++) begin
+      if (hard_replace[position_member[position]]) begin
+        decision_label_q[position] <= s2_labels_q[position];
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned position = 0; position < Positions; position++) begin
+      app_negative[position] = app_d[position][LlrWidth-1];
+      app_positive[position] = !app_d[position][LlrWidth-1] && (app_d[position] != '0);
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -656,6 +730,15 @@ module hx_llr
   a_buffer_free :
   assert property (@(posedge clk) disable iff (!rst_ni) s3_done_q |-> !buffer_full_q[write_ptr_q])
   else $error("hx_llr: bundle buffer overwritten");
+
+  a_prior_sideband :
+  assert property (@(posedge clk) disable iff (!rst_ni) in_valid_q |-> in_bnd_q.prior == slot_prior)
+  else $error("hx_llr: bundle prior bit differs from its slot's");
+
+  a_app_sign :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      s3_done_q |-> (app_negative & ~decision_label_q) == '0 && (app_positive & decision_label_q) == '0)
+  else $error("hx_llr: a posteriori LLR of the sign opposite to the hard decision");
 
   a_llr_stable :
   assert property (@(posedge clk) disable iff (!rst_ni)

@@ -6,22 +6,23 @@ module hx_llr_hard
     localparam int unsigned Pairs = MaxStreams,
     localparam int unsigned MetricWidth = 21
 ) (
-    input  logic                                      clk,
-    input  logic                                      rst_ni,
-    input  logic                                      rec_valid_i,
-    input  logic                                      rec_first_i,
-    input  logic                                      rec_last_i,
-    input  hx_sym_t  [MaxLevels-1:0]                  path_i,
+    input logic clk,
+    input logic rst_ni,
+    input logic rec_valid_i,
+    input logic rec_first_i,
+    input logic rec_last_i,
+    input hx_sym_t [MaxLevels-1:0] path_i,
     // verilator lint_off UNUSEDSIGNAL
     // the prior bit plays no part in the decisions
-    input  hx_bnd_t                                   bnd_i,
+    input hx_bnd_t bnd_i,
     // verilator lint_on UNUSEDSIGNAL
-    input  logic     [    Pairs-1:0][            2:0] pair_member_i,
-    input  logic                                      report_i,
-    input  logic     [  Members-1:0]                  present_i,      // two cycles later
-    input  logic     [  Members-1:0][MetricWidth-1:0] metric_i,       // two cycles later
-    output logic                                      hard_valid_o,
-    output hx_hard_t                                  hard_o
+    input logic [Pairs-1:0][2:0] pair_member_i,
+    input logic report_i,
+    input logic [Members-1:0] present_i,  // two cycles later
+    input logic [Members-1:0][MetricWidth-1:0] metric_i,  // two cycles later
+    output logic hard_valid_o,
+    output hx_hard_t hard_o,
+    output logic [Members-1:0] replace_o  // record of metric_i is the new decision
 );
 
   typedef logic signed [MetricWidth-1:0] metric_t;
@@ -128,6 +129,8 @@ module hx_llr_hard
       decision_meta_q <= meta_q[1];
     end
   end
+
+  assign replace_o = flags_q[1].valid ? better : '0;
 
   // HANDOFF
   logic done_q;

@@ -7,23 +7,25 @@ module hx_llr_slot
     localparam int unsigned BytesWidth = 7,
     localparam int unsigned FactorWidth = InvSigma2Width + 8
 ) (
-    input  logic                                       clk,
-    input  logic                                       rst_ni,
+    input logic clk,
+    input logic rst_ni,
     // verilator lint_off UNUSEDSIGNAL
     // only BcDesc beats and their low payload bits are used
-    input  hx_bcast_t                                  bcast_i,
+    input hx_bcast_t bcast_i,
     // verilator lint_on UNUSEDSIGNAL
-    input  logic                                       rd_en_i,
-    input  hx_slot_t                                   rd_slot_i,
-    output logic      [      Pairs-1:0][DestWidth-1:0] pair_dest_o,    // first output position
-    output hx_mod_e   [      Pairs-1:0]                pair_mod_o,
-    output logic      [      Pairs-1:0][          2:0] pair_member_o,
-    output logic      [      Pairs-1:0]                pair_valid_o,   // pair lies inside a bundle
-    output logic      [ BytesWidth-1:0]                vec_bytes_o,
-    output logic      [FactorWidth-1:0]                factor_o,       // inv_sigma2 * llr_scale
-    output logic      [            7:0]                scale_o,
-    output logic      [            6:0]                clip_o,
-    output logic                                       report_o        // job takes a report
+    input logic rd_en_i,
+    input hx_slot_t rd_slot_i,
+    output logic [Pairs-1:0][DestWidth-1:0] pair_dest_o,  // first output position
+    output hx_mod_e [Pairs-1:0] pair_mod_o,
+    output logic [Pairs-1:0][2:0] pair_member_o,
+    output logic [Pairs-1:0] pair_valid_o,  // pair lies inside a bundle
+    output logic [BytesWidth-1:0] vec_bytes_o,
+    output logic [FactorWidth-1:0] factor_o,  // inv_sigma2 * llr_scale
+    output logic [7:0] scale_o,
+    output logic [6:0] clip_o,
+    output logic report_o,  // job takes a report
+    output logic prior_o,  // job carries a priori LLRs
+    output logic extrinsic_o  // prior job returning extrinsic LLRs
 );
 
   localparam int unsigned DescBits = $bits(hx_slot_desc_t);
@@ -40,6 +42,8 @@ module hx_llr_slot
     logic [7:0] scale;
     logic [6:0] clip;
     logic report;
+    logic prior;
+    logic extrinsic;
   } entry_t;
 
   // member of pair c for n streams, c / n without a divider
@@ -129,6 +133,8 @@ module hx_llr_slot
     entry_d.scale = desc_q.llr_scale;
     entry_d.clip = desc_q.llr_clip;
     entry_d.report = desc_q.report;
+    entry_d.prior = desc_q.prior;
+    entry_d.extrinsic = desc_q.prior && desc_q.extrinsic;
   end
 
   // TABLE
@@ -160,6 +166,8 @@ module hx_llr_slot
   assign scale_o = entry_rd.scale;
   assign clip_o = entry_rd.clip;
   assign report_o = entry_rd.report;
+  assign prior_o = entry_rd.prior;
+  assign extrinsic_o = entry_rd.extrinsic;
 
   // ASSERTIONS
   // The assertions sample rst_ni to disable themselves, which is not a second reset style.

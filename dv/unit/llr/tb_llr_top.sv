@@ -31,7 +31,10 @@ module tb_llr_top
     input  logic                           report_valid,
     output logic                           report_ready,
     input  logic [ $bits(hx_report_t)-1:0] report,
-    output logic                           report_evt
+    output logic                           report_evt,
+    input  logic                           la_push,
+    input  logic [     $bits(hx_la_t)-1:0] la,
+    output logic                           la_room
 );
 
   hx_llr_vec_t llr_vec;
@@ -55,7 +58,10 @@ module tb_llr_top
       .out_room_i  (out_room),
       .hard_valid_o(hard_valid),
       .hard_o      (hard_decisions),
-      .qual_room_i (qual_room)
+      .qual_room_i (qual_room),
+      .la_push_i   (la_push),
+      .la_i        (hx_la_t'(la)),
+      .la_room_o   (la_room)
   );
 
   hx_out u_out (
