@@ -29,6 +29,8 @@ constexpr int kDescLead = 2;  // cycles from a BcDesc beat to the first record o
 constexpr uint64_t kTimeout = 2000000;
 constexpr int kStatusBeat = -1;  // ExpectedBeat::vector of a status beat
 constexpr int kReportBeat = -2;  // and of a report beat
+constexpr int kLaDepth = 64;  // bundles in the L_A FIFO
+constexpr int kLaPopDelay = 2;  // final record to the cycle its L_A entry is freed
 
 // PORT ACCESS
 template <std::size_t N>
@@ -64,13 +66,28 @@ struct MetricCensus {
 };
 MetricCensus census;
 
+// extrinsic cases reached by the stimulus
+struct PriorCensus {
+  int extrinsic_values = 0;  // positions with both bit values in an extrinsic bundle
+  int extrinsic_single = 0;  // positions with one value, given the clip value
+  int extreme_priors = 0;  // L_A of +127 or -127 on a position with both values
+  int against_decision = 0;  // extrinsic sign opposite to the hard decision
+  int saturated = 0;  // extrinsic value at +127 or -127
+  int posterior_saturated = 0;  // L_APP saturated where the extrinsic value is not
+  int zero_prior_half = 0;  // zero prior on a negative half-code difference
+};
+PriorCensus prior_census;
+
 struct RefCandidate {
   int64_t z = 0;
   std::vector<int> label;  // by output position
 };
 
+// With the prior and extrinsic options, a position with both bit values gives
+// the minima difference less 16 L_A, rounded half up and saturated once.
 std::vector<hx::LlrVec> reference_llr(const hx::SlotDesc& desc, const std::vector<hx::Record>& records,
-                                      const hx::Bundle& bundle) {
+                                      const hx::Bundle& bundle, const hx::BundleLa& la) {
+  const bool extrinsic = desc.prior && desc.extrinsic;
   const int n = desc.streams;
   const int levels = 2 * n;
   int bytes = 0;
@@ -143,6 +160,21 @@ std::vector<hx::LlrVec> reference_llr(const hx::SlotDesc& desc, const std::vecto
         }
         int magnitude = countered ? int(std::min<int64_t>(127, (counter - list[best].z + 8) >> 4)) : desc.llr_clip;
         vec.llr[k] = int8_t(bit ? -magnitude : magnitude);
+        if (!extrinsic) continue;
+        if (!countered) {
+          ++prior_census.extrinsic_single;
+          continue;
+        }
+        const int prior = la[member * bytes + k];
+        const int64_t spread = bit ? list[best].z - counter : counter - list[best].z;  // M1 - M0
+        const int64_t value = std::clamp<int64_t>(floor_divide(spread - 16 * prior + 8, 16), -127, 127);
+        ++prior_census.extrinsic_values;
+        prior_census.extreme_priors += prior == 127 || prior == -127;
+        prior_census.against_decision += bit ? value > 0 : value < 0;
+        prior_census.saturated += value == 127 || value == -127;
+        prior_census.posterior_saturated += magnitude == 127 && value != 127 && value != -127;
+        prior_census.zero_prior_half += prior == 0 && spread < 0 && (-spread) % 16 == 8;
+        vec.llr[k] = int8_t(value);
       }
     }
     out.push_back(vec);
@@ -201,6 +233,9 @@ struct BundleItem {
   hx::Bundle bnd;
   std::vector<hx::Record> records;
   hx::HardDec hard;  // expected, slot filled in when the bundle is driven
+  hx::BundleLa la{};  // pushed for a prior bundle
+  bool zero_la = false;
+  int64_t pushed_at = -1;
 };
 
 struct Job {
@@ -215,6 +250,16 @@ struct Job {
 };
 
 enum class PedMode { kModerate, kWide, kNegative, kSaturate, kRaw };
+
+// a priori LLRs of a prior bundle: uniform, mostly +-127, against the sign of
+// the bundle's a posteriori LLRs, all zero, or small
+enum class LaMode { kRandom, kExtreme, kContradict, kZero, kSmall };
+
+Words la_words(const hx::BundleLa& la) {
+  Words words(hx::kMaxBits / 4, 0);
+  for (int k = 0; k < hx::kMaxBits; ++k) words[k / 4] |= uint32_t(uint8_t(la[k])) << (8 * (k % 4));
+  return words;
+}
 
 struct ExpectedVector {
   hx::LlrVec vec;
@@ -245,7 +290,11 @@ hx::OutBeat report_beat(const hx::Report& report) {
 class Bench {
  public:
   Bench()
-      : context_(new VerilatedContext), dut_(new Vtb_llr_top(context_.get())), rng_(kSeed), report_rng_(kSeed + 1) {
+      : context_(new VerilatedContext),
+        dut_(new Vtb_llr_top(context_.get())),
+        rng_(kSeed),
+        report_rng_(kSeed + 1),
+        prior_rng_(kSeed + 2) {
     context_->fatalOnError(true);
     dut_->clk = 0;
     dut_->rst_ni = 1;
@@ -281,6 +330,11 @@ class Bench {
   int report_delay = 12;  // at most this many cycles from the last hard decisions to the report
   double late_chance = 0.0;  // a report far later than that
   double qual_room_chance = 1.0;
+  // The a priori LLRs and their pushes draw from a generator of their own too.
+  // A prior bundle is pushed ahead of its first record, and at most la_lead
+  // pushed bundles wait to start.
+  int la_lead = 6;
+  double push_chance = 0.7;
 
   // JOBS
   hx::SlotDesc random_desc(int streams, int mod) {
@@ -319,7 +373,7 @@ class Bench {
     expect_status(int(jobs_.size()) - 1);
   }
 
-  void add_job(const hx::SlotDesc& base, int vectors, int max_records, PedMode mode) {
+  void add_job(const hx::SlotDesc& base, int vectors, int max_records, PedMode mode, LaMode la_mode = LaMode::kRandom) {
     Job job;
     job.desc = base;
     job.eoj.tag = next_tag_++;
@@ -355,6 +409,11 @@ class Bench {
       item.bnd.job_end = first + item.bnd.members == vectors;
       const int count = max_records < 0 ? -max_records : rng_.range(1, max_records);
       item.records = random_records(job.desc, item.bnd.members, count, mode);
+      item.bnd.prior = job.desc.prior;
+      if (job.desc.prior) {
+        item.la = random_la(job.desc, item.bnd, item.records, la_mode);
+        item.zero_la = la_mode == LaMode::kZero;
+      }
       bundles_.push_back(item);
       expect_bundle(bundles_.size() - 1);
     }
@@ -399,6 +458,8 @@ class Bench {
     eoj_offered_ = false;
     slot_busy_.assign(8, -1);
     first_after_reset_ = true;
+    la_count_ = 0;
+    la_pops_.clear();
   }
 
   // Drops everything in flight and resets the design in the middle of traffic.
@@ -421,9 +482,18 @@ class Bench {
     head_stamped_ = false;
     beat_stamped_ = false;
     held_ = false;
+    next_push_ = 0;
+    la_pushed_ = 0;
+    la_started_ = 0;
   }
 
   int refused_starts = 0;
+  int la_waits = 0;  // starts held back because the bundle's L_A was not pushed yet
+  int la_full_waits = 0;  // pushes held back by a full L_A FIFO
+  int la_count_max = 0;
+  int prior_bundles = 0;
+  int extrinsic_bundles = 0;
+  int zero_prior_ups = 0;  // extrinsic one code above L_APP with zero priors
   int llr_latency_max = 0;
   int llr_latency_min = 1 << 30;
   int out_latency_max = 0;
@@ -497,11 +567,67 @@ class Bench {
     return uint32_t(std::clamp<int64_t>(ped, 0, (1 << 24) - 1));
   }
 
+  hx::BundleLa random_la(const hx::SlotDesc& desc, const hx::Bundle& bnd, const std::vector<hx::Record>& records,
+                         LaMode mode) {
+    int bytes = 0;
+    for (int column = 0; column < desc.streams; ++column) bytes += 2 * (desc.mod_det[column] + 1);
+    hx::SlotDesc posterior_desc = desc;
+    posterior_desc.extrinsic = false;
+    const std::vector<hx::LlrVec> posterior = hx::llr(posterior_desc, records, bnd);
+    hx::BundleLa la{};
+    for (int m = 0; m < bnd.members; ++m) {
+      for (int k = 0; k < bytes; ++k) {
+        int value = 0;
+        switch (mode) {
+          case LaMode::kRandom: value = prior_rng_.range(-127, 127); break;
+          case LaMode::kExtreme:
+            value = prior_rng_.chance(0.7) ? (prior_rng_.chance(0.5) ? 127 : -127) : prior_rng_.range(-127, 127);
+            break;
+          case LaMode::kContradict: {
+            const int magnitude = prior_rng_.chance(0.3) ? 127 : prior_rng_.range(20, 127);
+            value = posterior[m].llr[k] > 0 ? -magnitude : magnitude;
+            break;
+          }
+          case LaMode::kZero: value = 0; break;
+          default: value = prior_rng_.range(-8, 8); break;
+        }
+        la[m * bytes + k] = int8_t(value);
+      }
+    }
+    // entries past the bundle's vectors are zero from rotation, but must be ignored anyway
+    if (mode != LaMode::kZero && prior_rng_.chance(0.5)) {
+      for (int k = bnd.members * bytes; k < hx::kMaxBits; ++k) la[k] = int8_t(prior_rng_.range(-127, 127));
+    }
+    return la;
+  }
+
   void expect_bundle(std::size_t index) {
     const BundleItem& item = bundles_[index];
     const hx::SlotDesc& desc = jobs_[item.job].desc;
-    std::vector<hx::LlrVec> model = hx::llr(desc, item.records, item.bnd);
-    std::vector<hx::LlrVec> reference = reference_llr(desc, item.records, item.bnd);
+    const bool prior = item.bnd.prior;
+    std::vector<hx::LlrVec> model =
+        prior ? hx::llr(desc, item.records, item.bnd, item.la) : hx::llr(desc, item.records, item.bnd);
+    std::vector<hx::LlrVec> reference = reference_llr(desc, item.records, item.bnd, prior ? item.la : hx::BundleLa{});
+    prior_bundles += prior;
+    extrinsic_bundles += prior && desc.extrinsic;
+    if (prior && desc.extrinsic && item.zero_la) {
+      // With every prior zero the extrinsic value is L_APP except on a negative
+      // difference of an odd number of half codes, where it is one code higher.
+      hx::SlotDesc plain = desc;
+      plain.prior = false;
+      plain.extrinsic = false;
+      std::vector<hx::LlrVec> posterior = hx::llr(plain, item.records, item.bnd);
+      for (std::size_t m = 0; m < model.size() && m < posterior.size(); ++m) {
+        for (int k = 0; k < hx::kMaxBits; ++k) {
+          const int step = model[m].llr[k] - posterior[m].llr[k];
+          zero_prior_ups += step == 1;
+          if (step != 0 && step != 1) {
+            fail("extrinsic LLR with zero priors " + std::to_string(step) + " codes from L_APP on bundle " +
+                 std::to_string(index));
+          }
+        }
+      }
+    }
     if (!(model == reference)) {
       ++model_disagreements;
       std::string text = "model and the doc/llr.rst reference disagree on bundle " + std::to_string(index);
@@ -567,11 +693,12 @@ class Bench {
     dut_->m_axis_tready = 0;
     dut_->qual_room = 1;
     dut_->report_valid = 0;
+    dut_->la_push = 0;
   }
 
   void check_quiet() {
     if (dut_->m_axis_tvalid || dut_->leaf_room || dut_->eoj_ready || dut_->llr_ready || dut_->llr_valid ||
-        dut_->report_ready || dut_->hard_valid) {
+        dut_->report_ready || dut_->hard_valid || dut_->la_room) {
       fail("a port is live while rst_ni is low");
     }
   }
@@ -620,6 +747,10 @@ class Bench {
       const BundleItem& item = bundles_[next_bundle_];
       const Job& job = jobs_[item.job];
       bool ready = job.loaded_at >= 0 && int64_t(cycle_) >= job.loaded_at + kDescLead;
+      if (ready && item.bnd.prior && (item.pushed_at < 0 || item.pushed_at >= int64_t(cycle_))) {
+        ready = false;
+        ++la_waits;
+      }
       bool want = ready && (fixed_interval ? int64_t(cycle_) >= last_start_ + fixed_interval : rng_.chance(start_chance));
       if (want && !room_prev_) {
         if (fixed_interval && bundles_started_ > 0) ++refused_starts;
@@ -629,6 +760,7 @@ class Bench {
         if (qual_room_chance < 1.0) ++room_starts;
         in_bundle_ = true;
         record_ = 0;
+        la_started_ += item.bnd.prior;
         last_start_ = int64_t(cycle_);
         ++bundles_started_;
       }
@@ -644,6 +776,7 @@ class Bench {
       put(dut_->leaf_bnd, hx::pack(bnd));
       if (dut_->leaf_last) {
         bundle_last_cycle_.push_back(int64_t(cycle_));
+        if (bnd.prior) la_pops_.push_back(int64_t(cycle_) + kLaPopDelay);
         in_bundle_ = false;
         ++next_bundle_;
       } else {
@@ -656,6 +789,41 @@ class Bench {
       junk.live = true;
       put(dut_->leaf_rec, hx::pack(junk));
     }
+  }
+
+  // L_A FIFO
+  // Pushes go in bundle order, as the tree takes prior roots, and only while
+  // la_room_o is high. The bench counts the entries itself: a push frees no
+  // room until the bundle's final record has been two cycles on the inputs.
+  void drive_la() {
+    while (!la_pops_.empty() && la_pops_.front() < int64_t(cycle_)) {
+      la_pops_.pop_front();
+      --la_count_;
+    }
+    const bool room = !first_after_reset_ && la_count_ < kLaDepth;
+    if (bool(dut_->la_room) != room) {
+      fail(std::string("la_room_o is ") + (dut_->la_room ? "high" : "low") + " with " + std::to_string(la_count_) +
+           " entries held");
+    }
+    la_count_max = std::max(la_count_max, la_count_);
+    dut_->la_push = 0;
+    hx::BundleLa junk{};
+    for (auto& value : junk) value = int8_t(prior_rng_.next());
+    put(dut_->la, la_words(junk));
+    while (next_push_ < bundles_.size() && !bundles_[next_push_].bnd.prior) ++next_push_;
+    if (next_push_ >= bundles_.size() || la_pushed_ - la_started_ >= la_lead) return;
+    if (!dut_->la_room) {
+      la_full_waits += la_count_ == kLaDepth;
+      return;
+    }
+    if (!prior_rng_.chance(push_chance)) return;
+    BundleItem& item = bundles_[next_push_];
+    dut_->la_push = 1;
+    put(dut_->la, la_words(item.la));
+    item.pushed_at = int64_t(cycle_);
+    ++next_push_;
+    ++la_pushed_;
+    ++la_count_;
   }
 
   // END-OF-JOB QUEUE
@@ -775,6 +943,7 @@ class Bench {
 
   // ONE CYCLE
   void step() {
+    drive_la();
     drive_bcast();
     drive_leaf();
     drive_eoj();
@@ -785,7 +954,7 @@ class Bench {
     dut_->eval();
 
     if (first_after_reset_) {
-      if (dut_->eoj_ready || dut_->llr_ready || dut_->leaf_room || dut_->report_ready) {
+      if (dut_->eoj_ready || dut_->llr_ready || dut_->leaf_room || dut_->report_ready || dut_->la_room) {
         fail("a port is live in the first cycle after reset");
       }
     }
@@ -932,6 +1101,7 @@ class Bench {
   std::unique_ptr<Vtb_llr_top> dut_;
   tb::Rng rng_;
   tb::Rng report_rng_;
+  tb::Rng prior_rng_;
   uint64_t cycle_ = 0;
   int errors_ = 0;
 
@@ -967,6 +1137,11 @@ class Bench {
   int64_t last_start_ = -1000;
   int64_t last_accept_ = -1000;
   int bundles_started_ = 0;
+  std::size_t next_push_ = 0;
+  int la_pushed_ = 0;
+  int la_started_ = 0;
+  int la_count_ = 0;  // entries the L_A FIFO holds
+  std::deque<int64_t> la_pops_;  // cycles in which held entries are freed
 };
 
 int report(const char* name, Bench& bench, int errors_before) {
@@ -1137,6 +1312,146 @@ int main(int argc, char** argv) {
   bench.qual_room_chance = 1.0;
   failed += report("room", bench, before);
 
+  // A PRIORI LLRS
+  auto prior_desc = [&bench](int streams, int mod, bool extrinsic) {
+    hx::SlotDesc desc = bench.random_desc(streams, mod);
+    desc.prior = true;
+    desc.extrinsic = extrinsic;
+    return desc;
+  };
+  const LaMode la_modes[] = {LaMode::kRandom, LaMode::kExtreme, LaMode::kContradict, LaMode::kSmall};
+
+  // every modulation and stream count with both options, alternating with
+  // slots without priors and with the extrinsic bit alone
+  before = bench.errors();
+  bench.report_share = 0.3;
+  bench.late_chance = 0.0;
+  bench.ready_chance = 0.8;
+  bench.start_chance = 0.7;
+  bench.eoj_early = 0.5;
+  for (int mod = 0; mod < 5; ++mod) {
+    for (int streams = 1; streams <= 8; ++streams) {
+      for (int option = 0; option < 2; ++option) {
+        const int serial = (mod * 8 + streams) * 2 + option;
+        bench.add_job(prior_desc(streams, mod, option == 1), 1 + (streams * 3 + mod + option) % 17, 16,
+                      serial % 3 ? PedMode::kModerate : PedMode::kWide, la_modes[serial % 4]);
+        hx::SlotDesc plain = bench.random_desc(1 + serial % 8, -1);
+        plain.extrinsic = serial % 5 == 0;
+        bench.add_job(plain, 1 + serial % 9, 12, PedMode::kModerate);
+      }
+    }
+  }
+  bench.run_until_idle();
+  failed += report("prior sweep", bench, before);
+
+  // one-record and short lists, saturated and negative metrics, extreme,
+  // contradicting and zero priors
+  before = bench.errors();
+  for (int i = 0; i < 30; ++i) {
+    bench.add_job(prior_desc(1 + i % 8, -1, true), 1 + i % 9, -1, PedMode::kModerate, la_modes[i % 4]);
+    bench.add_job(prior_desc(1 + (i + 3) % 8, -1, i % 2), 1 + i % 5, 3, PedMode::kWide, LaMode::kExtreme);
+    bench.add_job(prior_desc(1 + (i + 5) % 8, -1, true), 1 + i % 6, 16, PedMode::kSaturate, LaMode::kContradict);
+    bench.add_job(prior_desc(1 + (i + 1) % 8, -1, true), 1 + i % 7, 16, PedMode::kNegative, LaMode::kExtreme);
+    bench.add_job(prior_desc(1 + (i + 2) % 8, -1, i % 3 != 0), 1 + i % 4, 16, PedMode::kRaw, LaMode::kRandom);
+    bench.add_job(prior_desc(1 + (i + 4) % 8, -1, true), 1 + i % 8, 16, PedMode::kModerate, LaMode::kZero);
+    bench.add_job(bench.random_desc(1 + (i + 6) % 8, -1), 1 + i % 3, 8, PedMode::kModerate);
+  }
+  bench.run_until_idle();
+  failed += report("prior edges", bench, before);
+
+  // pushes far ahead of slow bundle starts and a slow m_axis, so the FIFO fills
+  before = bench.errors();
+  bench.la_lead = 200;
+  bench.push_chance = 0.9;
+  bench.start_chance = 0.3;
+  bench.ready_chance = 0.5;
+  for (int i = 0; i < 40; ++i) {
+    bench.add_job(prior_desc(1 + i % 4, -1, i % 3 != 0), 16, 10, PedMode::kModerate, la_modes[i % 4]);
+    if (i % 4 == 0) bench.add_job(bench.random_desc(1 + i % 8, -1), 1 + i % 7, 10, PedMode::kModerate);
+  }
+  bench.run_until_idle();
+  bench.la_lead = 6;
+  bench.push_chance = 0.7;
+  if (bench.la_count_max != kLaDepth || bench.la_full_waits == 0) {
+    bench.fail("the L_A FIFO never filled: at most " + std::to_string(bench.la_count_max) + " entries, " +
+               std::to_string(bench.la_full_waits) + " pushes held back");
+  }
+  failed += report("prior full", bench, before);
+
+  // heavy m_axis backpressure with priors
+  before = bench.errors();
+  for (double chance : {0.1, 0.5, 0.9}) {
+    bench.ready_chance = chance;
+    bench.eoj_early = 0.7;
+    bench.start_chance = 1.0;
+    for (int i = 0; i < 30; ++i) {
+      if (i % 5 == 0) bench.add_rejected_job();
+      if (i % 2) {
+        bench.add_job(prior_desc(1 + i % 8, -1, i % 4 == 1), 1 + (i * 5) % 23, 16, PedMode::kWide, la_modes[i % 4]);
+      } else {
+        bench.add_job(bench.random_desc(1 + i % 8, -1), 1 + (i * 5) % 23, 16, PedMode::kWide);
+      }
+    }
+    bench.run_until_idle();
+  }
+  failed += report("prior backpr.", bench, before);
+
+  // full rate at K = 10 with priors: the same latencies and no refused start
+  before = bench.errors();
+  bench.report_share = 0.0;
+  bench.ready_chance = 1.0;
+  bench.eoj_early = 1.0;
+  bench.bcast_noise = 0.0;
+  bench.fixed_interval = 10;
+  bench.exact_timing = true;
+  bench.push_chance = 1.0;
+  bench.la_waits = 0;
+  for (int streams : {8, 4, 2}) {
+    for (int mod : {4, 1}) {
+      bench.refused_starts = 0;
+      for (int i = 0; i < 6; ++i) {
+        if (i % 3 == 2) {
+          bench.add_job(bench.random_desc(streams, mod), 16, -10, PedMode::kModerate);
+        } else {
+          bench.add_job(prior_desc(streams, mod, i % 3 == 0), 16, -10, PedMode::kModerate, la_modes[i % 4]);
+        }
+      }
+      bench.run_until_idle();
+      if (bench.refused_starts > 0) {
+        bench.fail(std::to_string(streams) + " streams with priors: " + std::to_string(bench.refused_starts) +
+                   " bundle starts refused at one bundle per ten cycles");
+      }
+    }
+  }
+  if (bench.la_waits > 0) bench.fail("a prior bundle waited for its push in the rate test");
+  bench.exact_timing = false;
+  bench.fixed_interval = 0;
+  bench.bcast_noise = 0.3;
+  bench.report_share = 0.3;
+  bench.push_chance = 0.7;
+  failed += report("prior rate", bench, before);
+
+  // reset with entries in the FIFO, then traffic again from the first cycle
+  before = bench.errors();
+  bench.ready_chance = 0.6;
+  bench.la_lead = 30;
+  for (int round = 0; round < 3; ++round) {
+    for (int i = 0; i < 10; ++i) {
+      bench.add_job(prior_desc(1 + (i + round) % 8, -1, i % 2), 8, 16, PedMode::kModerate, la_modes[i % 4]);
+    }
+    bench.reset_in_traffic(120 + 61 * round);
+    for (int i = 0; i < 10; ++i) {
+      if (i % 3 == 0) {
+        bench.add_job(bench.random_desc(1 + i % 8, -1), 1 + i, 16, PedMode::kModerate);
+      } else {
+        bench.add_job(prior_desc(1 + i % 8, -1, i % 3 == 1), 1 + i, 16, PedMode::kModerate, la_modes[i % 4]);
+      }
+    }
+    bench.run_until_idle();
+  }
+  bench.la_lead = 6;
+  failed += report("prior reset", bench, before);
+
   std::printf("vectors %d, status beats %d, LLR latency %d to %d, first-beat latency max %d, model disagreements %d\n",
               bench.vectors_checked, bench.statuses_checked, bench.llr_latency_min, bench.llr_latency_max,
               bench.out_latency_max, bench.model_disagreements);
@@ -1149,6 +1464,18 @@ int main(int argc, char** argv) {
   }
   if (census.negative_decisions == 0 || census.saturated == 0) {
     bench.fail("the stimulus reached no negative hard decision or no saturated metric");
+  }
+  std::printf("priors: %d bundles, %d extrinsic; L_A FIFO at most %d entries, %d pushes held by a full FIFO\n",
+              bench.prior_bundles, bench.extrinsic_bundles, bench.la_count_max, bench.la_full_waits);
+  std::printf("extrinsic: %d values, %d clipped, %d at L_A +-127, %d against the decision, %d saturated, "
+              "%d below a saturated L_APP, %d zero-prior half codes (%d one code above L_APP)\n",
+              prior_census.extrinsic_values, prior_census.extrinsic_single, prior_census.extreme_priors,
+              prior_census.against_decision, prior_census.saturated, prior_census.posterior_saturated,
+              prior_census.zero_prior_half, bench.zero_prior_ups);
+  if (prior_census.extrinsic_values == 0 || prior_census.extrinsic_single == 0 || prior_census.extreme_priors == 0 ||
+      prior_census.against_decision == 0 || prior_census.saturated == 0 || prior_census.posterior_saturated == 0 ||
+      prior_census.zero_prior_half == 0) {
+    bench.fail("the stimulus missed an extrinsic case");
   }
   bench.write_coverage();
   if (failed || bench.errors()) {
