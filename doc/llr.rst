@@ -24,7 +24,9 @@ cycle and registered beside them. Four pipeline stages follow:
 #. minima: for every output bit, the running minimum of z over the
    candidates whose bit is 0 and over those whose bit is 1;
 #. LLR: the difference of the two minima, rounded and saturated, or the clip
-   value, written into one of two bundle buffers.
+   value, written into one of two bundle buffers. For a bundle with the
+   extrinsic option the same stage subtracts the bundle's a priori LLRs
+   (hx_llr_extrinsic).
 
 The minima registers are indexed by output position, 80 of them, so the
 permutation is undone on single label bits in stage 1 and never on LLR bytes.
@@ -32,7 +34,8 @@ Stage 3 starts a new list on a bundle's first record, so bundles can follow
 each other with no gap. An emitter reads the bundle buffers in order and
 offers one vector a cycle. Beside stage 3, hx_llr_hard keeps the path of every
 member's best candidate so far and hands the bundle's hard decisions on when
-the final record has passed.
+the final record has passed. The a priori LLRs of prior bundles wait in the
+L_A FIFO (hx_llr_prior) from the root handshake until stage 4 uses them.
 
 hx_out holds the vectors in a FIFO of four entries (``VecDepth``). The head
 vector is sent straight from the FIFO, 16 LLRs a beat, and popped when its
@@ -93,8 +96,8 @@ report_evt_o    out  logic          report beat accepted this cycle
 ==============  ===  =============  ===============================================
 
 While rst_ni is low, and in the first cycle after it rises, leaf_room_o,
-hard_valid_o, llr_valid_o, llr_ready_o, eoj_ready_o, report_ready_o and
-m_axis_tvalid are low.
+la_room_o, hard_valid_o, llr_valid_o, llr_ready_o, eoj_ready_o,
+report_ready_o and m_axis_tvalid are low.
 
 Slot fields
 -----------
@@ -208,8 +211,11 @@ A priori LLRs and extrinsic output
 The PEDs of a prior bundle include the prior penalties (see ``tree.rst``),
 so z is the a posteriori metric and the LLRs above are the max-log a
 posteriori LLRs L_APP. The least-z candidate, the hard decision, agrees in
-sign with L_APP at every position, and an assertion checks this for every
-bundle.
+sign with L_APP at every position. hx_llr forms L_APP for every bundle,
+whatever its options, and an assertion (``a_app_sign``) checks for every
+bundle that no position has a positive L_APP where the hard decision has bit
+1, or a negative one where it has bit 0. It follows hx_llr_hard's own choice
+of record, not a second copy of the rule.
 
 For every bundle of a slot with ``prior`` set, hx_llr takes the bundle's raw
 a priori LLRs from the L_A FIFO, L_A of member m at position k being entry
@@ -234,7 +240,68 @@ arithmetic, so the rounding is half upward. The value is saturated once,
 from the unsaturated difference, so a bit whose prior is large still
 returns its channel evidence. Its sign may differ from the hard decision.
 Without ``extrinsic``, or for a slot without ``prior``, the LLRs are those of
-the table above.
+the table above, and the extrinsic bit alone changes nothing.
+
+L_A FIFO
+~~~~~~~~
+
+hx_llr_prior keeps the entries in a register file of 64 words of 640 bits
+(one hx_la_t) behind the wrapper hx_rf_1r1w, which the macro build maps to
+ten fakeregfile_64x64 tiles. Its control state is a six-bit write pointer,
+a six-bit read pointer and a seven-bit count. ``la_room_o`` is a register.
+It is high in a cycle when the FIFO held fewer than 64 entries at the end
+of the previous cycle, counting that cycle's push and pop.
+
+The entry of a bundle is popped when its final record is in stage 1, in
+cycle T + 2 for a final record on the leaf inputs in cycle T. The pop reads
+the register file and frees the entry in that cycle, so a full FIFO raises
+``la_room_o`` in cycle T + 3. The read data is defined only in cycle T + 3,
+where it is registered, and stage 4 takes L_A from that register in cycle
+T + 4, the cycle in which the bundle's minima are complete. The next
+bundle's entry reaches the register no earlier than T + 5, so bundles that
+follow each other with no gap each see their own entry.
+
+A pop never meets a push of the same word, because the two pointers are
+equal only when the FIFO is empty or full. Assertions check that the FIFO
+is never pushed while full or while ``la_room_o`` is low, and never popped
+while empty. A bundle's entry must therefore be pushed no later than the
+cycle of its first record, and the tree pushes it many cycles earlier.
+hx_llr pops on the slot's ``prior`` bit and asserts that
+``leaf_bnd_i.prior`` equals it.
+
+Where the chapters above leave a case open, we took these readings:
+
+* Entries m·B + k at and above members·B are never used. Rotation sends
+  zeros there, but any value gives the same LLRs.
+* L_A is used as it arrives in ``la_i``. The front end has already read the
+  code −128 as −127, and a −128 would simply enter the formula.
+* With every L_A of an extrinsic bundle zero, the extrinsic value equals
+  L_APP except where M1 − M0 is negative and 8 modulo 16. There the half-up
+  rounding gives one code more than L_APP, which rounds half away from zero
+  (M1 − M0 = −8 gives 0 where L_APP is −1). A job with both options and
+  all priors zero is therefore not bit for bit the same job without the
+  prior option, as ``interface.rst`` states for zero priors, while a prior
+  job without the extrinsic option is. We kept the formula as given, which
+  the model also computes.
+
+Timing
+~~~~~~
+
+The extrinsic operand adds no pipeline stage. The subtraction of 16·L_A and
+the saturation run beside the a posteriori rounding in stage 4, and the
+option selects one of the two at each position. The first vector of a
+bundle is still offered in the fifth cycle after its final record and the
+hard decisions come at T + 4, so hx_llr adds nothing to the 8x8 latency of
+223 cycles measured on version 1.1. ``leaf_room_o`` does not depend on the
+FIFO.
+
+Synthesized alone at 2.5 ns (``make paths-hx_llr``), hx_llr meets the clock
+by the layout estimate with 40 ps to spare, against 28 ps for version 1.1
+in the same run. Its latest path is still the stage 1 product p·f. Timed
+with ideal clocks, the latest path into the bundle buffers starts at the
+minima and runs through the a posteriori rounding, with about 200 ps more
+slack than the stage 1 paths, and the paths from the L_A register have more
+than 600 ps.
 
 Hard decisions
 --------------
@@ -375,6 +442,35 @@ zero would have tied, and fails if there are none or if no metric saturated.
 At full rate it checks the five-cycle and two-cycle latencies and that no
 bundle start is refused at 8x8, 4x4 and 2x2.
 
+Prior bundles get their raw L_A pushed as the tree would push them, one
+push per bundle in bundle order, only while ``la_room_o`` is high and at
+least one cycle before the bundle's first record. The testbench keeps its
+own count of the FIFO from the pop point above and checks ``la_room_o``
+against it in every cycle, including reset and the first cycle after it.
+Their LLRs are compared with the model's ``llr`` for a bundle with priors
+and with the testbench's second implementation, which it extends with the
+extrinsic formula. The prior tests cover:
+
+* every modulation with every stream count, with and without the extrinsic
+  option, alternating with slots without priors and with slots that have
+  the extrinsic bit alone;
+* priors drawn uniformly, mostly at ±127, against the sign of L_APP, all
+  zero, and small, with junk in the entries past the bundle's vectors;
+* single-record and short lists, saturated, negative and raw metrics;
+* pushes running far ahead of slow bundle starts and a slow m_axis, so that
+  the FIFO fills and holds pushes back;
+* random m_axis backpressure, full rate at K = 10 with the same latency
+  checks, and resets with entries in the FIFO.
+
+The testbench fails if no extrinsic value met a prior of ±127, was
+saturated, opposed the hard decision or sat below a saturated L_APP, or if
+no position was clipped or met a zero prior on a half code. For extrinsic
+bundles with all priors zero it checks that every LLR equals L_APP or, on
+such a half code, one code more. The sign assertion was checked on planted
+faults in a copy of the RTL (the a posteriori sign inverted, and the hard
+decision keeping the larger metric), and fired on both. It was not planted
+in the product.
+
 Every ``hard_o`` is compared, in the cycle T + 4 only, with the least-z
 decisions that the testbench computes from this chapter. Jobs that take a
 report get their report from a queue in the testbench, which offers it
@@ -389,10 +485,12 @@ while it is low and that no bundle starts after a cycle without it. The other
 tests hold it high. The same harness also passes in the simulator.
 
 Built with Verilator's line coverage (``cov-unit-llr``) and read with the
-exclusions of ``dv/coverage/exclusions.txt``, it covered 465 of the 467 lines
-and all 118 branches of hx_llr, hx_llr_hard, hx_llr_slot, hx_out and the FIFO
-wrapper. The lines left are the default arms of two case statements that no
-legal input reaches.
+exclusions of ``dv/coverage/exclusions.txt``, it covered 523 of the 525 lines
+and all 136 branches of hx_llr, hx_llr_hard, hx_llr_slot, hx_llr_prior,
+hx_llr_extrinsic, hx_out and the FIFO and register-file wrappers. The lines
+left are the default arms of two case statements that no legal input
+reaches. The testbench runs the register file in its flop build only, and
+``make test-rf`` does not run the 64 x 640 shape.
 
 The layouts of both units, with their cell counts after synthesis, are in
 ``doc/signoff.rst``.

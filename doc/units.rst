@@ -211,6 +211,7 @@ hx_lvl                 passenger array           32 x 200+5e   5 or 6 fakeregfil
                                                                (``tree.rst``)
 hx_lvl (position 0)    parent and passenger      2 x 405,      flops, because the root engine
                        arrays                    2 x 200       holds one record a bank
+hx_llr                 L_A FIFO                  64 x 640      10 fakeregfile_64x64
 hx_qual                ŷ FIFO                    64 x 337      6 fakeregfile_64x64
 hx_qual                R store, columns 0 to 3   8 x 368       flops
 hx_qual                R store, columns 4 to 7   24 x 368      8 fakeregfile_32x46
