@@ -169,7 +169,7 @@ Shapes of one and two streams are therefore limited by the input when the
 tree could take more than one vector every two cycles.
 
 The detector adds to each candidate's distance the max-log prior penalty of
-its bits: a bit whose label disagrees with the sign of its L_A costs |L_A|,
+its bits: a bit whose label disagrees with the sign of its L_A costs the magnitude of its L_A,
 and any other bit costs nothing. With all priors of a job zero, the output
 is bit for bit that of the same job without the prior option. The LLRs that
 leave are a posteriori LLRs, or, with the extrinsic option (SHAPE bit 19),
@@ -280,7 +280,8 @@ k detected in column d of the sorted QR:
   −10 dB or less and code 255 is +53.75 dB or more.
 * EVM_k stands for 10·log10(Σ_v ‖e_v‖² / (N·r_dd²)) dB over the N vectors
   the job delivered, with e_v = ŷ_v − R ŝ_v the error of vector v's hard
-  decision ŝ_v (the candidate that the LLR signs encode) in the stream's row,
+  decision ŝ_v (the candidate of least metric, which for a prior job includes
+  the prior penalties) in the stream's row,
   in unit-energy units. The code is 4·(EVM + 60), so code 0 is −60 dB or less
   and code 255 is +3.75 dB or more.
 

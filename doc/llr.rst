@@ -229,16 +229,18 @@ With ``extrinsic`` also set, position k of member m gives:
 =====================  =====================================================
 candidates             LLR
 =====================  =====================================================
-both values            max(−127, min(127, (M1 − M0 − 16·L_A + 8) >> 4))
+both values, D ≥ 0     min(127, (D + 8) >> 4)
+both values, D < 0     −min(127, (−D + 8) >> 4)
 only c_k = 0           +``llr_clip``
 only c_k = 1           −``llr_clip``
 none                   0
 =====================  =====================================================
 
-The difference M1 − M0 − 16·L_A is exact (23 signed bits) and the shift is
-arithmetic, so the rounding is half upward. The value is saturated once,
-from the unsaturated difference, so a bit whose prior is large still
-returns its channel evidence. Its sign may differ from the hard decision.
+Here D = M1 − M0 − 16·L_A, exact in 23 signed bits. Its magnitude is
+rounded half away from zero, as L_APP is, so a bundle whose priors are all
+zero gives L_APP at every position. The value is saturated once, from the
+unsaturated difference, so a bit whose prior is large still returns its
+channel evidence. Its sign may differ from the hard decision.
 Without ``extrinsic``, or for a slot without ``prior``, the LLRs are those of
 the table above, and the extrinsic bit alone changes nothing.
 
@@ -275,20 +277,12 @@ Where the chapters above leave a case open, we took these readings:
   zeros there, but any value gives the same LLRs.
 * L_A is used as it arrives in ``la_i``. The front end has already read the
   code −128 as −127, and a −128 would simply enter the formula.
-* With every L_A of an extrinsic bundle zero, the extrinsic value equals
-  L_APP except where M1 − M0 is negative and 8 modulo 16. There the half-up
-  rounding gives one code more than L_APP, which rounds half away from zero
-  (M1 − M0 = −8 gives 0 where L_APP is −1). A job with both options and
-  all priors zero is therefore not bit for bit the same job without the
-  prior option, as ``interface.rst`` states for zero priors, while a prior
-  job without the extrinsic option is. We kept the formula as given, which
-  the model also computes.
 
 Timing
 ~~~~~~
 
-The extrinsic operand adds no pipeline stage. The subtraction of 16·L_A and
-the saturation run beside the a posteriori rounding in stage 4, and the
+The extrinsic operand adds no pipeline stage. The subtraction of 16·L_A, the
+rounding of the magnitude and the saturation run beside the a posteriori rounding in stage 4, and the
 option selects one of the two at each position. The first vector of a
 bundle is still offered in the fifth cycle after its final record and the
 hard decisions come at T + 4, so hx_llr adds nothing to the 8x8 latency of

@@ -205,7 +205,7 @@ rotation forms a normalized reciprocal of f for the slot:
 * e is the index of the most significant one of f (0 to 31);
 * fn = floor(f · 2^(15−e)), so that 2^15 ≤ fn < 2^16 (bits of f below the
   sixteen most significant are dropped);
-* r = floor(2^31 / fn), with 2^15 < r ≤ 2^16.
+* r = floor(2^31 / fn), with 2^15 ≤ r ≤ 2^16.
 
 r is formed from a seed table and a Newton step with a final correction, so
 no divide operator is used, and it is exact. The unit asserts
@@ -215,7 +215,7 @@ ample time).
 
 Each a priori LLR L_A of a vector converts to a weight and a sign:
 
-* a = |L_A|, 0 to 127;
+* a is the magnitude of L_A, 0 to 127;
 * x = a·r, below 2^23;
 * with h = e − 12, the weight is w = min(2^24 − 1, x·2^(−h)) for h ≤ 0, and
   w = min(2^24 − 1, (x + 2^(h−1)) >> h) for h > 0;

@@ -97,7 +97,7 @@ A priori LLRs
 -------------
 
 A prior job's vectors reach rotation with their raw L_A in output order
-(``hx_vec_t.la``). Rotation converts each |L_A| into PED units with the
+(``hx_vec_t.la``). Rotation converts the magnitude of each L_A into PED units with the
 slot's factor, permutes the results into engine positions and hands them to
 the tree with the root as ``hx_prior_t``: for each engine position, the
 weights and signs of the label bits of that position's real level. Engine e

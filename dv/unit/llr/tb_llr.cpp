@@ -84,7 +84,8 @@ struct RefCandidate {
 };
 
 // With the prior and extrinsic options, a position with both bit values gives
-// the minima difference less 16 L_A, rounded half up and saturated once.
+// the minima difference less 16 L_A, its magnitude rounded half up and
+// saturated once.
 std::vector<hx::LlrVec> reference_llr(const hx::SlotDesc& desc, const std::vector<hx::Record>& records,
                                       const hx::Bundle& bundle, const hx::BundleLa& la) {
   const bool extrinsic = desc.prior && desc.extrinsic;
@@ -167,7 +168,9 @@ std::vector<hx::LlrVec> reference_llr(const hx::SlotDesc& desc, const std::vecto
         }
         const int prior = la[member * bytes + k];
         const int64_t spread = bit ? list[best].z - counter : counter - list[best].z;  // M1 - M0
-        const int64_t value = std::clamp<int64_t>(floor_divide(spread - 16 * prior + 8, 16), -127, 127);
+        const int64_t difference = spread - 16 * prior;
+        const int64_t rounded = std::min<int64_t>(127, ((difference < 0 ? -difference : difference) + 8) >> 4);
+        const int64_t value = difference < 0 ? -rounded : rounded;
         ++prior_census.extrinsic_values;
         prior_census.extreme_priors += prior == 127 || prior == -127;
         prior_census.against_decision += bit ? value > 0 : value < 0;
@@ -493,7 +496,7 @@ class Bench {
   int la_count_max = 0;
   int prior_bundles = 0;
   int extrinsic_bundles = 0;
-  int zero_prior_ups = 0;  // extrinsic one code above L_APP with zero priors
+  int zero_prior_ups = 0;  // extrinsic values that differ from L_APP with zero priors
   int llr_latency_max = 0;
   int llr_latency_min = 1 << 30;
   int out_latency_max = 0;
@@ -611,8 +614,8 @@ class Bench {
     prior_bundles += prior;
     extrinsic_bundles += prior && desc.extrinsic;
     if (prior && desc.extrinsic && item.zero_la) {
-      // With every prior zero the extrinsic value is L_APP except on a negative
-      // difference of an odd number of half codes, where it is one code higher.
+      // With every prior zero the extrinsic value is L_APP, also on a negative
+      // difference of an odd number of half codes.
       hx::SlotDesc plain = desc;
       plain.prior = false;
       plain.extrinsic = false;
@@ -620,8 +623,8 @@ class Bench {
       for (std::size_t m = 0; m < model.size() && m < posterior.size(); ++m) {
         for (int k = 0; k < hx::kMaxBits; ++k) {
           const int step = model[m].llr[k] - posterior[m].llr[k];
-          zero_prior_ups += step == 1;
-          if (step != 0 && step != 1) {
+          zero_prior_ups += step != 0;
+          if (step != 0) {
             fail("extrinsic LLR with zero priors " + std::to_string(step) + " codes from L_APP on bundle " +
                  std::to_string(index));
           }
@@ -1468,7 +1471,7 @@ int main(int argc, char** argv) {
   std::printf("priors: %d bundles, %d extrinsic; L_A FIFO at most %d entries, %d pushes held by a full FIFO\n",
               bench.prior_bundles, bench.extrinsic_bundles, bench.la_count_max, bench.la_full_waits);
   std::printf("extrinsic: %d values, %d clipped, %d at L_A +-127, %d against the decision, %d saturated, "
-              "%d below a saturated L_APP, %d zero-prior half codes (%d one code above L_APP)\n",
+              "%d below a saturated L_APP, %d zero-prior half codes (%d differing from L_APP)\n",
               prior_census.extrinsic_values, prior_census.extrinsic_single, prior_census.extreme_priors,
               prior_census.against_decision, prior_census.saturated, prior_census.posterior_saturated,
               prior_census.zero_prior_half, bench.zero_prior_ups);
