@@ -65,6 +65,7 @@ Bench::Bench(uint64_t seed, int argc, char** argv)
     trace_ |= std::string(argv[index]) == "+trace";
     keep_going_ |= std::string(argv[index]) == "+keep_going";
     report_all_ |= std::string(argv[index]) == "+report";
+    prior_all_ |= std::string(argv[index]) == "+prior";
   }
   dut_.reset(new Vhx_detector(context_.get()));
   // Verilator applies an asynchronous reset only on an edge of the reset net, so from a random
@@ -104,12 +105,13 @@ void Bench::send(JobSpec job) {
   auto spec = std::make_shared<JobSpec>(std::move(job));
   const uint64_t sequence = next_job_++;
   sent_.push_back(spec);
-  int vector = 0;
+  int vector = -1;
+  const int priors = prior_beats(spec->cfg);
+  const int streams = std::clamp<int>(spec->cfg.streams, 1, 8);
   for (size_t position = 0; position < spec->beats.size(); ++position) {
     SourceBeat beat;
     beat.beat = spec->beats[position];
     beat.job = sequence;
-    const int streams = std::clamp<int>(spec->cfg.streams, 1, 8);
     if (position == 0) {
       beat.kind = 0;
     } else if (position <= static_cast<size_t>(streams)) {
@@ -117,8 +119,12 @@ void Bench::send(JobSpec job) {
     } else if (position == static_cast<size_t>(streams) + 1) {
       beat.kind = 2;
     } else {
-      beat.kind = 3;
-      beat.vector = vector++;
+      const int offset = static_cast<int>(position) - streams - 2;
+      beat.kind = offset % (priors + 1) == 0 ? 3 : 4;
+      if (beat.kind == 3) ++vector;
+      beat.vector = vector;
+      if (beat.kind == 4) beat.prior = offset % (priors + 1) - 1;
+      beat.completes = beat.prior == priors - 1;
     }
     source_.push_back(beat);
   }
@@ -156,6 +162,7 @@ ApbOutcome Bench::apb_access(bool write, uint32_t addr, uint32_t data, uint8_t s
 bool Bench::program_set(uint8_t set, const hx::Cfg& cfg) {
   hx::Cfg written = cfg;
   if (report_all_) written.report = true;
+  if (prior_all_) written.prior = true;
   const auto words = cfg_words(written);
   for (int word = 0; word < 8; ++word) apb_write(HX_STG_SHAPE + 4u * word, words[word]);
   const ApbOutcome commit = apb_write(HX_COMMIT, set);
@@ -196,10 +203,17 @@ void Bench::reset(int low_cycles, bool access_after, bool write_after,
   in_reset_ = true;
 
   // drop everything in flight, as the block does
+  for (const ExpectedJob& job : jobs_) {
+    if (job.cfg.prior && !hx::rejected(job.status)) {
+      cover_.hit("reset_prior_in_flight");
+      break;
+    }
+  }
   source_.clear();
   jobs_.clear();
   report_pending_.reset();
   previous_report_ = -1;
+  previous_mode_ = -1;
   model_.reset();
   next_tag_ = 0;
   for (auto& set : shadow_) set = hx::Cfg{};
@@ -323,6 +337,13 @@ void Bench::tick() {
 
   // handshakes as seen just before the edge
   const bool in_fire = !power_on_ && source_valid_ && dut_->s_axis_tready;
+  const bool vector_offered = !power_on_ && !in_reset_ && source_valid_ && !source_.empty() &&
+                              source_.front().kind >= 3;
+  if (vector_offered && !dut_->s_axis_tready) {
+    longest_input_hold_ = std::max(longest_input_hold_, ++input_hold_);
+  } else {
+    input_hold_ = 0;
+  }
   const bool out_fire = !power_on_ && dut_->m_axis_tvalid && sink_ready_;
   const bool apb_fire = !power_on_ && apb_phase_ == ApbPhase::kAccess && dut_->pready;
 
@@ -519,6 +540,7 @@ void Bench::on_input(const SourceBeat& beat) {
     job.cfg = shadow_[set];
     job.set = set;
     job.status = expected_status(job.cfg, job.spec->options);
+    job.prior_cut = expected_prior_cut(job.cfg, job.spec->options);
     job.report = job.cfg.report && !hx::rejected(job.status);
     if (job.cfg.report && hx::rejected(job.status)) cover_.hit("report_set_rejected");
     if (hx::rejected(job.status)) {
@@ -546,6 +568,12 @@ void Bench::on_input(const SourceBeat& beat) {
     jobs_.push_back(job);
     cover_.hit("status_" + std::to_string(job.status));
     cover_.hit("streams_" + std::to_string(job.cfg.streams));
+    if (job.cfg.prior && !hx::rejected(job.status)) {
+      cover_.hit("prior_shape_" + std::to_string(job.cfg.streams) + "x" +
+                 std::to_string(job.cfg.antennas));
+      cover_.hit(std::string("prior_extrinsic_") + (job.cfg.extrinsic ? "1" : "0"));
+      if (job.spec->options.prior == PriorKind::kStrong) cover_.hit("prior_strong");
+    }
   }
 
   if (jobs_.empty() || jobs_.back().sequence != beat.job) {
@@ -553,10 +581,18 @@ void Bench::on_input(const SourceBeat& beat) {
     return;
   }
   ExpectedJob& job = jobs_.back();
-  if (beat.kind == 3) {
+  const bool vector_done = beat.completes || beat.beat.last;
+  if ((beat.kind == 3 || beat.kind == 4) && vector_done &&
+      job.in_cycles.size() == static_cast<size_t>(beat.vector)) {
     job.in_cycles.push_back(cycle_);
   }
   if (beat.beat.last) job.closed = true;
+
+  // where TLAST fell in a prior job
+  if (beat.beat.last && job.cfg.prior && !hx::rejected(job.status)) {
+    if (beat.kind == 3) cover_.hit("prior_tlast_vector_beat");
+    if (beat.kind == 4) cover_.hit("prior_tlast_beat_" + std::to_string(beat.prior));
+  }
 }
 
 // APB SIDE
@@ -712,6 +748,14 @@ void Bench::note_status_timing(ExpectedJob& job) {
   }
   previous_report_ = job.report;
 
+  // output options side by side: plain, a posteriori and extrinsic
+  static const char* const kModes[] = {"plain", "app", "ext"};
+  const int mode = job.cfg.prior ? (job.cfg.extrinsic ? 2 : 1) : 0;
+  if (previous_mode_ >= 0 && previous_mode_ != mode) {
+    cover_.hit(std::string("prior_mode_") + kModes[previous_mode_] + "_to_" + kModes[mode]);
+  }
+  previous_mode_ = mode;
+
   // Cycles without a beat from the last vector packet to the status beat, taken only where
   // m_axis_tready stayed high and the job's TLAST was already in, so that only the block can
   // have held the status beat back
@@ -777,9 +821,12 @@ void Bench::check_vector_beat(ExpectedJob& job, const hx::OutBeat& beat) {
     fail(text);
   }
 
-  // noise-free vectors must carry exactly the bits sent
+  // noise-free vectors must carry exactly the bits sent, unless priors may outweigh the channel
   const JobOptions& options = job.spec->options;
-  if (options.noise_free && job.next_vector < static_cast<int>(job.spec->pam.size())) {
+  const bool priors_neutral =
+      !job.cfg.prior || (options.prior == PriorKind::kZero && !job.cfg.extrinsic);
+  if (options.noise_free && priors_neutral &&
+      job.next_vector < static_cast<int>(job.spec->pam.size())) {
     const auto& indexes = job.spec->pam[job.next_vector];
     int position = 0;
     for (int stream = 0; stream < job.cfg.streams; ++stream) {
@@ -844,19 +891,26 @@ void Bench::check_status_beat(ExpectedJob& job, const hx::OutBeat& beat) {
   const uint32_t declared = field(beat.tdata, 24, 7);
   const uint32_t group = field(beat.tdata, 32, 16);
   const uint32_t set = field(beat.tdata, 48, 3);
-  bool reserved_clear = field(beat.tdata, 13, 3) == 0 && field(beat.tdata, 23, 1) == 0 &&
+  const bool prior_cut = field(beat.tdata, 13, 1);
+  bool reserved_clear = field(beat.tdata, 14, 2) == 0 && field(beat.tdata, 23, 1) == 0 &&
                         field(beat.tdata, 31, 1) == 0 && field(beat.tdata, 51, 13) == 0 &&
                         beat.tdata[2] == 0 && beat.tdata[3] == 0;
   if (beat.tuser != expected_user || !beat.tlast || beat.tkeep != 0xFFFF || tag != job.tag ||
       code != job.status || delivered != static_cast<uint32_t>(job.delivered) ||
       declared != ((header >> 8) & 0x7Fu) || group != (header >> 16) || set != (header & 7u) ||
-      !reserved_clear) {
+      prior_cut != job.prior_cut || !reserved_clear) {
     std::snprintf(text, sizeof(text),
-                  "status beat %s; expected tag %u code %u delivered %d declared %u group %u set %u",
-                  hex_beat(beat).c_str(), job.tag, job.status, job.delivered, (header >> 8) & 0x7Fu,
-                  header >> 16, header & 7u);
+                  "status beat %s; expected tag %u code %u prior cut %d delivered %d declared %u "
+                  "group %u set %u",
+                  hex_beat(beat).c_str(), job.tag, job.status, job.prior_cut, job.delivered,
+                  (header >> 8) & 0x7Fu, header >> 16, header & 7u);
     fail(text);
   }
+  if (prior_cut) cover_.hit("prior_cut");
+  if (job.cfg.prior && job.status == hx::kStTruncated && !prior_cut) {
+    cover_.hit("prior_truncated_whole");
+  }
+  if (job.cfg.prior && job.status == hx::kStOverlong) cover_.hit("prior_overlong");
 
   // the clamp flag, where the noise beat was read
   const bool noise_read = !hx::rejected(job.status);
@@ -902,6 +956,7 @@ void Bench::check_report_beat(const ExpectedJob& job, const hx::OutBeat& beat) {
   }
 
   cover_.hit("report_out");
+  if (job.cfg.prior) cover_.hit("report_prior");
   cover_.hit("report_after_status_" + std::to_string(job.status));
   cover_.hit("report_streams_" + std::to_string(streams));
   for (int stream = 0; stream < streams; ++stream) {

@@ -22,7 +22,7 @@ namespace tb {
 struct VectorTiming {
   uint64_t job = 0;          // job sequence number since the start of the test
   int index = 0;
-  uint64_t in_cycle = 0;     // vector beat accepted
+  uint64_t in_cycle = 0;     // vector beat accepted, or for a prior job its last prior beat
   uint64_t out_first = 0;    // first LLR beat accepted
   uint64_t out_last = 0;
 };
@@ -104,6 +104,7 @@ class Bench {
   bool test_en() const { return test_en_; }
   bool source_idle() const { return source_.empty(); }
   bool report_all() const { return report_all_; }  // +report: every set takes the report option
+  bool prior_all() const { return prior_all_; }    // +prior: every set takes the prior option
   // a report job's status beat has been taken and its report beat not yet
   bool report_waiting() const { return report_pending_.has_value(); }
   uint64_t report_held_cycles() const { return report_held_cycles_; }
@@ -114,14 +115,19 @@ class Bench {
   const std::vector<JobTiming>& job_timing() const { return job_timing_; }
   uint64_t out_beats() const { return out_beats_; }
   const std::vector<hx::OutBeat>& out_log() const { return out_log_; }
+  // longest run of cycles in which s_axis offered a vector or prior beat and tready was low
+  uint64_t longest_input_hold() const { return longest_input_hold_; }
+  void clear_input_hold() { longest_input_hold_ = 0; }
   hx::Detector& model() { return model_; }
 
  private:
   struct SourceBeat {
     InBeat beat;
     uint64_t job = 0;
-    int kind = 0;  // 0 header, 1 channel, 2 noise, 3 vector
+    int kind = 0;  // 0 header, 1 channel, 2 noise, 3 vector, 4 prior
     int vector = -1;
+    int prior = -1;        // index of a prior beat after its vector beat
+    bool completes = false;  // the vector's beat without priors, or its last prior beat
   };
 
   struct ExpectedJob {
@@ -130,6 +136,7 @@ class Bench {
     std::shared_ptr<JobSpec> spec;
     hx::Cfg cfg;  // set contents at header acceptance
     uint8_t status = 0;
+    bool prior_cut = false;
     int delivered = 0;
     int next_vector = 0;
     int next_beat = 0;
@@ -227,7 +234,11 @@ class Bench {
   uint64_t report_status_cycle_ = 0;
   uint64_t report_held_cycles_ = 0;
   int previous_report_ = -1;  // report option of the last accepted job at the output
+  int previous_mode_ = -1;    // and its output mode: 0 no priors, 1 a posteriori, 2 extrinsic
   bool report_all_ = false;
+  bool prior_all_ = false;
+  uint64_t input_hold_ = 0;
+  uint64_t longest_input_hold_ = 0;
   std::vector<JobSpec> release_traffic_;
   std::map<uint64_t, size_t> job_index_;  // sequence number to position in job_timing_
   uint8_t next_tag_ = 0;

@@ -67,6 +67,32 @@ int declared_field(const JobOptions& options, Rng& rng) {
   }
 }
 
+// A priori code of one bit; bit is the label sent and mean the consistent prior's mean
+int8_t prior_code(Rng& rng, PriorKind kind, int bit, double mean, double scale) {
+  const int sign = bit == 0 ? 1 : -1;
+  switch (kind) {
+    case PriorKind::kRandom:
+      return static_cast<int8_t>(rng.range(-128, 127));
+    case PriorKind::kStrong: {
+      const int choice = rng.range(0, 9);
+      if (choice == 0) return -128;
+      const int magnitude = choice < 5 ? 127 : rng.range(112, 126);
+      return static_cast<int8_t>(rng.chance(0.5) ? magnitude : -magnitude);
+    }
+    case PriorKind::kContrary: {
+      if (bit == 0 && rng.chance(0.1)) return -128;
+      const int magnitude = rng.chance(0.2) ? 127 : rng.range(1, 126);
+      return static_cast<int8_t>(-sign * magnitude);
+    }
+    case PriorKind::kConsistent: {
+      const double value = scale * (mean * sign + std::sqrt(2.0 * mean) * rng.normal());
+      return static_cast<int8_t>(std::clamp(std::nearbyint(value), -127.0, 127.0));
+    }
+    default:
+      return 0;
+  }
+}
+
 }  // namespace
 
 std::vector<int> pam_bits(int index, int mod) {
@@ -86,6 +112,8 @@ int llr_count(const hx::Cfg& cfg) {
 }
 
 int beats_per_vector(const hx::Cfg& cfg) { return (llr_count(cfg) + 15) / 16; }
+
+int prior_beats(const hx::Cfg& cfg) { return cfg.prior ? (llr_count(cfg) + 31) / 32 : 0; }
 
 std::array<uint32_t, 8> cfg_words(const hx::Cfg& cfg) {
   std::array<uint32_t, 8> words{};
@@ -118,10 +146,22 @@ uint8_t expected_status(const hx::Cfg& cfg, const JobOptions& options) {
       return hx::kStTruncated;
     case Fault::kOverlong:
       return hx::kStOverlong;
+    case Fault::kPriorCut: {
+      const bool complete = options.cut_beat >= prior_beats(cfg);
+      const bool last = options.cut_vector + 1 >= options.vectors;
+      return complete && last ? hx::kStOk : hx::kStTruncated;
+    }
     default:
       return hx::kStOk;
   }
 }
+
+bool expected_prior_cut(const hx::Cfg& cfg, const JobOptions& options) {
+  return options.fault == Fault::kPriorCut && cfg.prior &&
+         options.cut_beat < prior_beats(cfg) && expected_status(cfg, options) == hx::kStTruncated;
+}
+
+int8_t prior_value(int8_t code) { return code == -128 ? int8_t{-127} : code; }
 
 JobSpec make_job(Rng& rng, const hx::Cfg& cfg, const JobOptions& options) {
   JobSpec job;
@@ -207,6 +247,13 @@ JobSpec make_job(Rng& rng, const hx::Cfg& cfg, const JobOptions& options) {
     sent = std::max(1, options.vectors);
   }
 
+  // prior jobs: a consistent prior's mean for the job, TLAST cuts and extra beats
+  const int priors = prior_beats(cfg);
+  const bool consistent = priors > 0 && options.prior == PriorKind::kConsistent;
+  const double prior_mean = consistent ? 0.5 + 7.5 * rng.uniform() : 0.0;
+  const double prior_scale = cfg.llr_scale / 16.0;
+  if (options.fault == Fault::kPriorCut) sent = std::clamp(options.cut_vector + 1, 1, 64);
+
   for (int vector = 0; vector < sent; ++vector) {
     std::vector<int> indexes;
     std::vector<Complex> symbols(streams);
@@ -231,8 +278,55 @@ JobSpec make_job(Rng& rng, const hx::Cfg& cfg, const JobOptions& options) {
       beat.data[antenna] = cplx_word(value);
     }
     fill_garbage(rng, beat.data, antennas);
-    beat.last = vector == sent - 1;
+    beat.last = vector == sent - 1 && priors == 0;
+    job.vector_beat.push_back(job.beats.size());
     job.beats.push_back(beat);
+    if (priors == 0) continue;
+
+    // PRIOR BEATS, byte k of beat j for LLR position 32 j + k
+    std::vector<int> bits;
+    for (int stream = 0; stream < streams; ++stream) {
+      const int mod = std::min<int>(cfg.mod[stream], 4);
+      for (int axis = 0; axis < 2; ++axis) {
+        for (int bit : pam_bits(indexes[2 * stream + axis], mod)) bits.push_back(bit);
+      }
+    }
+    std::vector<int8_t> codes;
+    for (int bit : bits) {
+      codes.push_back(prior_code(rng, options.prior, bit, prior_mean, prior_scale));
+    }
+    job.la.push_back(codes);
+    for (int index = 0; index < priors; ++index) {
+      InBeat prior;
+      for (auto& word : prior.data) word = static_cast<uint32_t>(rng.next());
+      for (int byte = 0; byte < 32; ++byte) {
+        const size_t position = 32 * static_cast<size_t>(index) + byte;
+        if (position >= codes.size()) break;
+        uint32_t& word = prior.data[byte / 4];
+        const int shift = 8 * (byte % 4);
+        const auto code = static_cast<uint32_t>(static_cast<uint8_t>(codes[position]));
+        word = (word & ~(0xFFu << shift)) | (code << shift);
+      }
+      prior.last = vector == sent - 1 && index == priors - 1;
+      job.beats.push_back(prior);
+    }
+  }
+
+  // TLAST on the chosen beat of the last vector sent; the beats after it are never sent
+  if (options.fault == Fault::kPriorCut) {
+    const int beat = std::clamp(options.cut_beat, 0, priors);
+    const size_t cut = job.vector_beat.back() + static_cast<size_t>(beat);
+    job.beats.resize(cut + 1);
+    job.beats.back().last = true;
+  }
+
+  // the extra beats of an overlong prior job may end on any beat of its last extra vector
+  if (options.fault == Fault::kOverlong && priors > 0) {
+    const size_t declared_end = job.vector_beat[options.vectors - 1] + priors + 1;
+    const int spare = static_cast<int>(job.beats.size() - declared_end - 1);
+    const size_t keep = declared_end + 1 + static_cast<size_t>(rng.range(0, spare));
+    job.beats.resize(keep);
+    job.beats.back().last = true;
   }
   job.sent_vectors = sent;
   return job;
@@ -259,7 +353,7 @@ std::string cfg_name(const hx::Cfg& cfg) {
     text << (stream ? "," : " ") << kModNames[cfg.mod[stream] & 7];
   }
   text << " kpol " << int(cfg.k_policy) << " k " << int(cfg.k_fixed) << " sic " << cfg.sic_en
-       << " report " << cfg.report;
+       << " report " << cfg.report << " prior " << cfg.prior << " extrinsic " << cfg.extrinsic;
   return text.str();
 }
 

@@ -29,6 +29,16 @@ enum class Fault {
   kShortNoise,    // TLAST on the noise beat
   kTruncated,     // TLAST before the declared count
   kOverlong,      // beats after the declared count
+  kPriorCut,      // TLAST on the vector beat or a prior beat of vector cut_vector
+};
+
+// A priori LLRs of a prior job; bytes at and beyond the LLR count are random in every kind
+enum class PriorKind {
+  kRandom,      // every code, -128 and 0 among them
+  kStrong,      // magnitudes near and at 127, either sign, and the code -128
+  kContrary,    // the sign opposite to the bit sent
+  kConsistent,  // consistent Gaussian priors of the bits sent
+  kZero,        // no prior on any bit
 };
 
 enum class ChannelKind { kRayleigh, kDiagonal, kZeroColumn, kFullScale };
@@ -44,6 +54,9 @@ struct JobOptions {
   bool noise_free = false;
   bool clip_vectors = false;       // full-scale y, clipped at the input format
   int64_t sigma2_code = -1;        // forced noise code, or -1 for the channel's own
+  PriorKind prior = PriorKind::kRandom;  // used where the set has the prior option
+  int cut_vector = 0;  // kPriorCut: the vector whose beats TLAST cuts
+  int cut_beat = 0;    // kPriorCut: 0 on the vector beat, j + 1 on prior beat j
 };
 
 // One generated packet and what the testbench itself knows about it
@@ -55,6 +68,8 @@ struct JobSpec {
   std::vector<std::vector<int>> pam;  // per vector, per stream: I index then Q index
   int llr_count = 0;                 // LLRs per vector under cfg
   int zero_column = -1;              // original stream of the zero column, if the channel has one
+  std::vector<size_t> vector_beat;   // position of each vector beat in beats
+  std::vector<std::vector<int8_t>> la;  // per vector, the a priori codes of its LLR positions
 };
 
 // Gray label of a PAM index, most significant bit first
@@ -62,6 +77,8 @@ std::vector<int> pam_bits(int index, int mod);
 
 int llr_count(const hx::Cfg& cfg);
 int beats_per_vector(const hx::Cfg& cfg);
+// Prior beats after each vector beat: one per 32 LLRs with the prior option, otherwise none
+int prior_beats(const hx::Cfg& cfg);
 
 // Register words of a set in the STG_SHAPE to STG_LLR layout
 std::array<uint32_t, 8> cfg_words(const hx::Cfg& cfg);
@@ -70,6 +87,11 @@ JobSpec make_job(Rng& rng, const hx::Cfg& cfg, const JobOptions& options);
 
 // The status code the specification gives the packet, from the set and the fault alone
 uint8_t expected_status(const hx::Cfg& cfg, const JobOptions& options);
+// The prior-cut flag of the status beat, from the same
+bool expected_prior_cut(const hx::Cfg& cfg, const JobOptions& options);
+
+// The a priori code of a byte as the block reads it
+int8_t prior_value(int8_t code);
 
 hx::Cfg random_cfg(Rng& rng, int streams, int antennas);
 std::string cfg_name(const hx::Cfg& cfg);

@@ -75,14 +75,6 @@ JobOptions rejected_job(Bench& bench) {
 
 // MODEL VIEW OF A JOB
 
-// Member decisions of a job as the model detects it, beside the first record of each member.
-// The job is rebuilt from its packet as the front end reads it.
-struct DecisionCount {
-  int vectors = 0;
-  int differ = 0;           // least-z candidate other than the first record
-  int sign_mismatches = 0;  // an LLR whose sign disagrees with the hard decision
-};
-
 hx::Decision first_record(const hx::SlotDesc& desc, const std::vector<hx::Record>& records,
                           const hx::Bundle& bundle, int member) {
   hx::Decision decision;
@@ -118,6 +110,10 @@ int sign_mismatches(const hx::Cfg& cfg, const hx::Decision& decision, const hx::
   return mismatches;
 }
 
+}  // namespace
+
+// The job is rebuilt from its packet as the front end reads it, a prior job with the a priori
+// LLRs of its prior beats. Only jobs of every declared vector are rebuilt.
 DecisionCount model_decisions(const JobSpec& spec) {
   DecisionCount count;
   const hx::Cfg& cfg = spec.cfg;
@@ -141,12 +137,22 @@ DecisionCount model_decisions(const JobSpec& spec) {
   channel.job.sigma2_clamped = clamped;
 
   std::vector<hx::Vec> vectors;
+  const int priors = prior_beats(cfg);
+  const int positions = llr_count(cfg);
   for (int vector = 0; vector < spec.options.vectors; ++vector) {
-    const InBeat& beat = spec.beats[streams + 2 + vector];
+    const size_t at = spec.vector_beat[vector];
+    const InBeat& beat = spec.beats[at];
     hx::Vec vec;
     for (int antenna = 0; antenna < antennas; ++antenna) {
       vec.y[antenna] = {static_cast<int16_t>(beat.data[antenna] & 0xFFFFu),
                         static_cast<int16_t>(beat.data[antenna] >> 16)};
+    }
+    vec.prior = cfg.prior;
+    for (int position = 0; position < positions && priors > 0; ++position) {
+      const InBeat& prior = spec.beats[at + 1 + position / 32];
+      const int byte = position % 32;
+      const auto code = static_cast<int8_t>((prior.data[byte / 4] >> (8 * (byte % 4))) & 0xFFu);
+      vec.la[position] = prior_value(code);
     }
     vectors.push_back(vec);
   }
@@ -162,19 +168,28 @@ DecisionCount model_decisions(const JobSpec& spec) {
     hx::Bundle bundle;
     const hx::Record root = hx::rotate(context, desc, group, 0, static_cast<uint8_t>(first),
                                        last == total, bundle);
-    const std::vector<hx::Record> records = hx::tree(desc, columns, root, bundle);
+    const hx::Prior prior = hx::prior_levels(desc, group);
+    const std::vector<hx::Record> records = hx::tree(desc, columns, root, bundle, prior);
     const std::vector<hx::Decision> decisions = hx::hard_decisions(desc, records, bundle);
-    const std::vector<hx::LlrVec> llrs = hx::llr(desc, records, bundle);
+    const std::vector<hx::LlrVec> llrs = hx::llr(desc, records, bundle, hx::bundle_la(desc, group));
     for (int member = 0; member < bundle.members; ++member) {
       const hx::Decision head = first_record(desc, records, bundle, member);
       ++count.vectors;
       count.differ += !std::equal(head.index.begin(), head.index.begin() + 2 * streams,
                                   decisions[member].index.begin());
-      count.sign_mismatches += sign_mismatches(cfg, decisions[member], llrs[member]);
+      // extrinsic LLRs may disagree with the hard decision, so only the others are checked
+      const int mismatches = sign_mismatches(cfg, decisions[member], llrs[member]);
+      if (desc.prior && desc.extrinsic) {
+        count.extrinsic_differ += mismatches;
+      } else {
+        count.sign_mismatches += mismatches;
+      }
     }
   }
   return count;
 }
+
+namespace {
 
 // A 1x1 job built by hand: channel h, noise code sigma2 and noiseless vectors, so that the
 // report saturates where the codes end

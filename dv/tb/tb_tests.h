@@ -18,6 +18,15 @@ hx::Cfg make_cfg(int streams, int antennas, int mod, int k);
 // Commits a set, waiting for its jobs to leave when the set is still referenced
 void setup(Bench& bench, uint8_t set, const hx::Cfg& cfg);
 
+// Member decisions of a job as the model detects it, beside the first record of each member
+struct DecisionCount {
+  int vectors = 0;
+  int differ = 0;            // least-z candidate other than the first record
+  int sign_mismatches = 0;   // an LLR whose sign disagrees with the hard decision
+  int extrinsic_differ = 0;  // the same for extrinsic LLRs, which may differ
+};
+DecisionCount model_decisions(const JobSpec& spec);
+
 // replays of the case files in dv/tests/cases
 void test_case_bias(Bench& bench, bool full);
 void test_case_pass_through(Bench& bench, bool full);
