@@ -48,4 +48,14 @@ void test_qual_busy(Bench& bench, bool full);
 void test_qual_reset(Bench& bench, bool full);
 void test_qual_idle(Bench& bench, bool full);
 
+// a priori LLRs, in tb_prior_tests.cpp
+void test_prior_shapes(Bench& bench, bool full);
+void test_prior_alternate(Bench& bench, bool full);
+void test_prior_zero(Bench& bench, bool full);
+void test_prior_tlast(Bench& bench, bool full);
+void test_prior_full_buffer(Bench& bench, bool full);
+void test_prior_reset(Bench& bench, bool full);
+void test_prior_report(Bench& bench, bool full);
+void test_prior_regs(Bench& bench, bool full);
+
 }  // namespace tb

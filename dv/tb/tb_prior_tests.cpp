@@ -1,0 +1,706 @@
+#include <algorithm>
+#include <cinttypes>
+#include <cstdint>
+#include <cstdio>
+#include <string>
+#include <vector>
+
+#include "hx_detector_regs.h"
+#include "tb_tests.h"
+
+namespace tb {
+
+namespace {
+
+// HELPERS
+
+constexpr uint16_t kUserStatus = 1u << 14;
+constexpr uint16_t kUserReport = 1u << 15;
+
+const PriorKind kAllKinds[] = {PriorKind::kRandom, PriorKind::kStrong, PriorKind::kContrary,
+                               PriorKind::kConsistent, PriorKind::kZero};
+
+hx::Cfg prior_cfg(int streams, int antennas, int mod, int k, bool extrinsic) {
+  hx::Cfg cfg = make_cfg(streams, antennas, mod, k);
+  cfg.prior = true;
+  cfg.extrinsic = extrinsic;
+  return cfg;
+}
+
+JobOptions prior_job(Bench& bench, int vectors, PriorKind kind, double snr_db) {
+  JobOptions options;
+  options.vectors = vectors;
+  options.snr_db = snr_db;
+  options.prior = kind;
+  options.group = static_cast<uint16_t>(bench.rng().next());
+  return options;
+}
+
+PriorKind any_kind(Bench& bench) { return kAllKinds[bench.rng().range(0, 4)]; }
+
+// Commits a set once every header sent so far has been taken, so that no job waiting in the
+// source meets a version of its set other than the one it was built for
+void program(Bench& bench, uint8_t set, const hx::Cfg& cfg) {
+  while (!bench.source_idle() && bench.errors() == 0) bench.run(1);
+  setup(bench, set, cfg);
+}
+
+// Runs a packet through a model of its own, holding only the packet's set, and compares the
+// status beat with the reading of the specification that the bench checks the block against
+void check_model_status(Bench& bench, const JobSpec& spec) {
+  hx::Detector model;
+  const auto words = cfg_words(spec.cfg);
+  for (int word = 0; word < 8; ++word) model.apb_write(HX_STG_SHAPE + 4u * word, words[word]);
+  model.apb_write(HX_COMMIT, spec.options.set);
+  for (const InBeat& beat : spec.beats) model.in_beat(beat.data.data(), beat.last);
+
+  int vectors = 0;
+  while (model.out_pending() && !(model.out_head().tuser & kUserStatus)) {
+    vectors += model.pop_out().tlast;
+  }
+  if (!model.out_pending()) {
+    bench.fail("model: no status beat for a prior job packet");
+    return;
+  }
+  const hx::OutBeat status = model.pop_out();
+  const uint32_t code = (status.tdata[0] >> 8) & 0xFu;
+  const bool cut = (status.tdata[0] & HX_STB_PRIOR_CUT) != 0;
+  const uint32_t delivered = (status.tdata[0] >> 16) & 0x7Fu;
+  const uint8_t expected = expected_status(spec.cfg, spec.options);
+  const bool expected_cut = expected_prior_cut(spec.cfg, spec.options);
+  int expected_delivered = spec.options.vectors;
+  if (hx::rejected(expected)) expected_delivered = 0;
+  if (expected == hx::kStTruncated) expected_delivered = spec.sent_vectors;
+  if (code != expected || cut != expected_cut ||
+      static_cast<int>(delivered) != expected_delivered || vectors != expected_delivered) {
+    char text[320];
+    std::snprintf(text, sizeof(text),
+                  "model: status %u, prior cut %d, %u delivered, %d vector packets for a job (%s) "
+                  "that the specification gives status %u, prior cut %d, %d delivered",
+                  code, cut, delivered, vectors, cfg_name(spec.cfg).c_str(), expected, expected_cut,
+                  expected_delivered);
+    bench.fail(text);
+  }
+}
+
+void send_on(Bench& bench, uint8_t set, JobOptions options) {
+  options.set = set;
+  JobSpec spec = bench.job(bench.shadow(set), options);
+  if (spec.cfg.prior) check_model_status(bench, spec);
+  bench.send(spec);
+}
+
+uint64_t cover_count(Bench& bench, const std::string& name) {
+  const auto found = bench.cover().hits.find(name);
+  return found == bench.cover().hits.end() ? 0 : found->second;
+}
+
+void require_cover(Bench& bench, const std::string& name, const std::string& what) {
+  if (bench.errors() == 0 && cover_count(bench, name) == 0) bench.fail("test error: " + what);
+}
+
+// The vector beats of every job at the output, in job order, from the output log
+std::vector<std::vector<hx::OutBeat>> vector_beats_by_job(const std::vector<hx::OutBeat>& log) {
+  std::vector<std::vector<hx::OutBeat>> jobs(1);
+  for (const hx::OutBeat& beat : log) {
+    if (beat.tuser & kUserReport) continue;
+    if (beat.tuser & kUserStatus) {
+      jobs.emplace_back();
+    } else {
+      jobs.back().push_back(beat);
+    }
+  }
+  jobs.pop_back();
+  return jobs;
+}
+
+// The same job on a set without the prior option: its prior beats dropped and the header
+// naming the other set
+JobSpec without_priors(const JobSpec& spec, uint8_t set, const hx::Cfg& cfg) {
+  JobSpec plain = spec;
+  plain.cfg = cfg;
+  plain.options.set = set;
+  plain.beats.clear();
+  plain.vector_beat.clear();
+  plain.la.clear();
+  const size_t first_vector = spec.vector_beat.front();
+  for (size_t beat = 0; beat < first_vector; ++beat) plain.beats.push_back(spec.beats[beat]);
+  for (size_t at : spec.vector_beat) {
+    plain.vector_beat.push_back(plain.beats.size());
+    plain.beats.push_back(spec.beats[at]);
+    plain.beats.back().last = false;
+  }
+  plain.beats.back().last = true;
+  plain.beats[0].data[0] = (plain.beats[0].data[0] & ~0x7u) | set;
+  return plain;
+}
+
+// Output of a lone packet as the model gives it, vector beats only
+std::vector<hx::OutBeat> model_vector_beats(const JobSpec& spec) {
+  hx::Detector model;
+  const auto words = cfg_words(spec.cfg);
+  for (int word = 0; word < 8; ++word) model.apb_write(HX_STG_SHAPE + 4u * word, words[word]);
+  model.apb_write(HX_COMMIT, spec.options.set);
+  for (const InBeat& beat : spec.beats) model.in_beat(beat.data.data(), beat.last);
+  std::vector<hx::OutBeat> beats;
+  while (model.out_pending()) {
+    const hx::OutBeat beat = model.pop_out();
+    if (!(beat.tuser & (kUserStatus | kUserReport))) beats.push_back(beat);
+  }
+  return beats;
+}
+
+// Two packets' vector beats, equal but for the tag; returns the first differing beat or -1
+int first_difference(const std::vector<hx::OutBeat>& a, const std::vector<hx::OutBeat>& b) {
+  if (a.size() != b.size()) return static_cast<int>(std::min(a.size(), b.size()));
+  for (size_t index = 0; index < a.size(); ++index) {
+    const bool same = a[index].tdata == b[index].tdata && a[index].tkeep == b[index].tkeep &&
+                      a[index].tlast == b[index].tlast &&
+                      (a[index].tuser & 0xFF00u) == (b[index].tuser & 0xFF00u);
+    if (!same) return static_cast<int>(index);
+  }
+  return -1;
+}
+
+// Sign check of the model for every job of every declared vector: without the extrinsic option
+// each LLR agrees in sign with the hard decision
+struct SignTally {
+  DecisionCount total;
+  void add(const JobSpec& spec) {
+    if (expected_status(spec.cfg, spec.options) != hx::kStOk) return;
+    const DecisionCount count = model_decisions(spec);
+    total.vectors += count.vectors;
+    total.sign_mismatches += count.sign_mismatches;
+    total.extrinsic_differ += count.extrinsic_differ;
+  }
+  void report(Bench& bench, const char* test) const {
+    std::printf("%s: %d vectors rebuilt, %d LLR signs disagree with the hard decision, %d "
+                "extrinsic LLRs differ from it in sign\n",
+                test, total.vectors, total.sign_mismatches, total.extrinsic_differ);
+    if (total.sign_mismatches) bench.fail("model LLR signs disagree with its hard decisions");
+    if (total.extrinsic_differ) bench.cover().hit("extrinsic_sign_differs");
+  }
+};
+
+}  // namespace
+
+// SHAPES
+
+// Every shape n x m with n <= m at every modulation, one job each, with priors on. The jobs run
+// over K = 2, 10 and 16 and random, strong and contrary priors, so that every nine consecutive
+// jobs take each pair, and the extrinsic option changes every nine jobs. Under +full every pair
+// runs at every shape and modulation. The model's LLR signs must agree with its hard decisions
+// in every job without the extrinsic option.
+void test_prior_shapes(Bench& bench, bool full) {
+  Rng& rng = bench.rng();
+  bench.in_gap = 0.2;
+  bench.out_stall = 0.3;
+  const int ks[] = {2, 10, 16};
+  const PriorKind kinds[] = {PriorKind::kRandom, PriorKind::kStrong, PriorKind::kContrary};
+  SignTally signs;
+  int index = 0;
+  int set = 0;
+  for (int streams = 1; streams <= 8; ++streams) {
+    for (int antennas = streams; antennas <= 8; ++antennas) {
+      for (int mod = hx::kQpsk; mod <= hx::k1024Qam; ++mod) {
+        const int pairs = full ? 9 : 1;
+        for (int pair = 0; pair < pairs; ++pair, ++index) {
+          const int choice = full ? pair : index % 9;
+          const hx::Cfg cfg =
+              prior_cfg(streams, antennas, mod, ks[choice / 3], index / 9 % 2 == 1);
+          program(bench, static_cast<uint8_t>(set), cfg);
+          const int members = hx::bundle_members(streams);
+          JobOptions options = prior_job(bench, rng.range(1, 2 * members + 1), kinds[choice % 3],
+                                         rng.range(5, 30));
+          options.set = static_cast<uint8_t>(set);
+          JobSpec spec = bench.job(bench.shadow(static_cast<uint8_t>(set)), options);
+          signs.add(spec);
+          check_model_status(bench, spec);
+          bench.send(spec);
+          bench.cover().hit("prior_mod_" + std::to_string(mod));
+          bench.cover().hit("prior_k_" + std::to_string(ks[choice / 3]));
+          set = (set + 1) % 8;
+        }
+      }
+    }
+  }
+  bench.drain();
+  signs.report(bench, "prior_shapes");
+}
+
+// ALTERNATING OPTIONS
+
+// Sets with and without priors, a posteriori and extrinsic, alternating between adjacent jobs
+// under random backpressure and bursts: 8x8 1024-QAM and 1x2 QPSK in each mode, a 4x4 γ-K set
+// with SIC, a 3x5 set and a 2x2 set whose extrinsic bit is set without the prior option. Then
+// sets 0 and 1 get new versions with their modes exchanged.
+void test_prior_alternate(Bench& bench, bool full) {
+  Rng& rng = bench.rng();
+  bench.in_gap = 0.1;
+  bench.out_stall = 0.5;
+  const hx::Cfg big = make_cfg(8, 8, hx::k1024Qam, 10);
+  const hx::Cfg small = make_cfg(1, 2, hx::kQpsk, 2);
+  setup(bench, 0, prior_cfg(8, 8, hx::k1024Qam, 10, false));
+  setup(bench, 1, small);
+  setup(bench, 2, prior_cfg(8, 8, hx::k1024Qam, 10, true));
+  setup(bench, 3, prior_cfg(1, 2, hx::kQpsk, 2, false));
+  hx::Cfg gamma = random_cfg(rng, 4, 4);
+  gamma.k_policy = hx::kKGamma;
+  gamma.sic_en = true;
+  gamma.prior = true;
+  gamma.extrinsic = true;
+  setup(bench, 4, gamma);
+  hx::Cfg odd = random_cfg(rng, 3, 5);
+  odd.prior = true;
+  setup(bench, 5, odd);
+  hx::Cfg ignored = make_cfg(2, 2, hx::k16Qam, 6);
+  ignored.extrinsic = true;
+  setup(bench, 6, ignored);
+  setup(bench, 7, prior_cfg(1, 2, hx::kQpsk, 2, true));
+
+  // prior, plain, extrinsic, prior: 8x8 1024-QAM then 1x2 QPSK, and the others at random
+  const uint8_t order[] = {0, 1, 2, 3, 0, 7, 2, 1};
+  SignTally signs;
+  const int rounds = full ? 96 : 40;
+  for (int round = 0; round < rounds; ++round) {
+    uint8_t set = order[round % 8];
+    if (rng.chance(0.25)) set = static_cast<uint8_t>(rng.range(4, 6));
+    JobOptions options = prior_job(bench, round % 3 == 0 ? 1 : rng.range(1, 8), any_kind(bench),
+                                   rng.range(10, 30));
+    options.set = set;
+    JobSpec spec = bench.job(bench.shadow(set), options);
+    signs.add(spec);
+    if (spec.cfg.prior) check_model_status(bench, spec);
+    bench.send(spec);
+    if ((set == 0 || set == 2) && rng.chance(0.4)) {
+      bench.stall_output_at(bench.last_sent_job(), rng.range(100, 400));
+    }
+  }
+  bench.drain();
+  if (bench.errors() == 0 && bench.held_between(0, 1) + bench.held_between(2, 3) +
+                                     bench.held_between(2, 1) + bench.held_between(0, 7) ==
+                                 0) {
+    bench.fail("test error: no 8x8 1024-QAM beat was held with 1x2 QPSK vectors behind it");
+  }
+
+  // new versions with the modes exchanged
+  hx::Cfg small_extrinsic = small;
+  small_extrinsic.prior = true;
+  small_extrinsic.extrinsic = true;
+  setup(bench, 0, big);
+  setup(bench, 1, small_extrinsic);
+  for (int round = 0; round < rounds / 2; ++round) {
+    send_on(bench, static_cast<uint8_t>(round % 2),
+            prior_job(bench, rng.range(1, 4), any_kind(bench), 25.0));
+    if (round % 8 == 7) bench.stall_output_at(bench.last_sent_job(), rng.range(100, 300));
+  }
+  bench.drain();
+  signs.report(bench, "prior_alternate");
+  require_cover(bench, "m_axis_held_in_burst", "no output burst held an offered beat");
+  for (const char* point : {"prior_mode_plain_to_app", "prior_mode_app_to_plain",
+                            "prior_mode_plain_to_ext", "prior_mode_ext_to_plain",
+                            "prior_mode_app_to_ext", "prior_mode_ext_to_app"}) {
+    require_cover(bench, point, std::string("no output mode change ") + point);
+  }
+}
+
+// ALL PRIORS ZERO
+
+// Every shape n x m with n <= m: a job with all priors zero on a prior set, the same job on the
+// same set without the prior option, and the same job on a set with the prior and extrinsic
+// options. The first two must leave the same vector beats, and each is compared with the model
+// as every job is. Bytes at and beyond the LLR count carry random bits.
+//
+// With the extrinsic option the LLR is (M1 - M0 - 16 L_A + 8) >> 4 (doc/llr.rst), which for
+// L_A = 0 rounds a negative half code upward, where the a posteriori LLR rounds it away from
+// zero. So the third job may leave a code one above that of the plain job at a negative LLR,
+// and in no other way. The model must agree with both rules before the packets are sent.
+void test_prior_zero(Bench& bench, bool full) {
+  Rng& rng = bench.rng();
+  bench.in_gap = 0.2;
+  bench.out_stall = 0.3;
+  struct Triple {
+    uint64_t prior = 0;
+    uint64_t plain = 0;
+    uint64_t extrinsic = 0;
+    std::string name;
+  };
+  std::vector<Triple> triples;
+  int index = 0;
+  int half_codes = 0;
+  for (int streams = 1; streams <= 8; ++streams) {
+    for (int antennas = streams; antennas <= 8; ++antennas, ++index) {
+      hx::Cfg cfg = random_cfg(rng, streams, antennas);
+      if (index % 2 == 0) {
+        for (int stream = 0; stream < streams; ++stream) cfg.mod[stream] = index / 2 % 5;
+      }
+      if (index % 4 == 1) {
+        cfg.k_policy = hx::kKGamma;
+        cfg.sic_en = true;
+      }
+      const uint8_t base = static_cast<uint8_t>(3 * (index % 2));
+      hx::Cfg with_prior = cfg;
+      with_prior.prior = true;
+      hx::Cfg with_extrinsic = with_prior;
+      with_extrinsic.extrinsic = true;
+      program(bench, base, with_prior);
+      setup(bench, static_cast<uint8_t>(base + 1), cfg);
+      setup(bench, static_cast<uint8_t>(base + 2), with_extrinsic);
+
+      const int members = hx::bundle_members(streams);
+      for (int job = 0; job < (full ? 3 : 1); ++job) {
+        JobOptions options = prior_job(bench, rng.range(1, 3 * members), PriorKind::kZero,
+                                       rng.range(0, 30));
+        options.set = base;
+        const JobSpec spec = bench.job(bench.shadow(base), options);
+        const JobSpec plain =
+            without_priors(spec, static_cast<uint8_t>(base + 1), bench.shadow(base + 1));
+        JobSpec extrinsic = spec;
+        extrinsic.cfg = with_extrinsic;
+        extrinsic.options.set = static_cast<uint8_t>(base + 2);
+        extrinsic.beats[0].data[0] = (extrinsic.beats[0].data[0] & ~0x7u) | (base + 2u);
+
+        // the model first
+        const auto model_prior = model_vector_beats(spec);
+        const auto model_plain = model_vector_beats(plain);
+        const auto model_extrinsic = model_vector_beats(extrinsic);
+        const int differ = first_difference(model_prior, model_plain);
+        if (differ >= 0) {
+          bench.fail("model: zero priors change vector beat " + std::to_string(differ) + " at " +
+                     cfg_name(cfg));
+        }
+        if (model_extrinsic.size() != model_plain.size()) {
+          bench.fail("model: the extrinsic job has another packet length at " + cfg_name(cfg));
+        } else {
+          for (size_t beat = 0; beat < model_plain.size(); ++beat) {
+            for (int byte = 0; byte < 16; ++byte) {
+              const int shift = 8 * (byte % 4);
+              const auto a = static_cast<int8_t>(model_plain[beat].tdata[byte / 4] >> shift);
+              const auto e = static_cast<int8_t>(model_extrinsic[beat].tdata[byte / 4] >> shift);
+              if (a == e) continue;
+              if (a < 0 && e == a + 1) {
+                ++half_codes;
+                continue;
+              }
+              bench.fail("model: extrinsic LLR " + std::to_string(e) + " with zero priors where " +
+                         "the a posteriori LLR is " + std::to_string(a) + " at " + cfg_name(cfg));
+            }
+          }
+        }
+
+        bench.send(spec);
+        triples.push_back({bench.last_sent_job(), 0, 0, cfg_name(cfg)});
+        bench.send(plain);
+        triples.back().plain = bench.last_sent_job();
+        bench.send(extrinsic);
+        triples.back().extrinsic = bench.last_sent_job();
+      }
+    }
+  }
+  bench.drain();
+
+  // the two runs side by side
+  const auto jobs = vector_beats_by_job(bench.out_log());
+  int compared = 0;
+  int block_half_codes = 0;
+  for (const Triple& triple : triples) {
+    if (triple.extrinsic >= jobs.size()) {
+      bench.fail("test error: job " + std::to_string(triple.extrinsic) + " never left");
+      break;
+    }
+    const int differ = first_difference(jobs[triple.prior], jobs[triple.plain]);
+    if (differ >= 0) {
+      bench.fail("zero priors change vector beat " + std::to_string(differ) + " of job " +
+                 std::to_string(triple.prior) + " at " + triple.name);
+    }
+    const auto& plain = jobs[triple.plain];
+    const auto& extrinsic = jobs[triple.extrinsic];
+    for (size_t beat = 0; beat < std::min(plain.size(), extrinsic.size()); ++beat) {
+      for (int byte = 0; byte < 16; ++byte) {
+        const int shift = 8 * (byte % 4);
+        const auto a = static_cast<int8_t>(plain[beat].tdata[byte / 4] >> shift);
+        const auto e = static_cast<int8_t>(extrinsic[beat].tdata[byte / 4] >> shift);
+        if (a == e) continue;
+        ++block_half_codes;
+        if (a >= 0 || e != a + 1) {
+          bench.fail("extrinsic LLR " + std::to_string(e) + " with zero priors where the " +
+                     "a posteriori LLR is " + std::to_string(a) + ", job " +
+                     std::to_string(triple.extrinsic) + " at " + triple.name);
+        }
+      }
+    }
+    ++compared;
+  }
+  std::printf("prior_zero: %d shapes, %d job pairs compared, %d extrinsic LLRs one code above a "
+              "negative a posteriori LLR in the model, %d differing LLRs at the output\n",
+              index, compared, half_codes, block_half_codes);
+  if (bench.errors() == 0) bench.cover().hit("prior_zero_equal", static_cast<uint64_t>(compared));
+}
+
+// TLAST INSIDE THE PRIORS
+
+// TLAST on the vector beat and on every prior beat of the first, a middle and the last declared
+// vector, at shapes of one, two and three prior beats, each between complete jobs on another
+// set. Then overlong jobs whose extra beats end on every beat of a vector, and truncated jobs
+// that end on a last prior beat. The status code, the prior-cut flag and the delivered count
+// come from the specification and must match the model's as well as the block's.
+void test_prior_tlast(Bench& bench, bool full) {
+  Rng& rng = bench.rng();
+  bench.in_gap = 0.1;
+  bench.out_stall = 0.3;
+  struct Shape {
+    hx::Cfg cfg;
+    int vectors;
+  };
+  std::vector<Shape> shapes = {
+      {prior_cfg(8, 8, hx::k1024Qam, 10, false), 5},  // three prior beats
+      {prior_cfg(4, 4, hx::k1024Qam, 6, true), 7},    // two
+      {prior_cfg(8, 8, hx::k16Qam, 4, false), 4},     // one, all 32 bytes used
+      {prior_cfg(1, 2, hx::kQpsk, 2, true), 19},      // one, 4 bytes used, bundles of eight
+      {prior_cfg(2, 4, hx::k256Qam, 8, false), 9},    // one, 32 bytes, bundles of four
+  };
+  hx::Cfg mixed = random_cfg(rng, 3, 3);
+  mixed.prior = true;
+  mixed.extrinsic = rng.chance(0.5);
+  shapes.push_back({mixed, 6});
+  setup(bench, 7, random_cfg(rng, 2, 2));
+
+  int set = 0;
+  for (const Shape& shape : shapes) {
+    program(bench, static_cast<uint8_t>(set), shape.cfg);
+    const int priors = prior_beats(shape.cfg);
+    const int middle = rng.range(1, shape.vectors - 2);
+    for (int vector : {0, middle, shape.vectors - 1}) {
+      for (int beat = 0; beat <= priors; ++beat) {
+        JobOptions options = prior_job(bench, shape.vectors, any_kind(bench), rng.range(10, 30));
+        options.fault = Fault::kPriorCut;
+        options.cut_vector = vector;
+        options.cut_beat = beat;
+        send_on(bench, static_cast<uint8_t>(set), options);
+        if (full || rng.chance(0.5)) send_on(bench, 7, prior_job(bench, 2, PriorKind::kRandom, 20));
+      }
+    }
+    for (int round = 0; round < (full ? 8 : 4); ++round) {
+      JobOptions overlong = prior_job(bench, rng.range(1, shape.vectors), any_kind(bench), 20);
+      overlong.fault = Fault::kOverlong;
+      overlong.extra = rng.range(1, 3);
+      send_on(bench, static_cast<uint8_t>(set), overlong);
+      JobOptions truncated = prior_job(bench, shape.vectors, any_kind(bench), 20);
+      truncated.fault = Fault::kTruncated;
+      truncated.extra = rng.range(1, shape.vectors - 1);
+      send_on(bench, static_cast<uint8_t>(set), truncated);
+    }
+    set = (set + 1) % 7;
+  }
+  bench.drain();
+  require_cover(bench, "prior_cut", "no status beat with the prior-cut flag");
+  require_cover(bench, "prior_truncated_whole", "no truncated prior job without the flag");
+  require_cover(bench, "prior_overlong", "no overlong prior job");
+  for (const char* point : {"prior_tlast_vector_beat", "prior_tlast_beat_0", "prior_tlast_beat_1",
+                            "prior_tlast_beat_2"}) {
+    require_cover(bench, point, std::string("no ") + point);
+  }
+}
+
+// FULL RAW VECTOR BUFFER
+
+// Prior jobs of 64 vectors at 8x8 1024-QAM and then at 1x2 QPSK, sent back to back while
+// m_axis_tready is held low, until a vector or prior beat has waited 100 cycles for
+// s_axis_tready. A bank conflict holds a beat for one cycle only, so the buffer is then full.
+// The output is released and everything drains and is compared with the model.
+void test_prior_full_buffer(Bench& bench, bool full) {
+  bench.in_gap = 0.0;
+  bench.out_stall = 0.0;
+  struct Phase {
+    hx::Cfg cfg;
+    int jobs;
+    const char* name;
+  };
+  const Phase phases[] = {
+      {prior_cfg(8, 8, hx::k1024Qam, 10, false), 12, "8x8 1024-QAM"},
+      {prior_cfg(1, 2, hx::kQpsk, 10, true), 16, "1x2 QPSK"},
+  };
+  const uint64_t full_hold = 100;
+  for (const Phase& phase : phases) {
+    program(bench, 0, phase.cfg);
+    bench.clear_input_hold();
+    bench.out_stall_burst = 1000000;
+    for (int job = 0; job < phase.jobs + (full ? 4 : 0); ++job) {
+      send_on(bench, 0, prior_job(bench, 64, any_kind(bench), 20));
+    }
+    const uint64_t start = bench.cycle();
+    while (bench.longest_input_hold() < full_hold && !bench.source_idle() &&
+           bench.errors() == 0 && bench.cycle() - start < 100000) {
+      bench.run(1);
+    }
+    const uint64_t held = bench.longest_input_hold();
+    const uint64_t stall = bench.cycle() - start;
+    bench.out_stall_burst = 0;
+    bench.drain();
+    std::printf("prior_full_buffer: %s, m_axis_tready held low for %" PRIu64
+                " cycles, a vector or prior beat waited %" PRIu64 " cycles\n",
+                phase.name, stall, held);
+    if (held >= full_hold) {
+      bench.cover().hit("prior_full_buffer");
+    } else if (bench.errors() == 0) {
+      bench.fail(std::string("test error: the raw vector buffer never filled at ") + phase.name);
+    }
+  }
+}
+
+// RESET IN MID-TRAFFIC
+
+// Resets at random points of traffic on prior sets of random shapes, options and kinds, some
+// with a burst of backpressure, with a job header and an APB access in the first cycle after
+// each; the sets are back at reset then, so that job is rejected as disabled. It fails unless a
+// reset met a prior job in flight.
+void test_prior_reset(Bench& bench, bool full) {
+  Rng& rng = bench.rng();
+  const int rounds = full ? 12 : 6;
+  for (int round = 0; round < rounds && bench.errors() == 0; ++round) {
+    bench.in_gap = 0.1;
+    bench.out_stall = 0.3;
+    for (uint8_t set = 0; set < 4; ++set) {
+      const int streams = rng.range(1, 8);
+      hx::Cfg cfg = random_cfg(rng, streams, rng.range(streams, 8));
+      cfg.prior = set != 3;
+      cfg.extrinsic = rng.chance(0.5);
+      cfg.report = rng.chance(0.3);
+      program(bench, set, cfg);
+    }
+    for (int job = 0; job < 6; ++job) {
+      JobOptions options = prior_job(bench, rng.range(1, 10), any_kind(bench), 20.0);
+      if (rng.chance(0.2)) {
+        options.fault = Fault::kPriorCut;
+        options.cut_vector = rng.range(0, options.vectors - 1);
+        options.cut_beat = rng.range(0, 3);
+      }
+      send_on(bench, static_cast<uint8_t>(rng.range(0, 3)), options);
+    }
+    if (round % 2 == 1) bench.out_stall_burst = rng.range(50, 300);
+    bench.run(static_cast<uint64_t>(rng.range(20, 600)));
+    bench.out_stall_burst = 0;
+    const JobOptions late = prior_job(bench, rng.range(1, 4), PriorKind::kRandom, 20);
+    bench.send_at_release(bench.job(hx::Cfg{}, late));
+    bench.reset(rng.range(1, 5), true, rng.chance(0.5));
+  }
+  for (uint8_t set = 0; set < 3; ++set) {
+    program(bench, set, prior_cfg(2 + 2 * set, 8, set, 6, set == 1));
+  }
+  for (int job = 0; job < 6; ++job) {
+    send_on(bench, static_cast<uint8_t>(job % 3),
+            prior_job(bench, rng.range(1, 8), any_kind(bench), 20.0));
+  }
+  bench.drain();
+  require_cover(bench, "reset_prior_in_flight", "no reset met a prior job in flight");
+}
+
+// QUALITY REPORTS
+
+// Prior jobs with the report option at 8x8 1024-QAM, 8x8 QPSK, 4x4 16-QAM, 2x2 64-QAM, 1x2
+// QPSK and a 3x5 set, a posteriori and extrinsic, with every prior kind, zero columns, noiseless
+// vectors, truncated, prior-cut and overlong jobs, and plain report jobs between them.
+void test_prior_report(Bench& bench, bool full) {
+  Rng& rng = bench.rng();
+  bench.in_gap = 0.1;
+  bench.out_stall = 0.3;
+  std::vector<hx::Cfg> sets = {
+      prior_cfg(8, 8, hx::k1024Qam, 10, false), prior_cfg(8, 8, hx::kQpsk, 6, true),
+      prior_cfg(4, 4, hx::k16Qam, 10, true),    prior_cfg(2, 2, hx::k64Qam, 8, false),
+      prior_cfg(1, 2, hx::kQpsk, 4, false),     make_cfg(4, 4, hx::k16Qam, 6),
+  };
+  hx::Cfg odd = random_cfg(rng, 3, 5);
+  odd.prior = true;
+  odd.extrinsic = true;
+  sets.push_back(odd);
+  for (size_t set = 0; set < sets.size(); ++set) {
+    sets[set].report = true;
+    setup(bench, static_cast<uint8_t>(set), sets[set]);
+  }
+
+  const int rounds = full ? 80 : 32;
+  for (int round = 0; round < rounds; ++round) {
+    const auto set = static_cast<uint8_t>(rng.range(0, static_cast<int>(sets.size()) - 1));
+    const int members = hx::bundle_members(sets[set].streams);
+    JobOptions options = prior_job(bench, rng.range(1, 2 * members + 2), any_kind(bench),
+                                   rng.range(5, 35));
+    switch (rng.range(0, 9)) {
+      case 0:
+        options.channel = ChannelKind::kZeroColumn;
+        break;
+      case 1:
+        options.noise_free = true;
+        options.channel = ChannelKind::kDiagonal;
+        options.snr_db = 40.0;
+        break;
+      case 2:
+        options.fault = Fault::kPriorCut;
+        options.cut_vector = rng.range(0, options.vectors - 1);
+        options.cut_beat = rng.range(0, 3);
+        break;
+      case 3:
+        options.fault = Fault::kOverlong;
+        options.extra = rng.range(1, 3);
+        break;
+      case 4:
+        options.vectors = std::max(options.vectors, 2);
+        options.fault = Fault::kTruncated;
+        options.extra = rng.range(1, options.vectors - 1);
+        break;
+      default:
+        break;
+    }
+    send_on(bench, set, options);
+    if (rng.chance(0.1)) bench.stall_output_at(bench.last_sent_job(), rng.range(100, 400));
+  }
+  bench.drain();
+  require_cover(bench, "report_prior", "no report beat of a prior job");
+}
+
+// REGISTERS
+
+// STG_SHAPE read-back with bits 18 and 19 in each combination and random other bits, the
+// committed sets' SHAPE words, and the ID. The values are checked against the register table
+// as well as against the model.
+void test_prior_regs(Bench& bench, bool) {
+  const uint32_t shape_fields = 0x000F3FF1u;
+  const ApbOutcome id = bench.apb_read(HX_ID);
+  if (id.prdata != 0x48580102u) bench.fail("ID reads " + std::to_string(id.prdata));
+  const ApbOutcome reset_shape = bench.apb_read(HX_STG_SHAPE);
+  if (reset_shape.prdata & (HX_SHAPE_PRIOR | HX_SHAPE_EXTRINSIC)) {
+    bench.fail("STG_SHAPE resets with the prior or extrinsic bit set");
+  }
+
+  for (int round = 0; round < 16; ++round) {
+    const uint32_t options = static_cast<uint32_t>(round % 4) << 18;
+    const uint32_t value = (static_cast<uint32_t>(bench.rng().next()) & ~(3u << 18)) | options;
+    bench.apb_write(HX_STG_SHAPE, value);
+    const ApbOutcome seen = bench.apb_read(HX_STG_SHAPE);
+    if (seen.prdata != (value & shape_fields)) {
+      bench.fail("STG_SHAPE reads " + std::to_string(seen.prdata) + " after a write of " +
+                 std::to_string(value));
+    }
+    const auto set = static_cast<uint8_t>(round % 8);
+    bench.apb_write(HX_COMMIT, set);
+    const ApbOutcome committed = bench.apb_read(HX_SET_SHAPE(set));
+    if ((committed.prdata & (3u << 18)) != options) {
+      bench.fail("SET" + std::to_string(set) + "_SHAPE reads " + std::to_string(committed.prdata) +
+                 " after a commit of " + std::to_string(value & shape_fields));
+    }
+    bench.cover().hit("prior_regs_options_" + std::to_string(round % 4));
+  }
+
+  // a job on each combination once the sets are valid again
+  for (uint8_t set = 0; set < 4; ++set) {
+    hx::Cfg cfg = make_cfg(2, 2, hx::k16Qam, 4);
+    cfg.prior = set & 1;
+    cfg.extrinsic = (set >> 1) & 1;
+    setup(bench, set, cfg);
+    bench.apb_read(HX_SET_SHAPE(set));
+    send_on(bench, set, prior_job(bench, 3, PriorKind::kRandom, 20.0));
+  }
+  bench.drain();
+  bench.apb_read(HX_ID);
+}
+
+}  // namespace tb
