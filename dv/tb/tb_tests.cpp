@@ -61,9 +61,12 @@ void require_held_bursts(Bench& bench) {
   }
 }
 
-// Target figures of a run with +report carry the suffix _report
+// Target figures of a run with +prior or +report carry the suffix _prior or _report
 std::string target_name(Bench& bench, const std::string& name) {
-  return bench.report_all() ? name + "_report" : name;
+  std::string text = name;
+  if (bench.prior_all()) text += "_prior";
+  if (bench.report_all()) text += "_report";
+  return text;
 }
 
 bool measure(const std::string& name, double value, const char* unit, const char* relation,
@@ -688,7 +691,8 @@ void test_perf_t1_4x4(Bench& bench, bool full) {
   }
 }
 
-// Target 2: first LLR within 240 cycles of the vector's input beat, context resident
+// Target 2: first LLR within 240 cycles of the vector's input beat, or of its last prior beat in
+// a prior job, context resident
 void test_perf_t2_latency(Bench& bench, bool full) {
   setup(bench, 0, make_cfg(8, 8, hx::k16Qam, 10));
   const int jobs = full ? 20 : 4;
@@ -705,10 +709,9 @@ void test_perf_t2_latency(Bench& bench, bool full) {
 
     // vectors held back until the context is resident, each alone in the pipeline
     JobSpec spec = bench.job(bench.shadow(0), vectors(8));
-    const size_t first_vector = spec.beats.size() - 8;
-    spec.beats[first_vector].gap_before = 2000;
-    for (size_t beat = first_vector + 1; beat < spec.beats.size(); ++beat) {
-      spec.beats[beat].gap_before = 400;
+    spec.beats[spec.vector_beat[0]].gap_before = 2000;
+    for (size_t vector = 1; vector < spec.vector_beat.size(); ++vector) {
+      spec.beats[spec.vector_beat[vector]].gap_before = 400;
     }
     before = bench.vector_timing().size();
     bench.send(spec);
