@@ -93,7 +93,40 @@ in before the last vector packet left, so that only the block can have held
 the status beat back. A report job fails above 8 cycles, in every test.
 
 With ``+report`` on the command line, every set that the testbench commits
-through its set helper takes the report option.
+through its set helper takes the report option, and with ``+prior`` every such
+set takes the prior option, so that its jobs carry random priors.
+
+A job on a set with the prior option carries ⌈B/32⌉ prior beats after each
+vector beat, byte k of prior beat j holding the a priori LLR of output
+position 32j + k. The generator writes the bits sent into the priors in one
+of five ways per job:
+
+- random codes over the whole byte range, −128 and 0 among them;
+- strong priors, |L_A| from 112 to 127 with either sign, with 127 in about
+  four bytes of ten and the code −128 in one;
+- contrary priors, whose sign is opposite to the bit sent, |L_A| from 1 to
+  127 and −128 for some bits 0;
+- consistent Gaussian priors, μx + √(2μ)·n scaled by the set's LLR scale,
+  with x = ±1 the bit sent, n standard normal and μ drawn per job from 0.5
+  to 8;
+- all zero.
+
+Bytes at and beyond B are random in every kind. TLAST can be placed on the
+vector beat or on any prior beat of a chosen vector, and the extra beats of
+an overlong prior job end on any beat of its last extra vector. The
+testbench reads the status code, the prior-cut flag and the delivered count
+from where it put TLAST. The prior tests also run each packet through a
+model of its own and fail if the model's status beat differs from that
+reading. The latency of a prior job's vector is counted from its last prior
+beat, or from its TLAST where TLAST cut it.
+
+The noise-free check applies only to jobs without the prior option and to
+a posteriori jobs with all priors zero, because a strong prior can outweigh
+a noiseless channel. The model's own sign check (see ``qual_least_z``)
+covers prior jobs as well. For a job without the extrinsic option every LLR
+must agree in sign with the hard decision, the candidate of least metric
+with its prior penalty. For an extrinsic job the signs are only counted,
+since they may differ.
 
 Channels are Rayleigh (unit-variance entries), diagonally dominant (for the
 noise-free checks), full scale, or Rayleigh with one zero column. Lanes above
@@ -266,10 +299,65 @@ qual_idle            every shape n x m with n ≤ m at QPSK and 1024-QAM, report
                      back to back with tready always high. It prints the
                      worst idle count before the status beat per shape and
                      fails if a shape was not measured
+prior_shapes         a prior job at every shape n x m with n ≤ m and every
+                     modulation, running over K = 2, 10 and 16 and random,
+                     strong and contrary priors (every pair at every shape
+                     under ``+full``), the extrinsic option changed every nine
+                     jobs. The model's LLR signs must agree with its hard
+                     decisions in every job without the extrinsic option
+prior_alternate      sets without priors, with a posteriori and with extrinsic
+                     output alternating between adjacent jobs (8x8 1024-QAM
+                     and 1x2 QPSK in each mode, a 4x4 γ-K set with SIC, a 3x5
+                     set and a plain 2x2 set with the extrinsic bit set),
+                     every prior kind, tready low in 50% of cycles and held
+                     low for 100 to 400 cycles from the first offered beat of
+                     some 8x8 jobs, then two sets with their modes exchanged.
+                     It fails unless every change of output mode was seen
+prior_zero           at every shape, a job with all priors zero, the same job
+                     on a set without the prior option and the same job with
+                     the extrinsic option. The first two must leave equal
+                     vector beats, in the model and at the ports (see
+                     A priori LLRs below)
+prior_tlast          TLAST on the vector beat and on every prior beat of the
+                     first, a middle and the last vector, at 8x8 1024-QAM,
+                     4x4 1024-QAM, 8x8 16-QAM, 1x2 QPSK, 2x4 256-QAM and a
+                     mixed 3x3 set (one to three prior beats), then overlong
+                     jobs and truncated jobs that end on a last prior beat
+prior_full_buffer    64-vector prior jobs at 8x8 1024-QAM and then at 1x2
+                     QPSK sent back to back with tready held low until a
+                     vector or prior beat has waited 100 cycles for
+                     s_axis_tready, which a bank conflict alone never causes.
+                     It fails if no beat waited that long
+prior_reset          resets in mid-traffic on prior sets of random shapes and
+                     options, some with reports, cut priors or a burst of
+                     backpressure, with a job header and an APB access in the
+                     first cycle after each. It fails unless a reset met a
+                     prior job in flight
+prior_report         prior jobs with the report option at six shapes, a
+                     posteriori and extrinsic, with zero columns, noiseless
+                     vectors, truncated, prior-cut and overlong jobs, and a
+                     plain report set between them
+prior_regs           STG_SHAPE and SETs_SHAPE read-back with bits 18 and 19 in
+                     every combination, against the register table and the
+                     model, the ID, and one job per combination
 ===================  ==============================================================
 
-The target tests run again with ``+report`` on seed 2, in ``make test`` and
-in ``make perf``.
+The target tests run again with ``+report`` on seed 2 and with ``+prior`` on
+seed 3, in ``make test`` and in ``make perf``.
+
+A priori LLRs
+~~~~~~~~~~~~~
+
+The interface says that a job with all priors zero gives the output of the
+same job without the prior option, bit for bit. The exact arithmetic of the
+extrinsic LLR in ``llr.rst``, (M1 − M0 − 16·L_A + 8) >> 4, rounds a negative
+difference of exactly half a code upward, where the a posteriori LLR rounds
+it away from zero. With zero priors and the extrinsic option the two rules
+then differ by one code, at a negative LLR. We read the bit-for-bit rule as
+one for a posteriori output and take ``llr.rst`` for extrinsic output, so
+``prior_zero`` requires equal beats from the a posteriori job and allows the
+extrinsic job exactly that difference. The test prints how many LLRs
+differ in this way, in the model and at the ports.
 
 Target measurements
 -------------------
@@ -291,6 +379,11 @@ The figures come from port activity only.
   switch against the mean of the other two. It must be at most 16.
 - Each target is measured again with ``+report``, so that every set takes the
   report option, against the same limits. These figures end in ``_report``.
+- Each target is measured again with ``+prior``, so that every set takes the
+  prior option and every job carries random priors, against the same limits.
+  Target 2 then counts from each vector's last prior beat, and the gaps of
+  400 and 2,000 cycles come before the vector beats. These figures end in
+  ``_prior``.
 - The idle cycles before a report job's status beat are counted in every
   test as described under Testbench. ``qual_idle`` reports the largest count
   over every shape as ``qual_idle_worst``, against the limit of 8.
@@ -425,7 +518,30 @@ the suite into ``build/tb/test/cover.txt`` and names every point of
 - ``least_z_not_first``: a vector of ``qual_least_z`` whose hard decision is
   not the first record;
 - ``slot_switch_after_reset``: a reset that met jobs in flight, followed by
-  a first and a second job on different sets.
+  a first and a second job on different sets;
+- ``prior_shape_NxM`` for every shape with n ≤ m, ``prior_mod_0`` to
+  ``prior_mod_4`` and ``prior_k_2``, ``prior_k_10`` and ``prior_k_16``: prior
+  jobs accepted at each shape, sent at each modulation and K;
+- ``prior_extrinsic_0`` and ``prior_extrinsic_1``: accepted prior jobs
+  without and with the extrinsic option;
+- ``prior_strong``: an accepted job with strong priors;
+- ``extrinsic_sign_differs``: a model extrinsic LLR whose sign differs from
+  the hard decision;
+- ``prior_mode_A_to_B`` for A and B among ``plain``, ``app`` and ``ext``:
+  consecutive accepted jobs at the output with different output modes;
+- ``prior_zero_equal``: job pairs compared by ``prior_zero``;
+- ``prior_cut``: a status beat with the prior-cut flag;
+- ``prior_truncated_whole``: a truncated prior job without the flag;
+- ``prior_overlong``: an overlong prior job;
+- ``prior_tlast_vector_beat`` and ``prior_tlast_beat_0`` to
+  ``prior_tlast_beat_2``: TLAST of an accepted prior job on a vector beat and
+  on each prior beat index;
+- ``prior_full_buffer``: a vector or prior beat held 100 cycles by a full
+  raw vector buffer;
+- ``reset_prior_in_flight``: a reset that met an accepted prior job;
+- ``report_prior``: a report beat of a prior job;
+- ``prior_regs_options_0`` to ``prior_regs_options_3``: STG_SHAPE bits 18
+  and 19 written and committed in each combination.
 
 The slot tests aim at bundles of two detection slots that enter the tree with
 no idle cycle between them, but no cover point counts that event, because the
