@@ -181,19 +181,27 @@ module hx_detector
   );
 
   // ROTATION
-  // The tree takes a root record only while the quality unit's ŷ FIFO has a free entry.
+  // The tree takes a root record only while the quality unit's ŷ FIFO has a
+  // free entry, and the root of a prior bundle only while the L_A FIFO has one.
   logic root_valid;
   logic root_ready;
   logic tree_root_valid;
   logic tree_root_ready;
   logic root_take;
+  logic la_push;
+  logic root_room;
   logic y_room;
+  logic la_room;
   hx_rec_t root_rec;
   hx_bnd_t root_bnd;
+  hx_prior_t root_pri;
+  hx_la_t root_la;
 
-  assign tree_root_valid = root_valid && y_room;
-  assign root_ready = tree_root_ready && y_room;
+  assign root_room = y_room && (la_room || !root_bnd.prior);
+  assign tree_root_valid = root_valid && root_room;
+  assign root_ready = tree_root_ready && root_room;
   assign root_take = root_valid && root_ready;
+  assign la_push = root_take && root_bnd.prior;
 
   hx_rot u_rot (
       .clk             (clk),
@@ -208,7 +216,9 @@ module hx_detector
       .root_valid_o    (root_valid),
       .root_ready_i    (root_ready),
       .root_rec_o      (root_rec),
-      .root_bnd_o      (root_bnd)
+      .root_bnd_o      (root_bnd),
+      .root_pri_o      (root_pri),
+      .root_la_o       (root_la)
   );
 
   // TREE
@@ -228,6 +238,7 @@ module hx_detector
       .root_ready_o(tree_root_ready),
       .root_rec_i  (root_rec),
       .root_bnd_i  (root_bnd),
+      .root_pri_i  (root_pri),
       .leaf_valid_o(leaf_valid),
       .leaf_first_o(leaf_first),
       .leaf_last_o (leaf_last),
@@ -265,7 +276,10 @@ module hx_detector
       .out_room_i  (out_room),
       .qual_room_i (qual_room),
       .hard_valid_o(hard_valid),
-      .hard_o      (hard)
+      .hard_o      (hard),
+      .la_push_i   (la_push),
+      .la_i        (root_la),
+      .la_room_o   (la_room)
   );
 
   hx_qual u_qual (

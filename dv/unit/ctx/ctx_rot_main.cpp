@@ -913,6 +913,7 @@ int main(int argc, char** argv) {
   struct Test {
     const char* name;
     bool (*run)(uint64_t);
+    bool alone = false;  // run only when named, by a make target of its own
   };
   const Test tests[] = {{"sizes", test_sizes},
                         {"ring", test_ring},
@@ -922,7 +923,7 @@ int main(int argc, char** argv) {
                         {"early", test_early},
                         {"short", test_short},
                         {"reset", test_reset},
-                        {"tail_switch", test_tail_switch},
+                        {"tail_switch", test_tail_switch, true},
                         {"prior_sizes", test_prior_sizes},
                         {"prior_switch", test_prior_switch},
                         {"prior_mix", test_prior_mix},
@@ -931,7 +932,7 @@ int main(int argc, char** argv) {
   int failed = 0;
   int ran = 0;
   for (const Test& t : tests) {
-    if (!only.empty() && only != t.name) continue;
+    if (only.empty() ? t.alone : only != t.name) continue;
     ++ran;
     if (!t.run(seed)) ++failed;
   }

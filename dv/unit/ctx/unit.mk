@@ -7,9 +7,9 @@ CTX_UNIT_MODEL := $(addprefix dv/model/,hx_pack.cpp hx_ctx.cpp hx_rot.cpp hx_pri
 CTX_UNIT_CPP := $(CURDIR)/$(CTX_UNIT_DIR)/ctx_rot_main.cpp $(addprefix $(CURDIR)/,$(CTX_UNIT_MODEL))
 CTX_UNIT_SEED ?= 1
 
-.PHONY: test-ctx
+.PHONY: test-ctx test-ctx-tail
 
-UNIT_TESTS += test-ctx
+UNIT_TESTS += test-ctx test-ctx-tail
 
 $(CTX_UNIT_BUILD)/Vtb_ctx_rot: $(CTX_UNIT_RTL) $(CTX_UNIT_DIR)/ctx_rot_main.cpp $(CTX_UNIT_MODEL) \
     dv/model/hx_model.h dv/model/hx_arith.h
@@ -23,4 +23,9 @@ $(CTX_UNIT_BUILD)/Vtb_ctx_rot: $(CTX_UNIT_RTL) $(CTX_UNIT_DIR)/ctx_rot_main.cpp 
 
 test-ctx: $(CTX_UNIT_BUILD)/Vtb_ctx_rot
 	$(CTX_UNIT_BUILD)/Vtb_ctx_rot --seed $(CTX_UNIT_SEED) +verilator+seed+$(CTX_UNIT_SEED) \
+	  +verilator+rand+reset+2
+
+# the bundle interval at a job change after a one-row bundle, a known issue
+test-ctx-tail: $(CTX_UNIT_BUILD)/Vtb_ctx_rot
+	$(CTX_UNIT_BUILD)/Vtb_ctx_rot --seed $(CTX_UNIT_SEED) --test tail_switch +verilator+seed+$(CTX_UNIT_SEED) \
 	  +verilator+rand+reset+2
