@@ -317,7 +317,7 @@ prior_alternate      sets without priors, with a posteriori and with extrinsic
                      It fails unless every change of output mode was seen
 prior_zero           at every shape, a job with all priors zero, the same job
                      on a set without the prior option and the same job with
-                     the extrinsic option. The first two must leave equal
+                     the extrinsic option. All three must leave equal
                      vector beats, in the model and at the ports (see
                      A priori LLRs below)
 prior_tlast          TLAST on the vector beat and on every prior beat of the
@@ -351,15 +351,10 @@ A priori LLRs
 ~~~~~~~~~~~~~
 
 The interface says that a job with all priors zero gives the output of the
-same job without the prior option, bit for bit. The exact arithmetic of the
-extrinsic LLR in ``llr.rst``, (M1 − M0 − 16·L_A + 8) >> 4, rounds a negative
-difference of exactly half a code upward, where the a posteriori LLR rounds
-it away from zero. With zero priors and the extrinsic option the two rules
-then differ by one code, at a negative LLR. We read the bit-for-bit rule as
-one for a posteriori output and take ``llr.rst`` for extrinsic output, so
-``prior_zero`` requires equal beats from the a posteriori job and allows the
-extrinsic job exactly that difference. The test prints how many LLRs
-differ in this way, in the model and at the ports.
+same job without the prior option, bit for bit. The extrinsic LLR of
+``llr.rst`` rounds the magnitude of its difference half away from zero, as
+the a posteriori LLR does, so this holds with either output option, and
+``prior_zero`` requires equal beats from all three jobs.
 
 Target measurements
 -------------------

@@ -308,13 +308,9 @@ void test_prior_alternate(Bench& bench, bool full) {
 
 // Every shape n x m with n <= m: a job with all priors zero on a prior set, the same job on the
 // same set without the prior option, and the same job on a set with the prior and extrinsic
-// options. The first two must leave the same vector beats, and each is compared with the model
-// as every job is. Bytes at and beyond the LLR count carry random bits.
-//
-// With the extrinsic option the LLR is (M1 - M0 - 16 L_A + 8) >> 4 (doc/llr.rst), which for
-// L_A = 0 rounds a negative half code upward, where the a posteriori LLR rounds it away from
-// zero. So the third job may leave a code one above that of the plain job at a negative LLR,
-// and in no other way. The model must agree with both rules before the packets are sent.
+// options. All three must leave the same vector beats, and each is compared with the model
+// as every job is. Bytes at and beyond the LLR count carry random bits. The model must agree
+// before the packets are sent.
 void test_prior_zero(Bench& bench, bool full) {
   Rng& rng = bench.rng();
   bench.in_gap = 0.2;
@@ -327,7 +323,6 @@ void test_prior_zero(Bench& bench, bool full) {
   };
   std::vector<Triple> triples;
   int index = 0;
-  int half_codes = 0;
   for (int streams = 1; streams <= 8; ++streams) {
     for (int antennas = streams; antennas <= 8; ++antennas, ++index) {
       hx::Cfg cfg = random_cfg(rng, streams, antennas);
@@ -369,23 +364,10 @@ void test_prior_zero(Bench& bench, bool full) {
           bench.fail("model: zero priors change vector beat " + std::to_string(differ) + " at " +
                      cfg_name(cfg));
         }
-        if (model_extrinsic.size() != model_plain.size()) {
-          bench.fail("model: the extrinsic job has another packet length at " + cfg_name(cfg));
-        } else {
-          for (size_t beat = 0; beat < model_plain.size(); ++beat) {
-            for (int byte = 0; byte < 16; ++byte) {
-              const int shift = 8 * (byte % 4);
-              const auto a = static_cast<int8_t>(model_plain[beat].tdata[byte / 4] >> shift);
-              const auto e = static_cast<int8_t>(model_extrinsic[beat].tdata[byte / 4] >> shift);
-              if (a == e) continue;
-              if (a < 0 && e == a + 1) {
-                ++half_codes;
-                continue;
-              }
-              bench.fail("model: extrinsic LLR " + std::to_string(e) + " with zero priors where " +
-                         "the a posteriori LLR is " + std::to_string(a) + " at " + cfg_name(cfg));
-            }
-          }
+        const int differ_extrinsic = first_difference(model_extrinsic, model_plain);
+        if (differ_extrinsic >= 0) {
+          bench.fail("model: zero priors with the extrinsic option change vector beat " +
+                     std::to_string(differ_extrinsic) + " at " + cfg_name(cfg));
         }
 
         bench.send(spec);
@@ -402,7 +384,6 @@ void test_prior_zero(Bench& bench, bool full) {
   // the two runs side by side
   const auto jobs = vector_beats_by_job(bench.out_log());
   int compared = 0;
-  int block_half_codes = 0;
   for (const Triple& triple : triples) {
     if (triple.extrinsic >= jobs.size()) {
       bench.fail("test error: job " + std::to_string(triple.extrinsic) + " never left");
@@ -413,27 +394,15 @@ void test_prior_zero(Bench& bench, bool full) {
       bench.fail("zero priors change vector beat " + std::to_string(differ) + " of job " +
                  std::to_string(triple.prior) + " at " + triple.name);
     }
-    const auto& plain = jobs[triple.plain];
-    const auto& extrinsic = jobs[triple.extrinsic];
-    for (size_t beat = 0; beat < std::min(plain.size(), extrinsic.size()); ++beat) {
-      for (int byte = 0; byte < 16; ++byte) {
-        const int shift = 8 * (byte % 4);
-        const auto a = static_cast<int8_t>(plain[beat].tdata[byte / 4] >> shift);
-        const auto e = static_cast<int8_t>(extrinsic[beat].tdata[byte / 4] >> shift);
-        if (a == e) continue;
-        ++block_half_codes;
-        if (a >= 0 || e != a + 1) {
-          bench.fail("extrinsic LLR " + std::to_string(e) + " with zero priors where the " +
-                     "a posteriori LLR is " + std::to_string(a) + ", job " +
-                     std::to_string(triple.extrinsic) + " at " + triple.name);
-        }
-      }
+    const int differ_extrinsic = first_difference(jobs[triple.extrinsic], jobs[triple.plain]);
+    if (differ_extrinsic >= 0) {
+      bench.fail("zero priors with the extrinsic option change vector beat " +
+                 std::to_string(differ_extrinsic) + " of job " + std::to_string(triple.extrinsic) +
+                 " at " + triple.name);
     }
     ++compared;
   }
-  std::printf("prior_zero: %d shapes, %d job pairs compared, %d extrinsic LLRs one code above a "
-              "negative a posteriori LLR in the model, %d differing LLRs at the output\n",
-              index, compared, half_codes, block_half_codes);
+  std::printf("prior_zero: %d shapes, %d job triples compared\n", index, compared);
   if (bench.errors() == 0) bench.cover().hit("prior_zero_equal", static_cast<uint64_t>(compared));
 }
 
