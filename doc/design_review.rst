@@ -7,8 +7,10 @@ cases marked R2. Every case below held for the architecture as first
 written, and the architecture was changed for each. The last column names
 the tests and runs for the case. Top-level tests are named as in
 ``verification.rst``, unit tests by their make target.
-The last row is a case found while the units were joined at the top level,
-reviewed in the same way.
+The rows of the quality reports and of the a priori input come from the
+reviews of those features. Two rows are cases found later and reviewed in
+the same way, one while the units were joined at the top level and one
+while the model of the a priori input was written.
 
 .. list-table::
    :header-rows: 1
@@ -201,3 +203,50 @@ for the plan as first written, and the plan was changed for each.
      - A report job counts in STATUS until its report beat is accepted.
      - ``qual_busy`` (BUSY and the jobs-in-flight count read while the
        report beat is held)
+   * - A priori input, 8x8 1024-QAM with priors, K = 10, a vector every 10
+       cycles: a TLAST inside vector v + 1's prior beats makes v the job's
+       last, so v waits for v + 1 and its first LLR comes at about 241
+       cycles.
+     - serious
+     - A vector is released at its own last beat. A TLAST inside its prior
+       beats delivers it with the missing priors zero, marks it last and
+       reports TRUNCATED with the prior-cut flag.
+     - ``prior_tlast`` (TLAST on every prior beat of the first, a middle
+       and the last vector, bit-exact), ``perf_t2_latency`` with ``+prior``
+       (latency from each vector's last prior beat), ``test-front``
+   * - A priori input, 8x8 at K = 10 with one more cycle per engine: 223
+       measured cycles plus sixteen engine cycles and an LLR stage leave no
+       margin under 240, for jobs without priors too.
+     - serious
+     - No engine gains a stage and K + 3 holds. The penalty table is formed
+       when a bundle arrives, π enters beside the square, and the side heads
+       carry registered sums of increment and π.
+     - ``perf_t2_latency`` with and without ``+prior``, ``test-lvl`` (the
+       K + 3 assertion and the 200-cycle contract run with priors)
+   * - A priori input, 2x2 QPSK, K = 16: a bit with channel evidence +90
+       codes and L_A = +100 has an a posteriori value of 190, clipped to
+       127, so an extrinsic value taken from it is 27. With L_A = +127 it
+       is 0 for every bit the decoder trusts.
+     - serious
+     - The extrinsic value comes from the unsaturated difference of the
+       minima less 16·L_A and is saturated once.
+     - ``make prior-check`` (exhaustive max-log at K = 16 on 2x2 QPSK and
+       1x2 16-QAM with strong priors), ``test-llr``, ``model-check``
+   * - A priori input under m_axis backpressure with more than 128 prior
+       vectors buffered: a separate 128-entry prior store wraps and gives
+       vector e + 128's priors to vector e.
+     - moderate
+     - The prior beats are stored in the raw vector buffer as one to three
+       more entries after their vector, so 512 entries hold 128 vectors at
+       8x8 1024-QAM with no new storage.
+     - ``prior_full_buffer`` (8x8 1024-QAM and 1x2 QPSK, bit-exact),
+       ``test-front``, the raw buffer's order proof
+   * - A priori input, found while the model was written: with the
+       extrinsic option and every prior zero, a difference of minus half a
+       code rounded half upward gives 0 where the a posteriori LLR is −1, so
+       zero priors do not give the output of the job without priors.
+     - moderate
+     - The extrinsic value rounds the magnitude of its difference half away
+       from zero, as the a posteriori LLR does.
+     - ``prior_zero`` (all three jobs equal at every shape), ``test-llr``,
+       ``model-check``
