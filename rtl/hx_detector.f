@@ -27,8 +27,10 @@ rtl/hx_llr_extrinsic.sv
 rtl/hx_lvl.sv
 rtl/hx_lvl_bank.sv
 rtl/hx_lvl_fc.sv
+rtl/hx_lvl_free.sv
 rtl/hx_lvl_out.sv
 rtl/hx_lvl_param.sv
+rtl/hx_lvl_prior.sv
 rtl/hx_out.sv
 rtl/hx_qr.sv
 rtl/hx_qr_factor.sv
