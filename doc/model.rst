@@ -142,6 +142,17 @@ vector lines are always those of ``hard_dec()``, so they are the decisions
 that the EVM is taken on. ``hx_cli.parse()`` keeps the report line as
 ``report``, a pair of the SNR and EVM code lists.
 
+``prior E`` in front of ``job``, ``wide W`` or ``qual`` sets the prior option,
+and the extrinsic option when E is 1. The vectors are then followed by B
+a priori LLR codes each, in output order, and −128 is read as −127 as the
+front end reads it. The driver prints ``rtree`` after the context line, with
+f and the tree's real R by real level, and after each vector line ``yhat``
+(the rotated vector by real level), ``post`` (the a posteriori LLRs) and
+``ext`` (the extrinsic LLRs), both from the same tree search. The vector line
+carries the LLRs that the options select. ``hx_cli.job_text()`` takes the
+priors as ``la`` with ``extrinsic``, and ``hx_cli.parse()`` keeps the new
+lines as ``f``, ``rr``, ``yhat``, ``post`` and ``ext``.
+
 Called as ``hx_model_cli case FILE``, it replays a case file through
 ``Detector`` and prints the expected m_axis beats, described below.
 

@@ -19,6 +19,14 @@
 // lines, "report s0 .. s7 e0 .. e7" with the SNR and EVM codes by original
 // stream.
 //
+// "prior E" before any of these sets the prior option, and the extrinsic
+// option when E is 1. The vectors are then followed by B a priori LLRs each
+// (la[v][0..B-1], output order). Such a job adds "rtree f L r[l][j].." with the
+// real R of the tree by real level, row l first, and after each "vec" line
+// "yhat v ..", the rotated vector by real level from 0, "post v B .." with the
+// a posteriori LLRs and "ext v B .." with the extrinsic ones. The "vec" line
+// carries the LLRs that the job's options select.
+//
 // With the arguments "case FILE" it replays a case file of dv/tests/cases
 // through Detector and prints the expected m_axis beats (see doc/model.rst).
 
@@ -51,6 +59,13 @@ std::array<int, 2 * kMaxStreams> decision_indices(const SlotDesc& desc, const Ha
       index[2 * desc.perm[c] + a] = u & (pam_size(desc.mod_det[c]) - 1);
     }
   return index;
+}
+
+// Count and values, ending the line
+void print_llrs(const LlrVec& vec) {
+  std::cout << ' ' << int(vec.bytes);
+  for (int b = 0; b < vec.bytes; ++b) std::cout << ' ' << int(vec.llr[b]);
+  std::cout << '\n';
 }
 
 // CASE FILES
@@ -123,6 +138,16 @@ int main(int argc, char** argv) {
   std::string word;
   while (std::cin >> word) {
     int search_k = 0;
+    bool prior = false;
+    int extrinsic = 0;
+    if (word == "prior") {
+      std::cin >> extrinsic >> word;
+      if (!std::cin || extrinsic < 0 || extrinsic > 1 || word == "cond") {
+        std::cerr << "bad prior option\n";
+        return 1;
+      }
+      prior = true;
+    }
     if (word == "wide") {
       std::cin >> search_k;
       if (!std::cin || search_k < 1 || search_k > kMaxSearchK) {
@@ -144,6 +169,8 @@ int main(int argc, char** argv) {
     Cfg& cfg = chan.job.cfg;
     cfg.enable = true;
     cfg.report = word == "qual";
+    cfg.prior = prior;
+    cfg.extrinsic = extrinsic != 0;
     cfg.streams = uint8_t(n);
     cfg.antennas = uint8_t(m);
     cfg.k_policy = uint8_t(policy);
@@ -170,6 +197,18 @@ int main(int argc, char** argv) {
     std::vector<Vec> vectors(count);
     for (auto& v : vectors)
       for (int a = 0; a < m; ++a) std::cin >> v.y[a].i >> v.y[a].q;
+    int bytes = 0;
+    for (int s = 0; s < n; ++s) bytes += 2 * mod_bits(cfg.mod[s]);
+    if (prior)
+      for (auto& v : vectors) {
+        v.prior = true;
+        for (int k = 0; k < bytes; ++k) {
+          int value = 0;
+          std::cin >> value;
+          if (value < -128 || value > 127) std::cin.setstate(std::ios::failbit);
+          v.la[k] = int8_t(value == -128 ? -127 : value);  // as the front end reads it
+        }
+      }
     if (!std::cin) {
       std::cerr << "short input\n";
       return 1;
@@ -186,6 +225,13 @@ int main(int argc, char** argv) {
 
     SlotDesc desc = slot_desc(ctx);
     RColumns cols = r_columns(desc, ctx.r);
+    const int levels = 2 * n;
+    if (prior) {
+      std::cout << "rtree " << uint64_t(desc.inv_sigma2) * desc.llr_scale << ' ' << levels;
+      for (int l = 0; l < levels; ++l)
+        for (int j = 0; j < levels; ++j) std::cout << ' ' << cols.r[l][j];
+      std::cout << '\n';
+    }
     RqMat rq = rq_matrix(ctx.r, ctx.r_frac);
     QualSums sums;
     int members = bundle_members(n);
@@ -194,17 +240,35 @@ int main(int argc, char** argv) {
       std::vector<Vec> group(vectors.begin() + first, vectors.begin() + last);
       Bundle bundle;
       Record root = rotate(ctx, desc, group, 0, uint8_t(first), last == count, bundle);
-      auto records = tree(desc, cols, root, bundle, nullptr, search_k);
+      const Prior levels_prior = prior_levels(desc, group);
+      const BundleLa la = bundle_la(desc, group);
+      auto records = tree(desc, cols, root, bundle, levels_prior, nullptr, search_k);
       HardDec hard = hard_dec(desc, records, bundle);
       if (desc.report) qual_add_bundle(desc, rq, root, hard, sums);
-      auto llrs = llr(desc, records, bundle);
+      auto llrs = llr(desc, records, bundle, la);
+
+      // both outputs of a prior job, whatever its extrinsic option
+      std::vector<LlrVec> post, ext;
+      if (prior) {
+        SlotDesc other = desc;
+        other.extrinsic = false;
+        post = llr(other, records, bundle, la);
+        other.extrinsic = true;
+        ext = llr(other, records, bundle, la);
+      }
+
       for (int i = 0; i < int(llrs.size()); ++i) {
         std::cout << "vec " << first + i;
         auto index = decision_indices(desc, hard, i);
         for (int s = 0; s < 2 * n; ++s) std::cout << ' ' << index[s];
-        std::cout << ' ' << int(llrs[i].bytes);
-        for (int b = 0; b < llrs[i].bytes; ++b) std::cout << ' ' << int(llrs[i].llr[b]);
-        std::cout << '\n';
+        print_llrs(llrs[i]);
+        if (!prior) continue;
+        std::cout << "yhat " << first + i;
+        for (int j = 0; j < levels; ++j) std::cout << ' ' << root.res[i * levels + levels - 1 - j];
+        std::cout << "\npost " << first + i;
+        print_llrs(post[i]);
+        std::cout << "ext " << first + i;
+        print_llrs(ext[i]);
       }
     }
     if (desc.report) {
