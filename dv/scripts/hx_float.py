@@ -192,3 +192,168 @@ def exhaustive_ml(h, y, mods):
         dist = np.sum(np.abs(y[v][None, :] - cand @ h.T) ** 2, axis=1)
         out[v] = idx[int(np.argmin(dist))]
     return out
+
+
+# A PRIORI LLRS
+# LLRs are positive for bit 0. Natural units are nats; an LLR code is the
+# natural value times the set's LLR scale (llr_scale / 16).
+
+
+def j_function(sigma):
+    """Mutual information of a consistent Gaussian LLR of variance sigma^2
+    with its bit."""
+    if sigma <= 0:
+        return 0.0
+    mean = sigma * sigma / 2
+    x = np.linspace(mean - 12 * sigma, mean + 12 * sigma, 8001)
+    pdf = np.exp(-((x - mean) ** 2) / (2 * sigma * sigma)) / np.sqrt(2 * np.pi * sigma * sigma)
+    return 1.0 - np.sum(pdf * np.logaddexp(0.0, -x)) * (x[1] - x[0]) / np.log(2.0)
+
+
+def j_inverse(mi):
+    low, high = 0.0, 20.0
+    for _ in range(60):
+        mid = (low + high) / 2
+        if j_function(mid) < mi:
+            low = mid
+        else:
+            high = mid
+    return (low + high) / 2
+
+
+def consistent_priors(rng, bits, mi, scale):
+    """A priori LLR codes for a bit array: mean +mu on bit 0 and -mu on bit 1,
+    variance 2 mu, in nats, with mu from the J-function for mutual
+    information mi; then times scale, rounded and saturated to +-127."""
+    mu = j_inverse(mi) ** 2 / 2
+    natural = mu * (1 - 2 * bits) + np.sqrt(2 * mu) * rng.standard_normal(bits.shape)
+    return np.clip(np.round(natural * scale), -127, 127).astype(int)
+
+
+def output_offsets(mods):
+    """First LLR position of each original stream."""
+    return np.concatenate([[0], np.cumsum([2 * MOD_BITS[mod] for mod in mods])[:-1]]).astype(int)
+
+
+def level_labels(mod):
+    """Label bits (P x b) of each PAM index, most significant first."""
+    return np.array([bits_of_index(mod, u) for u in range(2 << mod)], dtype=int)
+
+
+def level_penalties(la, perm, mods):
+    """Max-log prior penalty of every PAM index on every real level, in the
+    units of la (v x B, output order). Level 2c is the I axis of detection
+    column c and 2c + 1 its Q axis. Returns (v, 2n, P) for a common P."""
+    n = len(perm)
+    pam = {2 << mods[o] for o in perm}
+    if len(pam) != 1:
+        raise ValueError("level penalties need one PAM size on every level")
+    offsets = output_offsets(mods)
+    out = np.zeros((la.shape[0], 2 * n, pam.pop()))
+    for c, stream in enumerate(perm):
+        mod = mods[stream]
+        labels = level_labels(mod)
+        nb = MOD_BITS[mod]
+        for axis in range(2):
+            prior = la[:, offsets[stream] + axis * nb + np.arange(nb)]
+            wrong = labels[None, :, :] != (prior[:, None, :] < 0)
+            out[:, 2 * c + axis, :] = np.sum(wrong * np.abs(prior)[:, None, :], axis=2)
+    return out
+
+
+def kbest_prior(rr, z, values, penalty, k):
+    """The prior-mode K-best of the tree in floating point, for a batch of
+    vectors each with its own real R (v x size x size, metric units) and
+    rotated vector z (v x size). values holds the PAM values of every level
+    and penalty (v x size x P) each symbol's prior penalty. Per parent, the
+    first child is the nearest symbol (a midpoint tie to the lower one), each
+    side is visited outward and the next child is the side head of lesser
+    full metric (down on a tie). Each parent keeps one contender, K times
+    the least contender (lower parent on a tie) survives and its parent's
+    contender moves on. Returns the surviving PAM indices (v x K x size) and
+    their full metrics (v x K)."""
+    count, size = z.shape
+    pam = len(values)
+    rows = np.arange(count)
+    paths = np.zeros((count, 1, size), dtype=int)
+    metric = np.zeros((count, 1))
+    for j in range(size - 1, -1, -1):
+        k_in = paths.shape[1]
+        chosen = values[paths[:, :, j + 1:]]
+        base = z[:, j][:, None] - np.einsum("vps,vs->vp", chosen, rr[:, j, j + 1:])
+        diag = np.maximum(rr[:, j, j], 0.0)[:, None]
+        full = (metric[:, :, None] + (base[:, :, None] - diag[:, :, None] * values[None, None, :]) ** 2
+                + penalty[:, j, None, :])
+        bounds = diag[:, :, None] * (2 * np.arange(pam - 1) - pam + 2)[None, None, :]
+        first = np.sum(base[:, :, None] > bounds, axis=2)
+
+        head = first.copy()
+        head_metric = np.take_along_axis(full, head[:, :, None], axis=2)[:, :, 0]
+        up = first + 1
+        down = first - 1
+        k_out = min(k, k_in * pam)
+        parent = np.zeros((count, k_out), dtype=int)
+        symbol = np.zeros((count, k_out), dtype=int)
+        survivor = np.zeros((count, k_out))
+        for pick in range(k_out):
+            best = np.argmin(head_metric, axis=1)
+            parent[:, pick] = best
+            symbol[:, pick] = head[rows, best]
+            survivor[:, pick] = head_metric[rows, best]
+
+            # the winner's next child
+            u_up = up[rows, best]
+            u_down = down[rows, best]
+            m_up = np.where(u_up < pam, full[rows, best, np.minimum(u_up, pam - 1)], np.inf)
+            m_down = np.where(u_down >= 0, full[rows, best, np.maximum(u_down, 0)], np.inf)
+            take_down = (u_down >= 0) & (m_down <= m_up)
+            done = (u_up >= pam) & (u_down < 0)
+            head[rows, best] = np.where(take_down, u_down, u_up)
+            head_metric[rows, best] = np.where(done, np.inf, np.where(take_down, m_down, m_up))
+            down[rows, best] = u_down - take_down
+            up[rows, best] = u_up + (~take_down & ~done)
+
+        paths = np.take_along_axis(paths, parent[:, :, None], axis=1)
+        paths[:, :, j] = symbol
+        metric = survivor
+    return paths, metric
+
+
+def float_prior_detect(channels, vectors, sigma2, mods, k, la, scale):
+    """Double-precision sorted MMSE QR and prior-mode K-best of the tree for
+    a list of channels (m x n) with their received vectors (v x m) and a
+    priori LLR codes (v x B each, output order, at LLR scale scale). The
+    metric is ||y_hat - R s||^2 / sigma^2 with the MMSE R, plus the max-log
+    prior penalties in nats. The decision is the least metric less the MMSE
+    bias ||s||^2 over the final list. Returns PAM indices (total v, n, 2) in
+    original stream order."""
+    n = len(mods)
+    values = pam_levels(mods[0])
+    if any(mod != mods[0] for mod in mods):
+        raise ValueError("the prior-mode search takes one modulation on every stream")
+    energy = GRID_ENERGY[mods[0]]
+    rr_all, z_all, pen_all, perms = [], [], [], []
+    for h, y, codes in zip(channels, vectors, la):
+        perm, r, q1 = sorted_mmse_qr(h, sigma2)
+        rr = real_r(r / np.sqrt(energy)) / np.sqrt(sigma2)
+        zr = (y @ q1.conj()) / np.sqrt(sigma2)
+        z = np.zeros((y.shape[0], 2 * n))
+        z[:, 0::2] = zr.real
+        z[:, 1::2] = zr.imag
+        rr_all.append(np.broadcast_to(rr, (y.shape[0],) + rr.shape))
+        z_all.append(z)
+        pen_all.append(level_penalties(codes / scale, perm, mods))
+        perms.append(np.broadcast_to(perm, (y.shape[0], n)))
+    rr = np.concatenate(rr_all)
+    z = np.concatenate(z_all)
+    perm = np.concatenate(perms)
+    paths, metric = kbest_prior(rr, z, values, np.concatenate(pen_all), k)
+    level_values = values[paths]
+    final = metric - np.sum(level_values ** 2, axis=2) / energy
+    best = paths[np.arange(z.shape[0]), np.argmin(final, axis=1)]
+    out = np.zeros((z.shape[0], n, 2), dtype=int)
+    rows = np.arange(z.shape[0])
+    for c in range(n):
+        out[rows, perm[:, c], 0] = best[:, 2 * c]
+        out[rows, perm[:, c], 1] = best[:, 2 * c + 1]
+    return out
