@@ -269,6 +269,10 @@ model_check.py            the double-precision K-best at full K against
                           double-precision sorted MMSE QR on Rayleigh and
                           Kronecker-correlated channels, κ on 1,000 8x8
                           channels
+prior_check.py            prior jobs at full K against exhaustive max-log,
+                          and all-zero priors with a posteriori output
+                          against the same jobs without the prior option
+                          (below)
 gen_cases.py --check      the directed case files, as described above
 ========================  ======================================================
 
@@ -291,6 +295,25 @@ PED increment to 2^-14, so exact ties below that cannot be resolved. For a
 decision beyond the tolerance the check also reports whether the
 double-precision K-best at the same K made it, which marks a miss of the
 search and not of the arithmetic.
+``make prior-check`` runs ``prior_check.py`` whole. On 2x2 QPSK and 1x2
+16-QAM at ``search_k`` = 16, where the list holds all 16 candidates, it sends
+prior jobs at every even SNR from 0 to 20 dB, twelve channels of 16 vectors
+for each of two kinds of priors: random codes over the whole input range,
+and strong codes of magnitude 112 to 128 with a random sign. Every second job
+has the extrinsic option. The L_APP and extrinsic LLRs of every vector must
+lie within the bound of the LLR chapter (Accuracy with priors) of an exact
+max-log computation over all candidates, evaluated with that vector's f and
+priors. The exact metric is taken from the model's own rotated vector and
+real R, so QR and rotation rounding are not compared. The check also fails
+when a candidate comes within 1/16 of PED or metric saturation, where the
+bound does not hold, when the vector line does not carry the LLRs that the
+extrinsic option selects, or when a hard decision is not least in the exact
+metric within the same bound. Last, jobs whose priors are all zero, with
+either option, must give the LLRs and decisions of the same jobs without the
+prior option at fixed K = 10. Each part has a generator of its own, on the
+seed 2026 by default. ``make model-check`` runs every part but the all-zero
+jobs with the extrinsic option, which fail (see Failing checks).
+
 We hold R to 2^-9 and HP − Q1 R to 2^-8, the limits of ``qr.rst``, and
 Q1^H to 2^-11, tighter than its 2^-10. Only channels where no two pivot
 candidates lie within 2% of each other are compared.
@@ -333,8 +356,8 @@ QR, worst entry of HP − Q1 R                  2^-8             5.7e-4         
 noise-free vectors, every shape, 300          all correct      all correct     ``model-check``
 ============================================  ===============  ==============  ===============
 
-Failing check
--------------
+Failing checks
+--------------
 
 ``make model-check-k16`` fails. At fixed K = 16 the 2x2 16-QAM comparison with
 exhaustive ML misses on one vector of 3,200, whose decision is 0.29σ² above
@@ -344,6 +367,20 @@ the ML metric on every input, so the miss belongs to the K = 16 search and not
 to the fixed-point arithmetic. The check stays as it is and fails. With
 ``--seed`` 1, 2 and 3 the same check passes, with a worst decision 0.13σ²
 above the ML metric, and the full-K check passes within 0.033σ².
+
+``make prior-check`` fails on its all-zero part. With every prior zero and
+the extrinsic option, 48 of 384 vectors differ from the same jobs without
+the prior option, each by one code on one or two LLRs. The LLR chapter rounds
+the extrinsic difference D = M1 − M0 − 16·L_A as (D + 8) >> 4, half upward,
+and the a posteriori difference by its magnitude, half away from zero. A
+difference of −8 − 16j therefore gives −j with the extrinsic option and
+−(j + 1) without it, whereas the interface chapter (A priori LLRs) requires
+the output of a job whose priors are all zero to be that of the same job
+without the prior option. The two chapters disagree, and the model follows
+the LLR chapter. Rounding D as the a posteriori difference is rounded,
+sign(D)·min(127, (|D| + 8) >> 4), would satisfy both and leave the accuracy
+bound unchanged. The check stays as it is and fails until the chapters agree.
+The other parts pass.
 
 Open points
 -----------

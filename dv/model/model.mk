@@ -9,9 +9,9 @@ MODEL_PYTHON ?= python3
 # Package constants that the probe does not read are not a fault of the probe.
 MODEL_VLT_WAIVERS := -Wno-UNUSEDPARAM
 
-.PHONY: model-check model-check-k16 model-cases ber kappa qual-accuracy model-lib
+.PHONY: model-check model-check-k16 prior-check model-cases ber kappa qual-accuracy model-lib
 
-UNIT_TESTS += model-check model-check-k16
+UNIT_TESTS += model-check model-check-k16 prior-check
 
 # Unit targets run as parallel make calls that can rebuild the same files, so
 # every output is written under a private name and renamed into place.
@@ -51,12 +51,17 @@ model-check: $(MODEL_BUILD)/pack_selftest $(MODEL_BUILD)/probe/pack_probe $(MODE
 	$(MODEL_BUILD)/tree_test || status=1; \
 	$(MODEL_BUILD)/qual_test || status=1; \
 	$(MODEL_RUN_PY) dv/scripts/model_check.py || status=1; \
+	$(MODEL_RUN_PY) dv/scripts/prior_check.py --only exhaustive zero-post || status=1; \
 	$(MODEL_RUN_PY) dv/tests/cases/gen_cases.py --check || status=1; \
 	exit $$status
 
 # The block's K cap against exhaustive ML, on the inputs of the full-K check
 model-check-k16: $(MODEL_BUILD)/hx_model_cli
 	$(MODEL_RUN_PY) dv/scripts/model_check.py --only ml-k16
+
+# Prior jobs against exhaustive max-log, and all-zero priors with either output
+prior-check: $(MODEL_BUILD)/hx_model_cli
+	$(MODEL_RUN_PY) dv/scripts/prior_check.py
 
 # Expected m_axis beats of every directed case file
 MODEL_CASES := $(wildcard dv/tests/cases/*.txt)
