@@ -405,29 +405,30 @@ the same candidates. The reference metric of candidate s, in 1/16 code, is
 
 .. code-block:: text
 
-    z*(s) = D(s) · f / 2^10 − sc · ‖s_unit‖² + 16 · Σ over k of |L_A,k| · [c_k ≠ g_k]
+    z*(s) = D(s) · f / 2^10 − sc · ‖s_unit‖² + 16 · Σ over k of abs(L_A,k) · [c_k ≠ g_k]
 
 where D(s) = ‖ŷ − Rs‖² is taken in real numbers from the tree's own rotated
 vector and real R, g_k is the sign bit of L_A at position k, and sc and f are
-as above. Rotation and QR rounding are therefore common to both sides and
-not part of the bound. The model's z differs from z*(s) in four ways, with
-u = f/2^24 the value of one PED unit in 1/16 code:
+the slot's own. Rotation, QR and 1/σ² rounding are therefore common to both
+sides and not part of the bound. The model's z differs from z*(s) in four
+ways, with u = f/2^24 the value of one PED unit in 1/16 code:
 
 * each of the L = 2n increments is rounded half up to a PED unit, which moves
   z by less than L·u/2;
 * each weight lies within half a PED unit plus 2^−14 relative of a·2^28/f
   (see ``rotation.rst``), so the penalties move z by less than
-  B·u/2 + 2^−10·Σ|L_A,k|;
+  B·u/2 + 2^−10·Σ abs(L_A,k);
 * E[mod] lies within 1/2 of 2^24/Es, which moves z by at most
   sc·Σ(P_j − 1)²/2^25 over the levels j;
 * the floor moves z down by less than 1.
 
-M0 and M1 are minima of such metrics, so M1 − M0 differs from its exact
-value by less than the width of that interval:
+The error of every candidate's z therefore lies in one interval, the sum of
+these four. M0 and M1 are minima of such metrics, so M1 − M0 differs from its
+exact value by less than the width of that interval:
 
 .. code-block:: text
 
-    e = u · (L + B) + 2^−9 · Σ|L_A,k| + 1 + sc · Σ(P_j − 1)² / 2^24
+    e = u · (L + B) + 2^−9 · Σ abs(L_A,k) + 1 + sc · Σ (P_j − 1)² / 2^24
 
 The subtraction of 16·L_A is exact, and the final shift adds at most half a
 code. Saturation at ±127 never widens a difference. Both L_APP and the
@@ -436,7 +437,7 @@ values, as long as no PED or metric saturates.
 
 At the reset ``llr_scale`` (sc = 32) and an SNR n/σ² of 20 dB, 2x2 QPSK has
 u = 0.098 and L + B = 8, and 1x2 16-QAM has u = 0.195 and L + B = 6. With
-every |L_A| = 127 the bound is 0.67 and 0.70 codes. u grows with 1/σ², and
+every abs(L_A) = 127 the bound is 0.67 and 0.70 codes. u grows with 1/σ², and
 the bound reaches one code near 29 dB on 2x2 QPSK and 27 dB on 1x2 16-QAM.
 
 ``make prior-check`` evaluates the bound for every vector with its own f and

@@ -326,6 +326,26 @@ detector uses the same sorted MMSE QR, exact K-best with the same tie rule,
 and the same bias correction over the final list. At full K it equals
 exhaustive ML. SNR is n/σ² with unit-energy symbols.
 
+``make ber`` then gives the iterative gain on the same channels, symbols and
+noise. Each transmitted bit gets an a priori LLR from the consistent Gaussian
+model, mean +μ for bit 0 and −μ for bit 1 with variance 2μ, in nats, where
+μ = σ_A²/2 and J(σ_A) = 0.5 (σ_A = 2.04, μ = 2.09). The LLRs are converted to
+codes at the reset LLR scale of 2.0 codes a nat, rounded and saturated to
+±127, and drawn from a generator of their own, so the figures without priors
+do not change. The model runs the jobs with the prior option at fixed K = 10,
+and the double-precision search of ``hx_float.kbest_prior()`` runs the tree's
+prior-mode rules on the same priors: the first child is the nearest symbol,
+each side is visited outward, the next child is the side head of lesser
+metric, and K times the least contender survives. Its metric is
+‖ŷ − Rs‖²/σ² from the double-precision sorted MMSE QR plus, for every bit
+whose label disagrees with the sign of its prior, the prior's magnitude in
+nats. The decision is the least metric less the MMSE bias. With zero priors
+it makes the decisions of the exact K-best. The prior BER must cross 10^-2 at
+a lower SNR than the model without priors, and within 0.5 dB of the
+double-precision search. With two workers (``BER_WORKERS=2``) the whole run
+took 13 minutes on a shared machine. ``--no-prior`` leaves the prior figures
+out.
+
 Measured results
 ----------------
 
@@ -353,6 +373,21 @@ QR Q1^H, worst error against floating point   2^-11            1.4e-4          `
 QR, worst entry of HP − Q1 R                  2^-8             5.7e-4          ``model-check``
 8x8 16-QAM, K = 10, gap at BER 10^-2          0.5 dB           0.00 dB         ``ber``
 4x4 256-QAM, K = 10, gap at BER 10^-2         0.5 dB           0.03 dB         ``ber``
+8x8 16-QAM, K = 10, I_A = 0.5, gain at BER    above 0          2.50 dB         ``ber``
+10^-2 over no priors                                           (15.15 dB)
+8x8 16-QAM, K = 10, I_A = 0.5, gap to double  0.5 dB           0.00 dB         ``ber``
+precision at BER 10^-2
+4x4 256-QAM, K = 10, I_A = 0.5, gain at BER   above 0          4.25 dB         ``ber``
+10^-2 over no priors                                           (27.87 dB)
+4x4 256-QAM, K = 10, I_A = 0.5, gap to        0.5 dB           0.03 dB         ``ber``
+double precision at BER 10^-2
+prior jobs at full K against exhaustive       bound of the     0.561 codes,    ``prior-check``,
+max-log, 2x2 QPSK and 1x2 16-QAM, 0 to 20     LLR chapter,     least margin    ``model-check``
+dB, 8,448 vectors                             at most 1 code   0.023 codes
+all-zero priors against no prior option,      equal            a posteriori    ``prior-check``
+384 vectors each output                                        equal, 48
+                                                               extrinsic
+                                                               differ
 noise-free vectors, every shape, 300          all correct      all correct     ``model-check``
 ============================================  ===============  ==============  ===============
 
@@ -378,7 +413,7 @@ difference of −8 − 16j therefore gives −j with the extrinsic option and
 the output of a job whose priors are all zero to be that of the same job
 without the prior option. The two chapters disagree, and the model follows
 the LLR chapter. Rounding D as the a posteriori difference is rounded,
-sign(D)·min(127, (|D| + 8) >> 4), would satisfy both and leave the accuracy
+sign(D)·min(127, (abs(D) + 8) >> 4), would satisfy both and leave the accuracy
 bound unchanged. The check stays as it is and fails until the chapters agree.
 The other parts pass.
 

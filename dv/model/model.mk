@@ -77,8 +77,10 @@ model-cases: $(MODEL_BUILD)/hx_model_cli
 kappa: $(MODEL_BUILD)/hx_model_cli
 	$(MODEL_RUN_PY) dv/scripts/kappa.py
 
+BER_WORKERS ?= $(shell nproc 2>/dev/null || echo 2)
+
 ber: $(MODEL_BUILD)/hx_model_cli
-	$(MODEL_RUN_PY) dv/scripts/ber.py --workers $(shell nproc 2>/dev/null || echo 2)
+	$(MODEL_RUN_PY) dv/scripts/ber.py --workers $(BER_WORKERS)
 
 qual-accuracy: $(MODEL_BUILD)/hx_model_cli
 	$(MODEL_RUN_PY) dv/scripts/qual_accuracy.py --workers 2
