@@ -338,9 +338,8 @@ model_check.py            the double-precision K-best at full K against
                           Kronecker-correlated channels, κ on 1,000 8x8
                           channels
 prior_check.py            prior jobs at full K against exhaustive max-log,
-                          and all-zero priors with a posteriori output
-                          against the same jobs without the prior option
-                          (below)
+                          and all-zero priors with either output against
+                          the same jobs without the prior option (below)
 gen_cases.py --check      the directed case files, as described above
 ========================  ======================================================
 
@@ -410,6 +409,7 @@ PED increment to 2^-14, so exact ties below that cannot be resolved. For a
 decision beyond the tolerance the check also reports whether the
 double-precision K-best at the same K made it, which marks a miss of the
 search and not of the arithmetic.
+
 ``make prior-check`` runs ``prior_check.py`` whole. On 2x2 QPSK and 1x2
 16-QAM at ``search_k`` = 16, where the list holds all 16 candidates, it sends
 prior jobs at every even SNR from 0 to 20 dB, twelve channels of 16 vectors
@@ -426,8 +426,8 @@ extrinsic option selects, or when a hard decision is not least in the exact
 metric within the same bound. Last, jobs whose priors are all zero, with
 either option, must give the LLRs and decisions of the same jobs without the
 prior option at fixed K = 10. Each part has a generator of its own, on the
-seed 2026 by default. ``make model-check`` runs every part but the all-zero
-jobs with the extrinsic option, which fail (see Failing checks).
+seed 2026 by default. ``make model-check`` runs the same script whole, in
+about four seconds.
 
 We hold R to 2^-9 and HP − Q1 R to 2^-8, the limits of ``qr.rst``, and
 Q1^H to 2^-11, tighter than its 2^-10. Only channels where no two pivot
@@ -455,7 +455,8 @@ metric, and K times the least contender survives. Its metric is
 ‖ŷ − Rs‖²/σ² from the double-precision sorted MMSE QR plus, for every bit
 whose label disagrees with the sign of its prior, the prior's magnitude in
 nats. The decision is the least metric less the MMSE bias. With zero priors
-it makes the decisions of the exact K-best. The prior BER must cross 10^-2 at
+it made the decisions of the exact K-best on the 1,920 vectors of 8x8 16-QAM
+and 4x4 256-QAM on which we compared them. The prior BER must cross 10^-2 at
 a lower SNR than the model without priors, and within 0.5 dB of the
 double-precision search. With two workers (``BER_WORKERS=2``) the whole run
 took 13 minutes on a shared machine. ``--no-prior`` leaves the prior figures
@@ -496,18 +497,16 @@ precision at BER 10^-2
 10^-2 over no priors                                           (27.87 dB)
 4x4 256-QAM, K = 10, I_A = 0.5, gap to        0.5 dB           0.03 dB         ``ber``
 double precision at BER 10^-2
-prior jobs at full K against exhaustive       bound of the     0.561 codes,    ``prior-check``,
+prior jobs at full K against exhaustive       bound of the     0.564 codes,    ``prior-check``,
 max-log, 2x2 QPSK and 1x2 16-QAM, 0 to 20     LLR chapter,     least margin    ``model-check``
 dB, 8,448 vectors                             at most 1 code   0.023 codes
-all-zero priors against no prior option,      equal            a posteriori    ``prior-check``
-384 vectors each output                                        equal, 48
-                                                               extrinsic
-                                                               differ
+all-zero priors against no prior option,      equal            equal           ``prior-check``,
+384 vectors each output                                                        ``model-check``
 noise-free vectors, every shape, 300          all correct      all correct     ``model-check``
 ============================================  ===============  ==============  ===============
 
-Failing checks
---------------
+Failing check
+-------------
 
 ``make model-check-k16`` fails. At fixed K = 16 the 2x2 16-QAM comparison with
 exhaustive ML misses on one vector of 3,200, whose decision is 0.29σ² above
@@ -517,20 +516,6 @@ the ML metric on every input, so the miss belongs to the K = 16 search and not
 to the fixed-point arithmetic. The check stays as it is and fails. With
 ``--seed`` 1, 2 and 3 the same check passes, with a worst decision 0.13σ²
 above the ML metric, and the full-K check passes within 0.033σ².
-
-``make prior-check`` fails on its all-zero part. With every prior zero and
-the extrinsic option, 48 of 384 vectors differ from the same jobs without
-the prior option, each by one code on one or two LLRs. The LLR chapter rounds
-the extrinsic difference D = M1 − M0 − 16·L_A as (D + 8) >> 4, half upward,
-and the a posteriori difference by its magnitude, half away from zero. A
-difference of −8 − 16j therefore gives −j with the extrinsic option and
-−(j + 1) without it, whereas the interface chapter (A priori LLRs) requires
-the output of a job whose priors are all zero to be that of the same job
-without the prior option. The two chapters disagree, and the model follows
-the LLR chapter. Rounding D as the a posteriori difference is rounded,
-sign(D)·min(127, (abs(D) + 8) >> 4), would satisfy both and leave the accuracy
-bound unchanged. The check stays as it is and fails until the chapters agree.
-The other parts pass.
 
 Open points
 -----------

@@ -11,7 +11,7 @@ MODEL_VLT_WAIVERS := -Wno-UNUSEDPARAM
 
 .PHONY: model-check model-check-k16 prior-check model-cases ber kappa qual-accuracy model-lib
 
-UNIT_TESTS += model-check model-check-k16 prior-check
+UNIT_TESTS += model-check model-check-k16
 
 # Unit targets run as parallel make calls that can rebuild the same files, so
 # every output is written under a private name and renamed into place.
@@ -61,7 +61,7 @@ model-check: $(MODEL_BUILD)/pack_selftest $(MODEL_BUILD)/probe/pack_probe $(MODE
 	$(MODEL_BUILD)/tree_ref_check || status=1; \
 	$(MODEL_BUILD)/qual_test || status=1; \
 	$(MODEL_RUN_PY) dv/scripts/model_check.py || status=1; \
-	$(MODEL_RUN_PY) dv/scripts/prior_check.py --only exhaustive zero-post || status=1; \
+	$(MODEL_RUN_PY) dv/scripts/prior_check.py || status=1; \
 	$(MODEL_RUN_PY) dv/tests/cases/gen_cases.py --check || status=1; \
 	exit $$status
 
@@ -69,7 +69,8 @@ model-check: $(MODEL_BUILD)/pack_selftest $(MODEL_BUILD)/probe/pack_probe $(MODE
 model-check-k16: $(MODEL_BUILD)/hx_model_cli
 	$(MODEL_RUN_PY) dv/scripts/model_check.py --only ml-k16
 
-# Prior jobs against exhaustive max-log, and all-zero priors with either output
+# Prior jobs against exhaustive max-log, and all-zero priors with either
+# output; also a step of model-check
 prior-check: $(MODEL_BUILD)/hx_model_cli
 	$(MODEL_RUN_PY) dv/scripts/prior_check.py
 

@@ -94,7 +94,7 @@ only. Coverage and proof results are in `doc/coverage.rst` and
 | model BER gap to double-precision K-best, 4x4 256-QAM, K = 10 | ≤ 0.5 dB at 10^-2 | 0.03 dB | `make ber` |
 | model BER with a priori LLRs of mutual information 0.5 against none, 8x8 16-QAM / 4x4 256-QAM, K = 10 | lower SNR at 10^-2 | 2.50 dB / 4.25 dB lower | `make ber` |
 | model BER gap to the double-precision prior-mode search, same priors, 8x8 16-QAM / 4x4 256-QAM, K = 10 | ≤ 0.5 dB at 10^-2 | 0.00 dB / 0.03 dB | `make ber` |
-| model L_APP and extrinsic LLRs at full K against exhaustive max-log, 2x2 QPSK and 1x2 16-QAM, 0 to 20 dB | within the derived bound, at most 1 code | worst 0.561 codes, none beyond | `make prior-check` |
+| model L_APP and extrinsic LLRs at full K against exhaustive max-log, 2x2 QPSK and 1x2 16-QAM, 0 to 20 dB | within the derived bound, at most 1 code | worst 0.564 codes, none beyond | `make prior-check` |
 | κ within a factor of two of the SVD value, model | 95% of 10,000 8x8 channels | 99.76% | `make kappa` |
 | κ within a factor of two of the SVD value, RTL | 95% of 10,000 8x8 channels | 99.79% | `make kappa-rtl` |
 | line / branch coverage of `rtl/` | ≥ 90% / ≥ 90% | 99.5% / 99.3% (6,387 of 6,417 lines, 1,193 of 1,202 branches, fresh clone of a1662bc) | `make coverage` |
@@ -159,10 +159,6 @@ None of these is a data corruption or a hang.
 - At fixed K = 16 one 2x2 16-QAM decision of the model at 14 dB differs from
   exhaustive ML by more than 0.25 σ² (make model-check-k16). The
   double-precision K-best makes the same decision.
-- With all priors zero and the extrinsic option, an LLR whose minima differ
-  by exactly a negative half code is one code above the same job's LLR
-  without the prior option (make prior-check). The LLR chapter's extrinsic
-  rounding and the interface chapter's all-zero rule disagree.
 - Place and route (`make pnr`, outside CI) was run unit by unit, each unit
   whole, as `doc/signoff.rst` records. `hx_kctl` is signed off inside the
   `hx_lvl` layout. The ports of a unit are timed from a virtual clock that
