@@ -21,7 +21,8 @@ CASES = {
 
 
 def model_bits(results, mods):
-    return np.concatenate([fl.bits_of(mods, np.array([index for index, _ in job["vectors"]])) for job in results])
+    decisions = [np.array([index for index, _ in job["vectors"]]) for job in results]
+    return np.concatenate([fl.bits_of(mods, d) for d in decisions])
 
 
 def run_point(task):
