@@ -459,8 +459,8 @@ it made the decisions of the exact K-best on the 1,920 vectors of 8x8 16-QAM
 and 4x4 256-QAM on which we compared them. The prior BER must cross 10^-2 at
 a lower SNR than the model without priors, and within 0.5 dB of the
 double-precision search. With two workers (``BER_WORKERS=2``) the whole run
-took 13 minutes on a shared machine. ``--no-prior`` leaves the prior figures
-out.
+took 7 minutes, and 13 on a busier machine. ``--no-prior`` leaves the prior
+figures out.
 
 Measured results
 ----------------
