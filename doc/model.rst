@@ -205,6 +205,17 @@ vector lines are always those of ``hard_dec()``, so they are the decisions
 that the EVM is taken on. ``hx_cli.parse()`` keeps the report line as
 ``report``, a pair of the SNR and EVM code lists.
 
+``prior E`` in front of ``job``, ``wide W`` or ``qual`` sets the prior option,
+and the extrinsic option when E is 1. The vectors are then followed by B
+a priori LLR codes each, in output order, and −128 is read as −127 as the
+front end reads it. The driver prints ``rtree`` after the context line, with
+f and the tree's real R by real level, and after each vector line ``yhat``
+(the rotated vector by real level), ``post`` (the a posteriori LLRs) and
+``ext`` (the extrinsic LLRs), both from the same tree search. The vector line
+carries the LLRs that the options select. ``hx_cli.job_text()`` takes the
+priors as ``la`` with ``extrinsic``, and ``hx_cli.parse()`` keeps the new
+lines as ``f``, ``rr``, ``yhat``, ``post`` and ``ext``.
+
 Called as ``hx_model_cli case FILE``, it replays a case file through
 ``Detector`` and prints the expected m_axis beats, described below.
 
@@ -326,6 +337,9 @@ model_check.py            the double-precision K-best at full K against
                           double-precision sorted MMSE QR on Rayleigh and
                           Kronecker-correlated channels, κ on 1,000 8x8
                           channels
+prior_check.py            prior jobs at full K against exhaustive max-log,
+                          and all-zero priors with either output against
+                          the same jobs without the prior option (below)
 gen_cases.py --check      the directed case files, as described above
 ========================  ======================================================
 
@@ -395,6 +409,26 @@ PED increment to 2^-14, so exact ties below that cannot be resolved. For a
 decision beyond the tolerance the check also reports whether the
 double-precision K-best at the same K made it, which marks a miss of the
 search and not of the arithmetic.
+
+``make prior-check`` runs ``prior_check.py`` whole. On 2x2 QPSK and 1x2
+16-QAM at ``search_k`` = 16, where the list holds all 16 candidates, it sends
+prior jobs at every even SNR from 0 to 20 dB, twelve channels of 16 vectors
+for each of two kinds of priors: random codes over the whole input range,
+and strong codes of magnitude 112 to 128 with a random sign. Every second job
+has the extrinsic option. The L_APP and extrinsic LLRs of every vector must
+lie within the bound of the LLR chapter (Accuracy with priors) of an exact
+max-log computation over all candidates, evaluated with that vector's f and
+priors. The exact metric is taken from the model's own rotated vector and
+real R, so QR and rotation rounding are not compared. The check also fails
+when a candidate comes within 1/16 of PED or metric saturation, where the
+bound does not hold, when the vector line does not carry the LLRs that the
+extrinsic option selects, or when a hard decision is not least in the exact
+metric within the same bound. Last, jobs whose priors are all zero, with
+either option, must give the LLRs and decisions of the same jobs without the
+prior option at fixed K = 10. Each part has a generator of its own, on the
+seed 2026 by default. ``make model-check`` runs the same script whole, in
+about four seconds.
+
 We hold R to 2^-9 and HP − Q1 R to 2^-8, the limits of ``qr.rst``, and
 Q1^H to 2^-11, tighter than its 2^-10. Only channels where no two pivot
 candidates lie within 2% of each other are compared.
@@ -406,6 +440,27 @@ model and of a double-precision K-best with the same K over Rayleigh channels,
 detector uses the same sorted MMSE QR, exact K-best with the same tie rule,
 and the same bias correction over the final list. At full K it equals
 exhaustive ML. SNR is n/σ² with unit-energy symbols.
+
+``make ber`` then gives the iterative gain on the same channels, symbols and
+noise. Each transmitted bit gets an a priori LLR from the consistent Gaussian
+model, mean +μ for bit 0 and −μ for bit 1 with variance 2μ, in nats, where
+μ = σ_A²/2 and J(σ_A) = 0.5 (σ_A = 2.04, μ = 2.09). The LLRs are converted to
+codes at the reset LLR scale of 2.0 codes a nat, rounded and saturated to
+±127, and drawn from a generator of their own, so the figures without priors
+do not change. The model runs the jobs with the prior option at fixed K = 10,
+and the double-precision search of ``hx_float.kbest_prior()`` runs the tree's
+prior-mode rules on the same priors: the first child is the nearest symbol,
+each side is visited outward, the next child is the side head of lesser
+metric, and K times the least contender survives. Its metric is
+‖ŷ − Rs‖²/σ² from the double-precision sorted MMSE QR plus, for every bit
+whose label disagrees with the sign of its prior, the prior's magnitude in
+nats. The decision is the least metric less the MMSE bias. With zero priors
+it made the decisions of the exact K-best on the 1,920 vectors of 8x8 16-QAM
+and 4x4 256-QAM on which we compared them. The prior BER must cross 10^-2 at
+a lower SNR than the model without priors, and within 0.5 dB of the
+double-precision search. With two workers (``BER_WORKERS=2``) the whole run
+took 7 minutes, and 13 on a busier machine. ``--no-prior`` leaves the prior
+figures out.
 
 Measured results
 ----------------
@@ -434,6 +489,19 @@ QR Q1^H, worst error against floating point   2^-11            1.4e-4          `
 QR, worst entry of HP − Q1 R                  2^-8             5.7e-4          ``model-check``
 8x8 16-QAM, K = 10, gap at BER 10^-2          0.5 dB           0.00 dB         ``ber``
 4x4 256-QAM, K = 10, gap at BER 10^-2         0.5 dB           0.03 dB         ``ber``
+8x8 16-QAM, K = 10, I_A = 0.5, gain at BER    above 0          2.50 dB         ``ber``
+10^-2 over no priors                                           (15.15 dB)
+8x8 16-QAM, K = 10, I_A = 0.5, gap to double  0.5 dB           0.00 dB         ``ber``
+precision at BER 10^-2
+4x4 256-QAM, K = 10, I_A = 0.5, gain at BER   above 0          4.25 dB         ``ber``
+10^-2 over no priors                                           (27.87 dB)
+4x4 256-QAM, K = 10, I_A = 0.5, gap to        0.5 dB           0.03 dB         ``ber``
+double precision at BER 10^-2
+prior jobs at full K against exhaustive       bound of the     0.564 codes,    ``prior-check``,
+max-log, 2x2 QPSK and 1x2 16-QAM, 0 to 20     LLR chapter,     least margin    ``model-check``
+dB, 8,448 vectors                             at most 1 code   0.023 codes
+all-zero priors against no prior option,      equal            equal           ``prior-check``,
+384 vectors each output                                                        ``model-check``
 noise-free vectors, every shape, 300          all correct      all correct     ``model-check``
 ============================================  ===============  ==============  ===============
 
