@@ -1,14 +1,15 @@
 CTX_UNIT_DIR := dv/unit/ctx
 CTX_UNIT_BUILD := $(BUILD)/unit/ctx
 CTX_UNIT_RTL := rtl/hx_pkg.sv $(sort $(wildcard rtl/hx_lib/*.sv)) \
-  rtl/hx_ctx.sv rtl/hx_rot_row.sv rtl/hx_rot.sv $(CTX_UNIT_DIR)/tb_ctx_rot.sv
-CTX_UNIT_MODEL := $(addprefix dv/model/,hx_pack.cpp hx_ctx.cpp hx_rot.cpp)
+  rtl/hx_ctx.sv rtl/hx_rot_row.sv rtl/hx_rot_prior.sv rtl/hx_rot_seed.sv \
+  rtl/hx_rot_recip.sv rtl/hx_rot.sv $(CTX_UNIT_DIR)/tb_ctx_rot.sv
+CTX_UNIT_MODEL := $(addprefix dv/model/,hx_pack.cpp hx_ctx.cpp hx_rot.cpp hx_prior.cpp)
 CTX_UNIT_CPP := $(CURDIR)/$(CTX_UNIT_DIR)/ctx_rot_main.cpp $(addprefix $(CURDIR)/,$(CTX_UNIT_MODEL))
 CTX_UNIT_SEED ?= 1
 
-.PHONY: test-ctx
+.PHONY: test-ctx test-ctx-tail
 
-UNIT_TESTS += test-ctx
+UNIT_TESTS += test-ctx test-ctx-tail
 
 $(CTX_UNIT_BUILD)/Vtb_ctx_rot: $(CTX_UNIT_RTL) $(CTX_UNIT_DIR)/ctx_rot_main.cpp $(CTX_UNIT_MODEL) \
     dv/model/hx_model.h dv/model/hx_arith.h
@@ -22,4 +23,9 @@ $(CTX_UNIT_BUILD)/Vtb_ctx_rot: $(CTX_UNIT_RTL) $(CTX_UNIT_DIR)/ctx_rot_main.cpp 
 
 test-ctx: $(CTX_UNIT_BUILD)/Vtb_ctx_rot
 	$(CTX_UNIT_BUILD)/Vtb_ctx_rot --seed $(CTX_UNIT_SEED) +verilator+seed+$(CTX_UNIT_SEED) \
+	  +verilator+rand+reset+2
+
+# the bundle interval at a job change after a one-row bundle, a known issue
+test-ctx-tail: $(CTX_UNIT_BUILD)/Vtb_ctx_rot
+	$(CTX_UNIT_BUILD)/Vtb_ctx_rot --seed $(CTX_UNIT_SEED) --test tail_switch +verilator+seed+$(CTX_UNIT_SEED) \
 	  +verilator+rand+reset+2
