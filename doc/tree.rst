@@ -664,10 +664,11 @@ contradicting (2^16 to 2^23 against every bit of the symbol sent). Unused
 weight entries carry random values, and 30% of the bundles without priors
 bring random weights, which must be ignored. The chain compares every record
 of a prior bundle with the model's prior-mode ``tree``, and checks that the
-model agrees with a prior reference in ``tb_lvl.cpp`` written from this
-document and that it gives the search without priors for zero weights. The
-single engines compare with that reference and check ``out_pri_o`` on every
-record. Each random run also prints how many prior levels, levels whose
+model agrees with the prior mode of ``tree_ref`` and with a prior reference in
+``tb_lvl.cpp`` written from this document, and that it gives the search
+without priors for zero weights. The single engines compare with the
+reference in ``tb_lvl.cpp``, check that ``tree_ref`` agrees with it, and
+check ``out_pri_o`` on every record. Each random run also prints how many prior levels, levels whose
 survivors leave out of PED order, γ decisions with the second survivor below
 the first, saturated penalties, side choices that a penalty turned, prior
 levels under SIC and with a γ decision, zero-weight bundles and contradicting

@@ -692,6 +692,10 @@ int main(int argc, char** argv) {
         for (int e = 0; e < kPos; ++e) list = prior_engine(e, bs.desc, bs.columns, b.bnd, b.prior, list, nullptr);
       }
       expected.push_back(prior_engine(kPos, bs.desc, bs.columns, b.bnd, b.prior, list, &want));
+      if (b.bnd.prior && lvlref::engine(kPos, bs.desc, bs.columns, b.bnd, b.prior, list, nullptr) != expected.back()) {
+        std::printf("ERROR: tree_ref and the prior reference disagree on bundle %d of phase %d\n", i, phase);
+        ++errors;
+      }
       if (!b.direct.empty() && (expected.back().size() != 2 || expected.back()[0].ped != 19622 ||
                                 expected.back()[1].ped != 49145)) {
         std::printf("ERROR: the directed SIC case does not give PEDs 1.2 and 3.0 in order\n");
@@ -705,6 +709,10 @@ int main(int argc, char** argv) {
       lvlref::Stats ref_stats;
       const auto ref_list = b.bnd.prior ? prior_tree(sl.desc, sl.columns, b.root, b.bnd, b.prior, &ref_stats)
                                         : lvlref::tree(sl.desc, sl.columns, b.root, b.bnd, &ref_stats);
+      if (b.bnd.prior && lvlref::tree(sl.desc, sl.columns, b.root, b.bnd, b.prior, nullptr) != expected.back()) {
+        std::printf("ERROR: model and tree_ref disagree on prior bundle %d of phase %d\n", i, phase);
+        ++errors;
+      }
       // zero weights must give the search of a bundle without priors, record for record
       if (b.bnd.prior && b.weights == Weights::kZero) {
         hx::Bundle plain = b.bnd;
