@@ -2,8 +2,9 @@ Front end, configuration sets and registers
 ===========================================
 
 hx_front turns the s_axis packets into three in-order streams: one channel
-per job for QR, one raw vector per accepted vector beat for rotation, and one
-end-of-job record per job for the output formatter. hx_cfg holds the eight
+per job for QR, one raw vector per received vector for rotation (with its a
+priori LLRs in a prior job), and one end-of-job record per job for the output
+formatter. hx_cfg holds the eight
 configuration sets, the staging registers and a reference count per set.
 hx_regs is the APB4 slave and holds control, status, counters, the error log
 and the interrupt. Packet formats, the register map and the outcome of
@@ -14,7 +15,7 @@ Front end
 ---------
 
 The parser takes one beat a cycle and tracks its place in the packet (header,
-channel column, noise, vector, drop). It is split in two files:
+channel column, noise, vector, prior, drop). It is split in two files:
 
 * ``hx_front`` holds the parser, the header checks, the tag counter, the
   channel buffer and the end-of-job queue;
@@ -65,31 +66,78 @@ Banks are offered in the order they were claimed. ``chan_o`` drives zero for
 columns at and above the stream count, antennas at and above the antenna
 count, and every column of a rejected job, so QR never sees stale data.
 
+A priori LLRs
+~~~~~~~~~~~~~
+
+The LLR count B of a job (the sum over streams o below n of 2·(mod[o] + 1))
+is formed from the job's copy of its set on the noise beat and kept for the
+job. A job whose copied set has the prior option expects ⌈B/32⌉ prior beats
+after every vector beat. A down-counter of the bytes still due for the
+current vector is loaded with B on the vector beat and falls by 32 on each
+prior beat, so the last prior beat is the one that finds 32 or fewer bytes
+due. No divider is needed, and the same counter gives the byte mask.
+
+Each prior beat is cleaned as it is written: a byte at or beyond B is written
+as zero, and the code −128 as −127. The third prior beat of an 80-LLR vector
+therefore holds zeros in bytes 16 to 31, and the buffer drops them on the
+way out.
+
 Raw vector buffer
 ~~~~~~~~~~~~~~~~~
 
-The buffer holds 512 vectors on two 256x256 one-port macros (``hx_sram_sp``),
-entry e in bank e mod 2 at word e/2. The tag and job-end flag of each entry
-sit beside the macro in a 256x9 register file per bank (``hx_rf_1r1w``).
-Antennas at and above the set's antenna count are written as zero.
+The buffer holds 512 entries on two 256x256 one-port macros
+(``hx_sram_sp``), entry e in bank e mod 2 at word e/2. A vector beat takes one
+entry, with antennas at and above the set's antenna count written as zero.
+Each prior beat takes one more entry directly after its vector's, since the
+macro word holds exactly 32 prior bytes. A vector and its prior entries form
+one item. There is no other store for priors, so the buffer holds from 128
+vectors (8x8 1024-QAM with priors) to 512 (any job without priors).
+
+Beside the macro, a 256x11 register file per bank (``hx_rf_1r1w``) holds
+the entry's side bits:
+
+=======  =====  ============================================================
+field    bits   meaning
+=======  =====  ============================================================
+tag      8      job tag
+job_end  1      the item is the job's last; read from the item's last entry
+last     1      the entry ends its item
+prior    1      the job carries a priori LLRs
+=======  =====  ============================================================
+
+The tag file (2,816 bits a bank) stays in flops in both builds.
 
 Reads are issued from registered state only: a read starts whenever the
-buffer is not empty and the four-entry output FIFO, counting the read in
-flight, has room. Three entries would cover the read latency, and the fourth
-keeps the FIFO pointers a power of two. A write that falls in the bank being
-read waits a cycle with s_axis_tready low, so the read always wins. Because
-neither decision looks at ``vec_ready_i``, s_axis_tready never depends on it
-in the same cycle. The output FIFO keeps ``vec_valid_o`` and ``vec_o`` on
-flops (a 4:1 select), and with a consumer that takes every cycle the buffer
-delivers one vector a cycle.
+buffer is not empty and the four-item output FIFO, counting the read in
+flight as a push, has room. Three items would cover the read latency, and
+the fourth keeps the FIFO pointers a power of two. A read that does not end
+its item is counted as well, which costs a read slot only while the FIFO is
+nearly full. A write that falls in the bank being read waits a cycle with
+s_axis_tready low, so the read always wins. Because neither decision looks
+at ``vec_ready_i``, s_axis_tready never depends on it in the same cycle.
 
-A read's word is pushed into the output FIFO in the cycle after the read,
-the only cycle in which the macro defines it, and the FIFO holds it from
-then on. Nothing is taken from a bank in a cycle after a write or an idle
-cycle. The tag file (2,304 bits a bank) stays in flops in both builds.
+A read's word arrives in the cycle after the read, the only cycle in which
+the macro defines it. The vector word and the first two prior words of an
+item are held in flops until the item's last entry arrives, and the whole
+item is pushed into the output FIFO in that cycle. Prior words that the item
+did not reach (the job has no priors, or TLAST cut them) leave as zero.
+``job_end`` and the tag are taken from the last entry. Nothing is taken from a
+bank in a cycle after a write or an idle cycle. The output FIFO keeps
+``vec_valid_o`` and ``vec_o`` on flops (a 4:1 select).
 
-A vector carries job_end when it is the last one the job delivers: the
-declared last vector, or the vector that carries an early TLAST.
+The buffer reads one entry a cycle, so it delivers one item every 1 + ⌈B/32⌉
+cycles at most, and with a consumer that takes every cycle one vector a
+cycle for jobs without priors. A vector is offered as soon as its last entry
+has been read and never waits for the next vector. With the buffer empty,
+``vec_valid_o`` rises in the third cycle after the one in which the item's
+last beat is accepted (write, read, push), so the front end and buffer use 3
+of their 4 cycles of the latency budget, with or without priors. The unit
+bench measures this figure for 8x8 1024-QAM, 4x4 1024-QAM and 1x2 QPSK with
+priors and 8x8 1024-QAM without.
+
+An item carries ``job_end`` when it is the last one the job delivers: the
+declared last vector, or the vector whose vector or prior beat carries an
+early TLAST.
 
 End-of-job queue
 ~~~~~~~~~~~~~~~~
@@ -99,17 +147,23 @@ The record is pushed in the cycle after the packet's last beat. The queue is
 counting the packets that are still open, so the push never finds the queue
 full.
 
-==================================  =========  =========  =========  =========
-case                                status     delivered  holds_ref  clamped
-==================================  =========  =========  =========  =========
-declared count delivered            OK         declared   1          as set
-TLAST before the declared count     TRUNCATED  received   1          as set
-beats after the declared count      OVERLONG   declared   1          as set
-header rejected (codes 3 to 7)      code       0          0          0
-TLAST on a channel or noise beat    SHORT      0          1          0
-==================================  =========  =========  =========  =========
+=======================================  =========  =========  =========  =======  =========
+case                                     status     delivered  holds_ref  clamped  prior_cut
+=======================================  =========  =========  =========  =======  =========
+declared count delivered                 OK         declared   1          as set   0
+early TLAST on a vector beat, no priors  TRUNCATED  received   1          as set   0
+early TLAST on a last prior beat         TRUNCATED  received   1          as set   0
+TLAST inside a vector's priors           TRUNCATED  received   1          as set   1
+beats after the declared count           OVERLONG   declared   1          as set   0
+header rejected (codes 3 to 7)           code       0          0          0        0
+TLAST on a channel or noise beat         SHORT      0          1          0        0
+=======================================  =========  =========  =========  =======  =========
 
-Tag, set, group and declared count are always the header's. ``report`` is
+TLAST inside a vector's priors means TLAST on the vector beat of a prior job
+or on any of its prior beats but the last, and it cuts the job even on the
+declared last vector. For a prior job, the beats after the declared count are
+those after the last prior beat of the declared last vector. ``delivered`` counts the vectors detected, the cut vector included. Tag, set,
+group and declared count are always the header's. ``report`` is
 the report option (SHAPE bit 17) of the set as copied at the header, for a
 job that ends OK, TRUNCATED or OVERLONG, and zero for every other status, so
 a rejected or SHORT job never asks the output formatter for a report.
@@ -123,8 +177,8 @@ s_axis_tready is low in these cases only:
   cleared by reset);
 * on a header beat while ``in_en_i`` is low, both channel banks are taken or
   the end-of-job queue has no free slot;
-* on a kept vector beat while the raw vector buffer is full or the beat
-  falls in the bank being read.
+* on a kept vector or prior beat while the raw vector buffer is full or the
+  beat falls in the bank being read.
 
 Channel, noise and dropped beats are never held.
 
@@ -205,6 +259,13 @@ Where ``interface.rst`` leaves a choice, we took these readings:
 * COMMIT, being write-only, reads zero without an error.
 * One APB access is handled a cycle, so a REFUSED write-1 can never meet a
   refusal of the same set.
+* A prior job whose vector is cut by TLAST on its vector beat still delivers
+  the vector with ``prior`` set and every L_A zero, so rotation treats it as
+  a vector of a prior job with no priors.
+* The prior-cut flag is zero for every status other than TRUNCATED, so a job
+  that ends SHORT in its channel or noise beats never sets it.
+* The prior bytes of an overlong job's dropped beats, and of every beat of a
+  rejected job, are never stored.
 
 Verification
 ------------
@@ -227,6 +288,20 @@ end-of-job records. The bench covers:
 * both channel banks full with a third header held;
 * a full raw vector buffer that drains at one vector a cycle, and streaming
   through bank conflicts at full input rate;
+* prior jobs at every stream count with each modulation on all streams and
+  with mixed modulations, random L_A with −128 codes, and garbage in the
+  bytes at and beyond B that must read as zero;
+* TLAST on the vector beat and on every prior beat of the first, a middle
+  and the last vector at 8x8 1024-QAM, 4x4 1024-QAM, 1x2 QPSK and 8x8
+  16-QAM, and one or three beats after the last prior beat;
+* a full raw vector buffer of prior jobs under a stalled consumer at 8x8
+  1024-QAM and 1x2 QPSK (512 entries plus four items read out), which then
+  drains at one entry a cycle;
+* streaming at full input rate through bank conflicts with priors at 8x8
+  1024-QAM and 1x2 QPSK and without at 8x8, and the latency from each
+  vector's last beat to ``vec_valid_o``;
+* 300 jobs with and without priors in turn, with random TLAST positions,
+  overlong jobs and backpressure on every sink;
 * commit refusal, the commit meeting the last release, the commit meeting a
   header on the same set, and a rejected header that takes no reference;
 * error log reads meeting a push when empty and when full, overflow, and the
@@ -241,4 +316,5 @@ end-of-job records. The bench covers:
 * 400 random jobs with random errors and backpressure on every sink, with
   set 0 taking reports and report beats played back after their status
   beats;
-* reset in mid-packet and an access in the first cycle after each reset.
+* reset in mid-packet, also while a prior beat is taken, and an access in
+  the first cycle after each reset.

@@ -201,7 +201,7 @@ unit                   array                     shape         macro build
 =====================  ========================  ============  ===================================
 hx_ctx                 context ring, 4 banks     256 x 256     fakeram7_256x256 each
 hx_front (raw buffer)  vector samples, 2 banks   256 x 256     fakeram7_256x256 each
-hx_front (raw buffer)  tag and job end, 2 banks  256 x 9       flops
+hx_front (raw buffer)  side bits, 2 banks        256 x 11      flops
 hx_rot                 Q1^H table                64 x 256      4 fakeregfile_64x64
 hx_lvl                 parent array              32 x 405-20e  3 to 9 fakeregfile_32x46 by
                                                                position e from 1 to 15, forced

@@ -30,12 +30,15 @@ module hx_front
   localparam int unsigned EojCreditWidth = $clog2(EojDepth + 1);
   localparam int unsigned BankCreditWidth = $clog2(NumBanks + 1);
   localparam int unsigned MaxField = 8;
+  localparam int unsigned LlrCountWidth = $clog2(MaxBits + 1);
+  localparam int unsigned ItemCountWidth = $clog2(MaxPriorBeats + 2);
 
   typedef enum logic [2:0] {
     PkHeader,
     PkChannel,
     PkNoise,
     PkVector,
+    PkPrior,
     PkDrop
   } parse_e;
 
@@ -60,6 +63,8 @@ module hx_front
 
   typedef hx_cplx16_t [MaxAntennas-1:0] samples_t;
   typedef samples_t [MaxStreams-1:0] hmat_t;
+  typedef hx_llr_t [PriorBeatBytes-1:0] prior_beat_t;
+  typedef logic [LlrCountWidth-1:0] llr_count_t;
 
   // BEAT ACCEPTANCE
   parse_e state_q;
@@ -74,6 +79,7 @@ module hx_front
     unique case (state_q)
       PkHeader: s_axis_tready = alive_q && in_en_i && bank_room && eoj_room;
       PkVector: s_axis_tready = alive_q && vec_room;
+      PkPrior:  s_axis_tready = alive_q && vec_room;
       default:  s_axis_tready = alive_q;
     endcase
   end
@@ -83,9 +89,11 @@ module hx_front
 
   header_beat_t beat_header;
   samples_t beat_samples;
+  prior_beat_t beat_prior;
 
   assign beat_header  = s_axis_tdata;
   assign beat_samples = s_axis_tdata;
+  assign beat_prior   = s_axis_tdata;
 
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -211,12 +219,14 @@ module hx_front
   logic overlong_q;
   logic last_column;
   logic last_declared;
+  logic prior_declared;
   hx_sigma2_t noise;
 
   assign job_now = header_pending_q ? header_job : job_q;
   assign rejected_now = hx_rejected(job_now.status);
   assign last_column = ({1'b0, column_q} == (job_now.cfg.streams - 4'd1));
   assign last_declared = ((vcount_q + 1'b1) == job_now.declared);
+  assign prior_declared = (vcount_q == job_now.declared);
   assign noise = s_axis_tdata[Sigma2Width-1:0];
 
   always_comb begin
@@ -241,6 +251,64 @@ module hx_front
       job_q <= '0;
     end else begin
       job_q <= job_next;
+    end
+  end
+
+  // PRIOR BEATS
+  // The LLR count is taken on the noise beat, when job_q already holds the
+  // header's set. bytes_left_q counts the bytes still due for the current
+  // vector, so the last prior beat is the one that finds 32 or fewer left.
+  localparam hx_llr_t LlrCodeLow = 8'sh80;  // read as the code above it
+  localparam hx_llr_t LlrCodeFloor = 8'sh81;
+
+  llr_count_t llr_count_q;
+  llr_count_t bytes_left_q;
+  logic job_prior;
+  logic prior_last;
+  prior_beat_t prior_clean;
+
+  // verilator lint_off UNUSEDSIGNAL
+  // the count reads only the stream and modulation fields
+  function automatic llr_count_t llr_count(input hx_cfg_t cfg);
+    llr_count_t count;
+    count = '0;
+    for (int s = 0; s < MaxStreams; s++) begin
+      if (4'(s) < cfg.streams) begin
+        count = count + llr_count_t'({hx_mod_bits(cfg.mod[s]), 1'b0});
+      end
+    end
+    return count;
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign job_prior  = job_q.cfg.prior;
+  assign prior_last = (bytes_left_q <= llr_count_t'(PriorBeatBytes));
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      llr_count_q  <= '0;
+      bytes_left_q <= '0;
+    end else if (beat) begin
+      if (state_q == PkNoise) begin
+        llr_count_q <= llr_count(job_q.cfg);
+      end
+      if (state_q == PkVector) begin
+        bytes_left_q <= llr_count_q;
+      end else if (state_q == PkPrior) begin
+        bytes_left_q <= bytes_left_q - llr_count_t'(PriorBeatBytes);
+      end
+    end
+  end
+
+  always_comb begin
+    for (int k = 0; k < PriorBeatBytes; k++) begin
+      if (llr_count_t'(k) >= bytes_left_q) begin
+        prior_clean[k] = '0;
+      end else if (beat_prior[k] == LlrCodeLow) begin
+        prior_clean[k] = LlrCodeFloor;
+      end else begin
+        prior_clean[k] = beat_prior[k];
+      end
     end
   end
 
@@ -277,9 +345,21 @@ module hx_front
           vcount_q <= vcount_q + 1'b1;
           if (s_axis_tlast) begin
             state_q <= PkHeader;
+          end else if (job_prior) begin
+            state_q <= PkPrior;
           end else if (last_declared) begin
             state_q <= PkDrop;
             overlong_q <= 1'b1;
+          end
+        end
+        PkPrior: begin
+          if (s_axis_tlast) begin
+            state_q <= PkHeader;
+          end else if (prior_last && prior_declared) begin
+            state_q <= PkDrop;
+            overlong_q <= 1'b1;
+          end else if (prior_last) begin
+            state_q <= PkVector;
           end
         end
         PkDrop: begin
@@ -367,31 +447,59 @@ module hx_front
   end
 
   // RAW VECTOR BUFFER
-  hx_vec_t vec_in;
-  logic vec_write;
+  // A vector beat and each of its prior beats take one entry. The last entry
+  // of the item carries the item's job end.
+  samples_t vector_samples;
+  logic [InWidth-1:0] entry_word;
+  logic entry_write;
+  logic entry_prior;
+  logic entry_last;
+  logic entry_job_end;
 
-  assign vec_write = beat && (state_q == PkVector);
+  assign entry_prior = (state_q == PkPrior);
+  assign entry_write = beat && ((state_q == PkVector) || entry_prior);
 
   always_comb begin
-    vec_in.la = '0;
-    vec_in.prior = 1'b0;
-    vec_in.tag = job_now.tag;
-    vec_in.job_end = s_axis_tlast || last_declared;
     for (int a = 0; a < MaxAntennas; a++) begin
-      vec_in.y[a] = (4'(a) < job_now.cfg.antennas) ? beat_samples[a] : '0;
+      vector_samples[a] = (4'(a) < job_now.cfg.antennas) ? beat_samples[a] : '0;
+    end
+
+    if (entry_prior) begin
+      entry_word = prior_clean;
+      entry_last = prior_last || s_axis_tlast;
+      entry_job_end = s_axis_tlast || prior_declared;
+    end else begin
+      entry_word = vector_samples;
+      entry_last = !job_prior || s_axis_tlast;
+      entry_job_end = s_axis_tlast || last_declared;
     end
   end
 
   hx_front_rawbuf u_rawbuf (
-      .clk       (clk),
-      .rst_ni    (rst_ni),
-      .wr_valid_i(vec_write),
-      .wr_ready_o(vec_room),
-      .wr_data_i (vec_in),
-      .rd_valid_o(vec_valid_o),
-      .rd_ready_i(vec_ready_i),
-      .rd_data_o (vec_o)
+      .clk         (clk),
+      .rst_ni      (rst_ni),
+      .wr_valid_i  (entry_write),
+      .wr_ready_o  (vec_room),
+      .wr_word_i   (entry_word),
+      .wr_tag_i    (job_now.tag),
+      .wr_job_end_i(entry_job_end),
+      .wr_last_i   (entry_last),
+      .wr_prior_i  (job_prior),
+      .rd_valid_o  (vec_valid_o),
+      .rd_ready_i  (vec_ready_i),
+      .rd_data_o   (vec_o)
   );
+
+  // entries written for the current item, for the item assertion
+  logic [ItemCountWidth-1:0] item_entries_q;
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      item_entries_q <= '0;
+    end else if (entry_write) begin
+      item_entries_q <= entry_last ? '0 : item_entries_q + 1'b1;
+    end
+  end
 
   // END-OF-JOB QUEUE
   // The record is pushed the cycle after the packet's last beat. By then a
@@ -400,6 +508,7 @@ module hx_front
   logic end_q;
   hx_status_e end_status_q;
   hx_count_t end_delivered_q;
+  logic end_cut_q;
   logic [EojCreditWidth-1:0] eoj_credit_q;
   hx_eoj_t eoj_in;
   logic eoj_full;
@@ -415,15 +524,25 @@ module hx_front
       end_q <= 1'b0;
       end_status_q <= StOk;
       end_delivered_q <= '0;
+      end_cut_q <= 1'b0;
       eoj_credit_q <= EojCreditWidth'(EojDepth);
     end else begin
       end_q <= beat_last;
       if (beat_last) begin
         end_status_q <= StOk;
         end_delivered_q <= '0;
-        if (state_q == PkVector) begin
+        end_cut_q <= 1'b0;
+        if ((state_q == PkVector) && job_prior) begin
+          end_status_q <= StTruncated;
+          end_delivered_q <= vcount_q + 1'b1;
+          end_cut_q <= 1'b1;
+        end else if (state_q == PkVector) begin
           end_status_q <= last_declared ? StOk : StTruncated;
           end_delivered_q <= vcount_q + 1'b1;
+        end else if (state_q == PkPrior) begin
+          end_status_q <= (prior_last && prior_declared) ? StOk : StTruncated;
+          end_delivered_q <= vcount_q;
+          end_cut_q <= !prior_last;
         end else if ((state_q == PkDrop) && overlong_q) begin
           end_status_q <= StOverlong;
           end_delivered_q <= vcount_q;
@@ -434,7 +553,7 @@ module hx_front
   end
 
   always_comb begin
-    eoj_in.prior_cut = 1'b0;
+    eoj_in.prior_cut = end_cut_q;
     eoj_in.tag = job_now.tag;
     eoj_in.set = job_now.set;
     eoj_in.group = job_now.group;
@@ -502,6 +621,21 @@ module hx_front
   a_eoj_room :
   assert property (@(posedge clk) disable iff (!rst_ni) end_q |-> !eoj_full)
   else $error("hx_front: end-of-job queue overrun");
+
+  a_item_entries :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      entry_write && entry_last && job_prior |->
+      (32'(item_entries_q) <= (32'(llr_count_q) + PriorBeatBytes - 1) >> $clog2(
+      PriorBeatBytes
+  )) && (s_axis_tlast && !(entry_prior && prior_last) ||
+         (32'(item_entries_q) == (32'(llr_count_q) + PriorBeatBytes - 1) >> $clog2(
+      PriorBeatBytes
+  ))))
+  else $error("hx_front: prior item of the wrong length");
+
+  a_item_plain :
+  assert property (@(posedge clk) disable iff (!rst_ni) entry_write && !job_prior |-> entry_last && (item_entries_q == '0))
+  else $error("hx_front: vector of a job without priors took more than one entry");
 
   a_take_once :
   assert property (@(posedge clk) disable iff (!rst_ni) take_valid_o |-> hdr_evt_o)

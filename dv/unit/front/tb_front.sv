@@ -154,6 +154,8 @@ module tb_front;
     int k_policy;
     bit sic;
     bit report;
+    bit prior;
+    bit extrinsic;
     int mod[8];
     int k_fixed, k_low, k_high;
     int kg_low, kg_mid, kg_high;
@@ -170,6 +172,8 @@ module tb_front;
     m.k_policy = 0;
     m.sic = 0;
     m.report = 0;
+    m.prior = 0;
+    m.extrinsic = 0;
     foreach (m.mod[i]) m.mod[i] = 1;
     m.k_fixed = 10;
     m.k_low = 2;
@@ -190,7 +194,7 @@ module tb_front;
     case (index)
       0:
       w = 32'(m.enable) | 32'(m.streams) << 4 | 32'(m.antennas) << 8 | 32'(m.k_policy) << 12
-          | 32'(m.sic) << 16 | 32'(m.report) << 17;
+          | 32'(m.sic) << 16 | 32'(m.report) << 17 | 32'(m.prior) << 18 | 32'(m.extrinsic) << 19;
       1: for (int i = 0; i < 8; i++) w |= 32'(m.mod[i]) << (3 * i);
       2: w = 32'(m.k_fixed) | 32'(m.k_low) << 8 | 32'(m.k_high) << 16;
       3: w = 32'(m.kg_low) | 32'(m.kg_mid) << 8 | 32'(m.kg_high) << 16;
@@ -211,6 +215,8 @@ module tb_front;
     c.k_policy = hx_kpol_e'(m.k_policy);
     c.sic_en   = m.sic;
     c.report   = m.report;
+    c.prior    = m.prior;
+    c.extrinsic = m.extrinsic;
     for (int i = 0; i < 8; i++) c.mod[i] = hx_mod_e'(m.mod[i]);
     c.k_fixed = 5'(m.k_fixed);
     c.k_low = 5'(m.k_low);
@@ -324,9 +330,18 @@ module tb_front;
   endtask
 
   // STREAM SOURCE
+  // beat kinds, for the entry count and the latency probe
+  typedef enum int {
+    BeatOther,
+    BeatVector,
+    BeatPrior,
+    BeatItemEnd  // vector or prior beat that completes its vector
+  } beat_kind_e;
+
   typedef struct {
     logic [InWidth-1:0] data;
     bit last;
+    beat_kind_e kind;
   } beat_t;
 
   beat_t beats[$];
@@ -336,10 +351,19 @@ module tb_front;
 
   bit source_fire;
   bit in_reset;
+  longint unsigned entries_sent = 0;  // vector and prior beats accepted
+  longint unsigned item_end_cycle = 0;  // cycle the last completing beat was accepted
+  beat_kind_e fired_kind = BeatOther;
 
   always @(negedge clk) begin
     source_fire = s_axis_tvalid && s_axis_tready && rst_ni;
     in_reset = !rst_ni;
+    fired_kind = BeatOther;
+    if (source_fire && beats.size() != 0) begin
+      fired_kind = beats[0].kind;
+      if (beats[0].kind != BeatOther) entries_sent++;
+      if (beats[0].kind == BeatItemEnd) item_end_cycle = cycle;
+    end
   end
 
   always @(posedge clk) begin
@@ -381,7 +405,19 @@ module tb_front;
     int beats;  // beats after the header; -1 means the exact length
     int extra;  // beats after the declared vectors, with the exact length
     logic [23:0] sigma2;
+    int low_codes;  // percentage of prior bytes sent as -128
   } job_spec_t;
+
+  // LLR count of a vector, from the stream and modulation fields
+  function automatic int llr_count(input set_model_t m);
+    int count = 0;
+    for (int o = 0; o < m.streams; o++) count += 2 * (m.mod[o] + 1);
+    return count;
+  endfunction
+
+  function automatic int prior_beats(input set_model_t m);
+    return m.prior ? (llr_count(m) + 31) / 32 : 0;
+  endfunction
 
   function automatic logic [InWidth-1:0] random_wide();
     logic [InWidth-1:0] w;
@@ -396,7 +432,12 @@ module tb_front;
     bit rejected;
     int n;
     int total;
-    int vectors;
+    int items;
+    int position;
+    int remaining;
+    int llrs;
+    int per_vector;
+    bit cut;
     hx_chan_t c;
     hx_eoj_t e;
     beat_t b;
@@ -411,10 +452,11 @@ module tb_front;
     n = m.streams;
 
     // length of the packet after its header
+    per_vector = 1 + (shape_ok(m) ? prior_beats(m) : 0);
     if (spec.beats >= 0) begin
       total = spec.beats;
     end else begin
-      total = n + 1 + spec.count + spec.extra;
+      total = n + 1 + spec.count * per_vector + spec.extra;
     end
 
     // header rules, lowest code first
@@ -469,12 +511,14 @@ module tb_front;
 
     b.data = header;
     b.last = (total == 0);
+    b.kind = BeatOther;
     beats.push_back(b);
 
     // channel and noise beats
     for (int i = 0; i < total && i < n + 1; i++) begin
       b.data = random_wide();
       b.last = (i == total - 1);
+      b.kind = BeatOther;
       if (i == n) begin
         b.data[23:0] = spec.sigma2;
         noise = b.data;
@@ -503,30 +547,60 @@ module tb_front;
             "model noise clamp");
     end
 
-    // vector beats
-    vectors = total - (n + 1);
-    for (int v = 0; v < vectors; v++) begin
+    // vector beats, each followed by its prior beats in a prior job
+    remaining = total - (n + 1);
+    llrs = llr_count(m);
+    position = 0;
+    items = 0;
+    cut = 0;
+    while (!rejected && position < remaining && items < spec.count) begin
       hx_vec_t y;
+      y = '0;
       b.data = random_wide();
-      b.last = (v == vectors - 1);
+      b.last = (position == remaining - 1);
+      b.kind = (per_vector == 1) ? BeatItemEnd : BeatVector;
       beats.push_back(b);
-      if (!rejected && v < spec.count) begin
-        y = '0;
-        for (int a = 0; a < m.antennas; a++) y.y[a] = b.data[32*a+:32];
-        y.tag = 8'(next_tag);
-        y.job_end = (v == vectors - 1) || (v == spec.count - 1);
-        want_vec.push_back(y);
+      for (int a = 0; a < m.antennas; a++) y.y[a] = b.data[32*a+:32];
+      y.tag = 8'(next_tag);
+      y.prior = m.prior;
+      position++;
+      for (int j = 0; j < per_vector - 1; j++) begin
+        if (position == remaining) begin
+          cut = 1;
+          break;
+        end
+        b.data = random_wide();
+        for (int k = 0; k < 32; k++) begin
+          if ($urandom_range(99) < spec.low_codes) b.data[8*k+:8] = 8'h80;
+          if (32 * j + k < llrs) begin
+            y.la[32*j+k] = (b.data[8*k+:8] == 8'h80) ? 8'h81 : b.data[8*k+:8];
+          end
+        end
+        b.last = (position == remaining - 1);
+        b.kind = (j == per_vector - 2) ? BeatItemEnd : BeatPrior;
+        beats.push_back(b);
+        position++;
       end
+      y.job_end = (position == remaining) || (items == spec.count - 1);
+      want_vec.push_back(y);
+      items++;
     end
-    if (!rejected && vectors > 0) begin
-      if (vectors < spec.count) begin
+    // beats after the declared vectors, or every beat of a rejected job
+    for (int i = position; i < remaining; i++) begin
+      b.data = random_wide();
+      b.last = (i == remaining - 1);
+      b.kind = BeatOther;
+      beats.push_back(b);
+    end
+    if (!rejected && remaining > 0) begin
+      e.delivered = 7'(items);
+      if (cut) begin
         e.status = StTruncated;
-        e.delivered = 7'(vectors);
-      end else if (vectors > spec.count) begin
+        e.prior_cut = 1'b1;
+      end else if (items < spec.count) begin
+        e.status = StTruncated;
+      end else if (position < remaining) begin
         e.status = StOverlong;
-        e.delivered = 7'(spec.count);
-      end else begin
-        e.delivered = 7'(spec.count);
       end
     end
 
@@ -548,6 +622,7 @@ module tb_front;
     spec.beats = -1;
     spec.extra = 0;
     spec.sigma2 = 24'($urandom_range(24'hFFFFFF, 16));
+    spec.low_codes = 10;
     return spec;
   endfunction
 
@@ -576,11 +651,17 @@ module tb_front;
       if (vec_valid && vec_ready) begin
         check(want_vec.size() != 0, "vector with none expected");
         check(vec == want_vec[0], $sformatf(
-              "vector %0d of tag %0d: got tag %0d end %0b",
+              "vector %0d of tag %0d: got tag %0d end %0b prior %0b, want end %0b prior %0b\n got  la %h\n want la %h\n samples %0s",
               vecs_seen,
               want_vec[0].tag,
               vec.tag,
-              vec.job_end
+              vec.job_end,
+              vec.prior,
+              want_vec[0].job_end,
+              want_vec[0].prior,
+              vec.la,
+              want_vec[0].la,
+              (vec.y == want_vec[0].y) ? "match" : "differ"
               ));
         void'(want_vec.pop_front());
         vecs_seen++;
@@ -790,7 +871,7 @@ module tb_front;
     apb_write(RegCtrl, 32'h1);
     read_expect(RegCtrl, 32'h1);
     apb_write(12'h020, 32'hFFFF_FFFF);
-    read_expect(12'h020, 32'h0003_3FF1);
+    read_expect(12'h020, 32'h000F_3FF1);
     apb_write(12'h024, 32'hFFFF_FFFF);
     read_expect(12'h024, 32'h00FF_FFFF);
     apb_write(12'h028, 32'hFFFF_FFFF);
@@ -1519,6 +1600,247 @@ module tb_front;
     $display("report jobs in STATUS checked");
   endtask
 
+  // A PRIORI LLRS
+  function automatic set_model_t shape_set(input int streams, input int antennas, input int mod,
+                                           input bit prior);
+    set_model_t m = set_reset();
+    m.enable = 1;
+    m.streams = streams;
+    m.antennas = antennas;
+    foreach (m.mod[i]) m.mod[i] = (mod < 0) ? $urandom_range(4) : mod;
+    m.prior = prior;
+    m.extrinsic = 1'($urandom_range(1));
+    return m;
+  endfunction
+
+  // sets 0 to 7: priors at 8x8 1024-QAM, 4x4 1024-QAM, 1x2 QPSK and 8x8 16-QAM, then
+  // four sets without priors, mixed with 2x3 64-QAM and 3x5 mixed modulations with priors
+  task automatic configure_prior_sets();
+    commit_set(0, shape_set(8, 8, 4, 1));
+    commit_set(1, shape_set(4, 4, 4, 1));
+    commit_set(2, shape_set(1, 2, 0, 1));
+    commit_set(3, shape_set(8, 8, 1, 1));
+    commit_set(4, shape_set(8, 8, 4, 0));
+    commit_set(5, shape_set(2, 3, 2, 1));
+    commit_set(6, shape_set(3, 5, -1, 1));
+    commit_set(7, shape_set(1, 2, 0, 0));
+  endtask
+
+  // every stream count at every modulation, and mixed modulations, with priors
+  task automatic test_prior_shapes();
+    set_model_t shapes[$];
+    job_spec_t spec;
+    int set;
+    for (int n = 1; n <= 8; n++) begin
+      for (int mod = 0; mod <= 4; mod++) shapes.push_back(shape_set(n, $urandom_range(8, n), mod, 1));
+      shapes.push_back(shape_set(n, $urandom_range(8, n), -1, 1));
+    end
+    vec_rate = 70;
+    set = 0;
+    while (shapes.size() != 0) begin
+      set_model_t m = shapes.pop_front();
+      commit_set(set, m);
+      spec = good_job(set, $urandom_range(6, 1));
+      spec.low_codes = 25;
+      send_job(spec);
+      check(llr_count(m) >= 2 * m.streams && llr_count(m) <= 10 * m.streams, "LLR count in range");
+      set++;
+      if (set == NumSets || shapes.size() == 0) begin
+        drain();
+        set = 0;
+      end
+    end
+    vec_rate = 100;
+    $display("prior jobs at every shape and modulation: %0d jobs in all", jobs_sent);
+  endtask
+
+  // TLAST on the vector beat and on every prior beat of the first, a middle and the last
+  // vector, and beats after the last prior beat
+  task automatic test_prior_tlast();
+    job_spec_t spec;
+    int sets[4] = '{0, 1, 2, 3};
+    int cut_jobs = 0;
+    configure_prior_sets();
+    vec_rate = 80;
+    foreach (sets[i]) begin
+      set_model_t m = shadow[sets[i]];
+      int per_vector = 1 + prior_beats(m);
+      int vectors[3] = '{0, 2, 4};
+      foreach (vectors[v]) begin
+        for (int j = 0; j < per_vector; j++) begin
+          spec = good_job(sets[i], 5);
+          spec.beats = m.streams + 1 + vectors[v] * per_vector + j + 1;
+          send_job(spec);
+          if (j < per_vector - 1) cut_jobs++;
+          check(want_eoj[$].status == ((vectors[v] == 4 && j == per_vector - 1) ? StOk : StTruncated),
+                "status of a job cut at a vector or prior beat");
+          check(want_eoj[$].prior_cut == (j < per_vector - 1), "prior cut flag");
+          check(want_eoj[$].delivered == 7'(vectors[v] + 1), "vectors delivered");
+        end
+      end
+      for (int extra = 1; extra <= 3; extra += 2) begin
+        spec = good_job(sets[i], 3);
+        spec.extra = extra;
+        send_job(spec);
+        check(want_eoj[$].status == StOverlong && !want_eoj[$].prior_cut, "overlong after priors");
+      end
+      send_job(good_job(sets[i], 5));
+    end
+    // TLAST on a channel beat and on the noise beat of a prior job
+    spec = good_job(1, 3);
+    spec.beats = 2;
+    send_job(spec);
+    spec = good_job(1, 3);
+    spec.beats = 5;
+    send_job(spec);
+    drain();
+    vec_rate = 100;
+    $display("prior TLAST positions: %0d jobs cut inside their priors", cut_jobs);
+  endtask
+
+  // a full raw vector buffer of prior jobs under a stalled consumer, then its drain
+  task automatic fill_with_priors(input int set, input int jobs);
+    longint unsigned start;
+    longint unsigned first;
+    longint unsigned taken;
+    int per_vector = 1 + prior_beats(shadow[set]);
+    vec_rate = 0;
+    start = entries_sent;
+    for (int j = 0; j < jobs; j++) send_job(good_job(set, 64));
+    wait_cycles(1500);
+    check(beats.size() != 0 && !s_axis_tready, "input stalled on a full buffer");
+    first = beats_sent;
+    wait_cycles(100);
+    check(beats_sent == first, "no beat accepted while the buffer is full");
+    check(entries_sent - start == 64'(RawDepth + 4 * per_vector), $sformatf(
+          "entries held %0d, want %0d in the buffer and four vectors read out",
+          entries_sent - start, RawDepth + 4 * per_vector));
+
+    // one entry read a cycle, so a vector every 1 + P cycles
+    vec_rate = 100;
+    tick();
+    taken = vecs_seen;
+    wait_cycles(400);
+    taken = vecs_seen - taken;
+    check(taken >= 64'(400 / per_vector), $sformatf(
+          "drained %0d vectors in 400 cycles at %0d entries each", taken, per_vector));
+    drain();
+    $display("raw buffer of prior jobs: %0d entries held, %0d vectors drained in 400 cycles",
+             RawDepth + 4 * per_vector, taken);
+  endtask
+
+  task automatic test_prior_buffer();
+    configure_prior_sets();
+    fill_with_priors(0, 3);
+    fill_with_priors(2, 5);
+  endtask
+
+  // full input rate through bank conflicts, with and without priors in turn
+  task automatic test_prior_streaming();
+    longint unsigned start;
+    longint unsigned taken;
+    int sets[3] = '{0, 2, 4};
+    configure_prior_sets();
+    source_rate = 100;
+    vec_rate = 100;
+    foreach (sets[i]) begin
+      start = cycle;
+      taken = beats_sent;
+      for (int j = 0; j < 6; j++) send_job(good_job(sets[i], 64));
+      drain();
+      $display("streaming set %0d: %0d beats in %0d cycles", sets[i], beats_sent - taken,
+               cycle - start);
+      check((beats_sent - taken) * 100 >= (cycle - start - 40) * 90,
+            "streaming input at 90% of a beat a cycle or better");
+    end
+  endtask
+
+  // latency from the beat that completes a vector to vec_valid_o, in a quiet system
+  task automatic measure_latency(input int set, output int latency);
+    longint unsigned end_cycle;
+    drain();
+    send_job(good_job(set, 1));
+    while (!(vec_valid && want_vec.size() != 0)) @(negedge clk);
+    end_cycle = item_end_cycle;
+    latency = int'(cycle - end_cycle);
+    drain();
+  endtask
+
+  task automatic test_prior_latency();
+    int latency;
+    int sets[4] = '{0, 1, 2, 4};
+    configure_prior_sets();
+    foreach (sets[i]) begin
+      measure_latency(sets[i], latency);
+      $display("latency set %0d (%0d prior beats): vec_valid %0d cycles after the last beat",
+               sets[i], prior_beats(shadow[sets[i]]), latency);
+      check(latency <= 4, "front end and raw buffer within their 4 cycles");
+    end
+  endtask
+
+  // prior and plain jobs in turn with random cuts, overlong jobs and backpressure
+  task automatic test_prior_mixed();
+    job_spec_t spec;
+    int kind;
+    int set;
+    configure_prior_sets();
+    source_rate = 80;
+    for (int j = 0; j < 300; j++) begin
+      set = (j % 2 == 0) ? $urandom_range(3) : 4 + $urandom_range(3);
+      if (set == 5 || set == 6) set = (j % 2 == 0) ? set : 7;
+      spec = good_job(set, $urandom_range(64, 1));
+      kind = $urandom_range(99);
+      if (kind < 15) begin
+        spec.beats = $urandom_range(shadow[set].streams + 1 + spec.count
+                                    * (1 + prior_beats(shadow[set])), 1);
+      end else if (kind < 25) begin
+        spec.extra = $urandom_range(6, 1);
+      end
+      spec.low_codes = $urandom_range(30);
+      send_job(spec);
+      while (beats.size() > 300) tick();
+      if (j % 40 == 20) begin
+        chan_rate = $urandom_range(100, 5);
+        vec_rate  = $urandom_range(100, 5);
+        eoj_rate  = $urandom_range(100, 5);
+      end
+    end
+    drain();
+    read_expect(RegStatus, 32'h0);
+    source_rate = 100;
+    chan_rate = 100;
+    vec_rate = 100;
+    eoj_rate = 100;
+    $display("prior and plain jobs in turn: %0d jobs in all, %0d vectors", jobs_sent, vecs_seen);
+  endtask
+
+  // reset while a prior beat is being taken
+  task automatic test_prior_reset();
+    logic [31:0] data;
+    int waits;
+    int guard = 0;
+    configure_prior_sets();
+    source_rate = 100;
+    vec_rate = 30;
+    send_job(good_job(0, 64));
+    send_job(good_job(2, 64));
+    do begin
+      @(negedge clk);
+      guard++;
+    end while (!(fired_kind == BeatPrior && vecs_seen > 2) && guard < 2000);
+    check(guard < 2000, "prior beat reached before the reset");
+    reset_with_access(12'h100, data, waits);
+    check_eq(64'(data), 64'h880, "set 0 back to its reset value");
+    read_expect(RegStatus, 0);
+    vec_rate = 100;
+    configure_prior_sets();
+    send_job(good_job(0, 3));
+    send_job(good_job(2, 5));
+    send_job(good_job(4, 2));
+    drain();
+    $display("reset in mid-packet of a prior job checked");
+  endtask
+
   // RESET IN MID-PACKET
   task automatic test_reset_mid_packet();
     logic [31:0] data;
@@ -1565,6 +1887,14 @@ module tb_front;
     test_input_enable();
     test_report_status();
     test_random_traffic();
+    test_prior_shapes();
+    test_prior_tlast();
+    test_prior_buffer();
+    test_prior_streaming();
+    test_prior_latency();
+    test_prior_mixed();
+    test_prior_reset();
+    configure_sets();
     test_counters();
     test_reset_mid_packet();
     $display("PASS: %0d checks, %0d jobs, %0d vectors, %0d cycles", checks, jobs_sent, vecs_seen,
