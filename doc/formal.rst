@@ -61,8 +61,8 @@ File                    Task   Engine        Depth      Time   Result
 ======================  =====  ============  =========  =====  ======
 hx_fifo                 prove  abc pdr       unbounded  9 s    PASS
 hx_cfg                  prove  abc pdr       unbounded  67 s   PASS
-hx_front_rawbuf         prove  abc pdr       unbounded  6 s    PASS
-hx_front_rawbuf_order   bmc    abc bmc3      16         9 s    PASS
+hx_front_rawbuf         prove  abc pdr       unbounded  16 s   PASS
+hx_front_rawbuf_order   bmc    abc bmc3      16         59 s   PASS
 hx_out                  prove  smtbmc yices  k = 3      4 s    PASS
 hx_ctx                  ring   smtbmc yices  k = 4      5 s    PASS
 hx_ctx                  slot   smtbmc yices  k = 4      25 s   PASS
@@ -70,7 +70,7 @@ hx_ctx                  bmc    abc bmc3      64         42 s   PASS
 ======================  =====  ============  =========  =====  ======
 
 Every file but ``hx_front_rawbuf_order`` also has a cover task (smtbmc, 8 s to
-86 s) whose cover points reach a full FIFO, a refused commit, a watched vector
+86 s) whose cover points reach a full FIFO, a refused commit, a watched item
 read after the buffer has wrapped, a blocked write, a status beat after three
 packets and a dispatch in the cycle of a rejected job's done pulse. A proof
 therefore does not pass on an empty set of traces.
@@ -102,34 +102,51 @@ Raw vector buffer
 -----------------
 
 ``hx_front_rawbuf`` is proved with ``RawDepth`` = 8 (two banks of four
-entries) behind its four-entry output FIFO, and its order is checked with
+entries) behind its four-item output FIFO, and its order is checked with
 ``RawDepth`` = 4. ``formal.mk`` writes copies of ``hx_pkg.sv`` with only that
 value changed into ``build/formal/raw8/`` and ``build/formal/raw4/``. A bank
-conflict needs the output FIFO full and two vectors in the macros, so four
-entries are too few to reach the blocked-write case. One write is picked
-freely and followed to its read.
+conflict needs the output FIFO full and two entries in the macros, so four
+entries are too few to reach the blocked-write case.
 
-- No vector is read unless one is stored, and at most ``RawDepth`` + 4 are
-  held (unbounded).
-- A stored vector is offered on ``rd_valid`` within two cycles whenever
-  ``rd_valid`` is low, whatever the writer does, so the read always wins a
-  bank conflict (unbounded).
-- A write that is held off while fewer than ``RawDepth`` vectors are held
-  proceeds in the next cycle, and with the reader ready ``wr_ready`` is never
-  low for more than two cycles in a row (unbounded).
-- The picked write leaves as the read of the same number, with its tag,
-  ``job_end`` and the first and last bit of the macro word intact
-  (bounded, 16 cycles, ``hx_front_rawbuf_order.sby``).
+The harness writes items as the front end does: a vector entry, and for an
+item with priors, chosen freely, up to three prior entries, the last one
+marked, with the item's prior flag on every entry. One item is picked freely
+at its vector entry and followed to its read.
+
+- No item is read unless a complete one is stored, and at most
+  ``RawDepth`` + 4 complete items are held.
+- A stored item is offered on ``rd_valid`` within two cycles whenever
+  ``rd_valid`` is low for items of one entry, and within three cycles for
+  items of up to four, whatever the writer does, so the read always wins a
+  bank conflict.
+- A write that is held off while the buffer cannot be full proceeds in the
+  next cycle, and with the reader ready ``wr_ready`` is never low for more
+  than two cycles in a row.
+- The picked item leaves as the read of the same number, whole: its tag,
+  ``job_end`` and prior flag, the first and middle bit of its vector word
+  and of each prior word it holds, and zero in those bits of every prior
+  word it does not hold.
+
+The prove task (``-DHX_FV_PLAIN``) takes every item as one entry and proves
+the first three properties unbounded. With items of up to four entries pdr
+did not converge in ten minutes, because the prover has to count the item
+ends held in the side file. The order task checks all four properties with
+items of up to four entries, bounded to 16 cycles. In that time the write
+pointer of the four-entry buffer wraps and the output FIFO turns over. The
+blocked-write property there applies only while so few items are stored
+that the buffer cannot be full, which is weaker than the entry count that
+the simulation keeps. The cover task runs with items of up to four entries
+and reaches a watched four-entry item read after the buffer has wrapped, a
+prior item cut at its vector entry, a blocked write, a write held two
+cycles and a stored item waiting two cycles.
 
 The buffer never looks at the data and routes every bit of a word alike, so
-the compared bits stand for the word. The order property did not converge
-under pdr in five minutes at either depth, so it is bounded. In 16 cycles
-the write pointer of the four-entry buffer wraps and the output FIFO turns
-over. In simulation every vector carries its write number in the tag and the
-first sample, at ``RawDepth`` = 512, and every read is compared. The reader
-stops for the first quarter of every 4,096 cycles there, so the buffer fills
-(516 vectors held at the peak of the 20,000-cycle run) and writes meet a full
-buffer.
+the compared bits stand for the word. In simulation, at ``RawDepth`` = 512,
+every entry carries its item number and its place in the item, and every
+read is compared with the item's length and prior flag as written. The
+reader stops for the first quarter of every 4,096 cycles there, so the
+buffer fills (518 entries held at the peak of the 20,000-cycle run, 6,353
+items read, 403 of them of four entries) and writes meet a full buffer.
 
 Output formatter
 ----------------

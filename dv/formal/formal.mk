@@ -19,7 +19,7 @@ FORMAL_SIM_SEED ?= 1
 
 # stimulus width of each harness; a stale value fails the build on a width warning
 FORMAL_STIM_hx_cfg := 62
-FORMAL_STIM_hx_front_rawbuf := 269
+FORMAL_STIM_hx_front_rawbuf := 271
 FORMAL_STIM_hx_out := 870
 FORMAL_STIM_hx_ctx := 76
 

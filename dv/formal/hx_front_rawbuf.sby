@@ -14,7 +14,8 @@ cover: smtbmc yices
 
 [script]
 read_slang --ignore-assertions hx_pkg.sv hx_sram_sp.sv hx_rf_1r1w.sv hx_fifo.sv hx_front_rawbuf.sv --top hx_front_rawbuf
-read_slang -DFORMAL hx_pkg.sv hx_front_rawbuf_fv.sv --top hx_front_rawbuf_fv
+prove: read_slang -DFORMAL -DHX_FV_PLAIN hx_pkg.sv hx_front_rawbuf_fv.sv --top hx_front_rawbuf_fv
+cover: read_slang -DFORMAL hx_pkg.sv hx_front_rawbuf_fv.sv --top hx_front_rawbuf_fv
 prep -top hx_front_rawbuf_fv
 
 [files]
