@@ -105,7 +105,7 @@ last     1      the entry ends its item
 prior    1      the job carries a priori LLRs
 =======  =====  ============================================================
 
-The tag file (2,816 bits a bank) stays in flops in both builds.
+The side file (2,816 bits a bank) stays in flops in both builds.
 
 Reads are issued from registered state only: a read starts whenever the
 buffer is not empty and the four-item output FIFO, counting the read in
@@ -125,9 +125,9 @@ did not reach (the job has no priors, or TLAST cut them) leave as zero.
 bank in a cycle after a write or an idle cycle. The output FIFO keeps
 ``vec_valid_o`` and ``vec_o`` on flops (a 4:1 select).
 
-The buffer reads one entry a cycle, so it delivers one item every 1 + ⌈B/32⌉
-cycles at most, and with a consumer that takes every cycle one vector a
-cycle for jobs without priors. A vector is offered as soon as its last entry
+The buffer reads one entry a cycle, so it delivers at most one item every
+1 + ⌈B/32⌉ cycles, and one vector a cycle for jobs without priors when the
+consumer takes every cycle. A vector is offered as soon as its last entry
 has been read and never waits for the next vector. With the buffer empty,
 ``vec_valid_o`` rises in the third cycle after the one in which the item's
 last beat is accepted (write, read, push), so the front end and buffer use 3
@@ -162,8 +162,10 @@ TLAST on a channel or noise beat         SHORT      0          1          0     
 TLAST inside a vector's priors means TLAST on the vector beat of a prior job
 or on any of its prior beats but the last, and it cuts the job even on the
 declared last vector. For a prior job, the beats after the declared count are
-those after the last prior beat of the declared last vector. ``delivered`` counts the vectors detected, the cut vector included. Tag, set,
-group and declared count are always the header's. ``report`` is
+those after the last prior beat of the declared last vector. ``delivered``
+counts the vectors detected, the cut vector included.
+
+Tag, set, group and declared count are always the header's. ``report`` is
 the report option (SHAPE bit 17) of the set as copied at the header, for a
 job that ends OK, TRUNCATED or OVERLONG, and zero for every other status, so
 a rejected or SHORT job never asks the output formatter for a report.

@@ -1080,7 +1080,8 @@ module tb_front;
     chan_rate = 100;
     vec_rate = 100;
     eoj_rate = 100;
-    $display("random traffic: %0d jobs in all, %0d vectors", jobs_sent, vecs_seen);
+    $display("random traffic: %0d jobs in all, %0d vectors, cycle %0d", jobs_sent, vecs_seen,
+             cycle);
   endtask
 
   // RAW VECTOR BUFFER FULL, WRAP AND FULL-RATE READS
