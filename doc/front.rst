@@ -139,6 +139,16 @@ An item carries ``job_end`` when it is the last one the job delivers: the
 declared last vector, or the vector whose vector or prior beat carries an
 early TLAST.
 
+Synthesis of ``hx_front`` alone at the slow corner with the unit constraints
+(``make paths-hx_front``, four cell draws) gives about 62,900 cells and
+16,447 registers, against 46,500 and 12,039 before the priors were added.
+The added registers are mostly the item words of the output FIFO (4 x 641
+bits), the held words of the item being read (769 bits) and the two new side
+bits of every entry (1,024 bits). The latest path is still ``sets_i`` to
+``take_valid_o``, with −12 to +7 ps of slack over the four draws in the
+estimate of the layout (−36 to −3 ps before), and no path through the prior
+logic is among the 20 latest endpoints. The unit layout has not been rerun.
+
 End-of-job queue
 ~~~~~~~~~~~~~~~~
 
