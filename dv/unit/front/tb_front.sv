@@ -1784,11 +1784,12 @@ module tb_front;
     job_spec_t spec;
     int kind;
     int set;
+    int prior_sets[6] = '{0, 1, 2, 3, 5, 6};
+    int plain_sets[2] = '{4, 7};
     configure_prior_sets();
     source_rate = 80;
     for (int j = 0; j < 300; j++) begin
-      set = (j % 2 == 0) ? $urandom_range(3) : 4 + $urandom_range(3);
-      if (set == 5 || set == 6) set = (j % 2 == 0) ? set : 7;
+      set = (j % 2 == 0) ? prior_sets[$urandom_range(5)] : plain_sets[$urandom_range(1)];
       spec = good_job(set, $urandom_range(64, 1));
       kind = $urandom_range(99);
       if (kind < 15) begin
