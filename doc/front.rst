@@ -105,7 +105,7 @@ last     1      the entry ends its item
 prior    1      the job carries a priori LLRs
 =======  =====  ============================================================
 
-The tag file (2,816 bits a bank) stays in flops in both builds.
+The side file (2,816 bits a bank) stays in flops in both builds.
 
 Reads are issued from registered state only: a read starts whenever the
 buffer is not empty and the four-item output FIFO, counting the read in
@@ -125,9 +125,9 @@ did not reach (the job has no priors, or TLAST cut them) leave as zero.
 bank in a cycle after a write or an idle cycle. The output FIFO keeps
 ``vec_valid_o`` and ``vec_o`` on flops (a 4:1 select).
 
-The buffer reads one entry a cycle, so it delivers one item every 1 + ⌈B/32⌉
-cycles at most, and with a consumer that takes every cycle one vector a
-cycle for jobs without priors. A vector is offered as soon as its last entry
+The buffer reads one entry a cycle, so it delivers at most one item every
+1 + ⌈B/32⌉ cycles, and one vector a cycle for jobs without priors when the
+consumer takes every cycle. A vector is offered as soon as its last entry
 has been read and never waits for the next vector. With the buffer empty,
 ``vec_valid_o`` rises in the third cycle after the one in which the item's
 last beat is accepted (write, read, push), so the front end and buffer use 3
@@ -138,6 +138,16 @@ priors and 8x8 1024-QAM without.
 An item carries ``job_end`` when it is the last one the job delivers: the
 declared last vector, or the vector whose vector or prior beat carries an
 early TLAST.
+
+Synthesis of ``hx_front`` alone at the slow corner with the unit constraints
+(``make paths-hx_front``, four cell draws) gives about 62,900 cells and
+16,447 registers, against 46,500 and 12,039 before the priors were added.
+The added registers are mostly the item words of the output FIFO (4 x 641
+bits), the held words of the item being read (769 bits) and the two new side
+bits of every entry (1,024 bits). The latest path is still ``sets_i`` to
+``take_valid_o``, with −12 to +7 ps of slack over the four draws in the
+estimate of the layout (−36 to −3 ps before), and no path through the prior
+logic is among the 20 latest endpoints. The unit layout has not been rerun.
 
 End-of-job queue
 ~~~~~~~~~~~~~~~~
@@ -162,8 +172,10 @@ TLAST on a channel or noise beat         SHORT      0          1          0     
 TLAST inside a vector's priors means TLAST on the vector beat of a prior job
 or on any of its prior beats but the last, and it cuts the job even on the
 declared last vector. For a prior job, the beats after the declared count are
-those after the last prior beat of the declared last vector. ``delivered`` counts the vectors detected, the cut vector included. Tag, set,
-group and declared count are always the header's. ``report`` is
+those after the last prior beat of the declared last vector. ``delivered``
+counts the vectors detected, the cut vector included.
+
+Tag, set, group and declared count are always the header's. ``report`` is
 the report option (SHAPE bit 17) of the set as copied at the header, for a
 job that ends OK, TRUNCATED or OVERLONG, and zero for every other status, so
 a rejected or SHORT job never asks the output formatter for a report.
