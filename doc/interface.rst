@@ -169,8 +169,8 @@ Shapes of one and two streams are therefore limited by the input when the
 tree could take more than one vector every two cycles.
 
 The detector adds to each candidate's distance the max-log prior penalty of
-its bits: a bit whose label disagrees with the sign of its L_A costs the magnitude of its L_A,
-and any other bit costs nothing. With all priors of a job zero, the output
+its bits: a bit whose label disagrees with the sign of its L_A costs the
+magnitude of its L_A, and any other bit costs nothing. With all priors of a job zero, the output
 is bit for bit that of the same job without the prior option. The LLRs that
 leave are a posteriori LLRs, or, with the extrinsic option (SHAPE bit 19),
 extrinsic LLRs, the a posteriori value less the a priori one (see Output

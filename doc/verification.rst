@@ -102,9 +102,9 @@ position 32j + k. The generator writes the bits sent into the priors in one
 of five ways per job:
 
 - random codes over the whole byte range, −128 and 0 among them;
-- strong priors, |L_A| from 112 to 127 with either sign, with 127 in about
+- strong priors, magnitudes from 112 to 127 with either sign, with 127 in about
   four bytes of ten and the code −128 in one;
-- contrary priors, whose sign is opposite to the bit sent, |L_A| from 1 to
+- contrary priors, whose sign is opposite to the bit sent, magnitudes from 1 to
   127 and −128 for some bits 0;
 - consistent Gaussian priors, μx + √(2μ)·n scaled by the set's LLR scale,
   with x = ±1 the bit sent, n standard normal and μ drawn per job from 0.5
