@@ -998,6 +998,36 @@ module tb_front;
     send_job(good_job(6, 3));
     send_job(good_job(7, 3));
 
+    // SHAPE from each K field alone, on set 7, which no accepted job holds
+    for (int field = 0; field < 6; field++) begin
+      set_model_t bad_k;
+      drain();
+      bad_k = set_reset();
+      bad_k.enable = 1;
+      bad_k.streams = 2;
+      bad_k.antennas = 3;
+      case (field)
+        0: bad_k.k_fixed = 0;
+        1: bad_k.k_low = 17;
+        2: bad_k.k_high = 0;
+        3: bad_k.kg_low = 31;
+        4: bad_k.kg_mid = 0;
+        default: bad_k.kg_high = 17;
+      endcase
+      commit_set(7, bad_k);
+      send_job(good_job(7, 3));
+    end
+    drain();
+    begin
+      set_model_t k_above;
+      k_above = set_reset();
+      k_above.enable = 1;
+      k_above.streams = 2;
+      k_above.antennas = 3;
+      k_above.kg_mid = 17;
+      commit_set(7, k_above);
+    end
+
     // SHORT on the header, and a header error over SHORT
     spec = good_job(0, 3);
     spec.beats = 0;
