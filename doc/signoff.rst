@@ -716,6 +716,19 @@ been run on the netlist.
 Gate-level results
 ~~~~~~~~~~~~~~~~~~
 
+On commit f76707a (the RTL of 48ea858), ``make synth``, ``make pnr-gls``,
+``make pnr-gls-top`` and ``make gls-top-test`` passed. The synthesis (3 min
+34 s on eight threads), the two register-level runs and the simulator's
+build of the testbench on the netlist ran with nothing else on the machine,
+and the build held about 20 GB. The four tests then took 817 s one after the
+other: ``shapes`` seed 1 449 s, ``kfixed`` seed 1 275 s and the two
+``smoke`` seeds 48 s and 45 s. During them a lint and a model build ran on
+two other cores for about two minutes, and unrelated builds started in the
+last nine minutes. The whole target took 16 min 29 s. The synthesis gave the
+figures of 48ea858 again (2,577,789 cells, no listed path below zero).
+
+The runs below are earlier.
+
 ``make synth``, ``make pnr-gls``, ``make pnr-gls-top`` and ``make
 gls-top-test`` were run on commit 6640b23 and passed. The simulator's build
 of the testbench on the netlist peaked at 20.4 GB, and the build and the four
@@ -768,7 +781,7 @@ Not run
 - Layout of ``hx_tree`` and ``hx_detector`` whole.
 - The top-level testbench on the netlist from X, and the top-level suite on
   the netlist at seeds other than those named above.
-- ``pnr-gls-top`` and ``gls-top-test`` on a netlist with nothing else running
-  on the machine.
+- ``gls-top-test`` with nothing else running for its whole length (see
+  Gate-level results).
 - A DRC deck beyond the router's own checks. The platform has none for
   ASAP7.

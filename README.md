@@ -102,20 +102,17 @@ only. Coverage and proof results are in `doc/coverage.rst` and
 | SRAM and register-file macros after synthesis | | 6 fakeram7_256x256, 179 fakeregfile_32x46 (8 of them the quality unit's R store, none in engine 0) and 9 fakeregfile_64x64; before this work 6, 217 (32 and 14) and 9 | `make synth` |
 | worst setup slack at 2.5 ns, synthesis estimate of the layout | ≥ 0 | +0.2 ps, no endpoint below zero (a2b707f before this work: −67 ps on three endpoints of the QR unit's norm sums) | `make synth` |
 | cells of the level engine at position 1 / at position 0 / of the rotation unit / of the quality unit | | 98,094 / 55,646 / 24,381 / 118,151 (before this work 95,834 / 97,689 / 23,961 / 105,587) | `make pnr-hx_lvl PNR_PARAMS=Position=1`, `make pnr-hx_lvl PNR_PARAMS=Position=0`, `make pnr-hx_rot`, `make pnr-hx_qual` |
-| gate-level: the detector netlist through the top-level tests of `pnr/gls/suite.txt` | pass | not run on this version (see known issues); 4 of 4 passed on 6640b23 | `make gls-top-test` |
-| gate-level: the detector netlist from X through reset and register reads | pass | pass (netlist of 48ea858) | `make pnr-gls-top` |
-| gate-level: the register block netlist from X through reset and APB accesses | pass | pass (48ea858) | `make pnr-gls` |
+| gate-level: the detector netlist through the top-level tests of `pnr/gls/suite.txt` | pass | 4 of 4 passed on the netlist of f76707a (RTL of 48ea858): smoke seeds 1 and 2, kfixed seed 1, shapes seed 1, 16 min 29 s with the build | `make gls-top-test` |
+| gate-level: the detector netlist from X through reset and register reads | pass | pass (netlist of f76707a) | `make pnr-gls-top` |
+| gate-level: the register block netlist from X through reset and APB accesses | pass | pass (f76707a) | `make pnr-gls` |
 | every property of the proof harnesses as concurrent SVA in the simulator, 20,000 random cycles each | no failure | no failure in the four harnesses | `make formal` (formal-sim-4state) |
 | whole CI run from a fresh clone, 8 cores | about 30 min (aim), 120 min (limit) | 22 min 21 s, every stage passed (commit a1662bc, machine otherwise idle: lint 0.3, test 5.1, elab 0.0, coverage 4.0, formal 1.4, mutants 11.5 min); version 1.1 15 min 31 s (be0d220) | `.ci/run` |
-| whole CI run from a fresh clone, pinned to 2 cores | under 100 min | 56 min 12 s on commit e98ec10 (lint 0.3, test 14.4, elab 0.0, coverage 9.5, formal 2.0, mutants 29.9 min), every stage passed but mutants, where the rule proof of row 5 failed (fixed in a1662bc, see below); release 1.0 109 min 18 s (845eddf) | `taskset -c 0,1 .ci/run` |
+| whole CI run from a fresh clone, pinned to 2 cores | under 100 min | 63 min 50 s on commit f76707a, every stage passed (lint 0.4, test 16.8, elab 0.0, coverage 10.2, formal 2.0, mutants 34.5 min); release 1.0 109 min 18 s (845eddf) | `taskset -c 0,1 .ci/run` |
 
-The run pinned to two cores shared the machine with layouts and synthesis on
-its other six cores, and it was not repeated on the final commit. Commit
-e98ec10 lacks the split sums of the QR rotation pipeline, an invariant of
-the rule proof of mutant row 5 (the Cholesky unit's new copy of the pivot
-root, without which the induction failed) and the gate-level register tests
-for version 1.1. The proof of row 5 alone passes on a1662bc, and so does the
-whole mutant stage of the 8-core run.
+The run pinned to two cores shared the machine with a layout, builds and
+tests on its other six cores. An earlier run of the same kind, on commit
+e98ec10, took 56 min 12 s and failed only the rule proof of mutant row 5,
+which a1662bc mended.
 
 `make synth` ends with the worst estimate slack of every module that the
 estimate lists and every listed path below zero. On commit 48ea858 the
@@ -183,19 +180,17 @@ None of these is a data corruption or a hang.
   for the full-size timing, was not laid out again, and its last layout
   (ideal port clock, earlier RTL) passed. `hx_tree` and the whole detector
   are not laid out.
-- The gate-level top-level tests (`make gls-top-test`) were not run on the
-  netlist of this version. They need about 20 GB of the machine's 23 GB and
-  the machine to themselves, and the time went to the two CI runs. Their last
-  figures are those of 6640b23, before the reports.
 - With no set using the report option the output is that of release 1.0 bit
   for bit, and the cycles are those of release 1.0 except that the context
   store's writer can take one cycle more for a context when it meets the
   loader's read of the new fraction word, which shows at the ports only
   while the context ring or its queue is full (`doc/quality.rst`).
-- `make gls-top-test` last passed on the netlist of 6640b23, beside other
-  runs (a layout and test builds). The simulator's build of the testbench on
-  the netlist peaked at 20.4 GB. `shapes` seed 1 took 595 s, so the netlist
-  tests have a wall-clock limit of their own, twice that time.
+- `make gls-top-test` passed on the netlist of f76707a. The synthesis, the
+  two register-level runs and the simulator's build of the testbench ran with
+  nothing else on the machine, and the build held about 20 GB. During the
+  four tests a lint and a model build ran on two other cores for about two
+  minutes, and unrelated builds started in the last nine minutes. `shapes`
+  seed 1 took 449 s against the limit of 1,200 s.
 - No DRC deck was run beyond the router's own checks, because the platform
   has none for ASAP7.
 - The top-level tests on the detector netlist (`make gls-top-test`) run in a
