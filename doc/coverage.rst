@@ -47,9 +47,11 @@ compile of the instrumented top level (about 5 minutes alone).
 Results
 -------
 
-The figures below are from the coverage stage of ``.ci/run`` on a fresh
-clone of commit a1662bc, the RTL of this version, with the exclusions of the
-next section applied. Cover points: 80 of 80 hit. On commit 867d1cd, the
+The figures below are from ``make coverage`` on the RTL of the a priori
+input (RTL of commit 3e92753), with the exclusions of the next section applied.
+Cover points: 149 of 149 hit. Before that input, the coverage stage of
+``.ci/run`` on a fresh clone of commit a1662bc gave 6,387 of 6,417 lines and
+1,193 of 1,202 branches with 80 of 80 cover points. On commit 867d1cd, the
 quality reports as they landed, ``make coverage`` gave 6,172 of 6,202 lines
 and 1,159 of 1,168 branches. Before the reports, the
 coverage stage of ``.ci/run`` on a fresh clone of commit 049f2b9 (RTL of
@@ -65,31 +67,36 @@ compiled in small files, and on b3bb7e4 the same target took 147 s.
 ========================  ==============  =============
 file                      lines           branches
 ========================  ==============  =============
-hx_cfg.sv                 78/78           8/8
+hx_cfg.sv                 82/82           8/8
 hx_cond.sv                157/162         58/58
 hx_cond_chol.sv           216/216         74/74
 hx_cond_kappa.sv          125/125         44/44
 hx_cond_power.sv          144/144         42/42
 hx_cond_rsqrt.sv          28/28           6/6
 hx_cond_seed.sv           149/149         0/0
-hx_ctx.sv                 202/202         48/48
-hx_front.sv               180/180         54/54
-hx_front_rawbuf.sv        13/13           6/6
+hx_ctx.sv                 204/204         48/48
+hx_front.sv               239/239         72/72
+hx_front_rawbuf.sv        42/42           24/24
 hx_kctl.sv                56/56           14/14
 hx_lib/hx_clkgate.sv      3/3             2/2
 hx_lib/hx_fifo.sv         16/16           10/10
 hx_lib/hx_rf_1r1w.sv      6/6             4/4
 hx_lib/hx_rst_sync.sv     5/5             2/2
 hx_lib/hx_sram_sp.sv      6/6             4/4
-hx_llr.sv                 254/254         56/56
-hx_llr_hard.sv            56/56           16/16
-hx_llr_slot.sv            53/53           14/14
-hx_lvl.sv                 165/165         70/70
-hx_lvl_bank.sv            65/65           31/31
-hx_lvl_fc.sv              110/110         28/28
+hx_llr.sv                 271/271         60/60
+hx_llr_extrinsic.sv       14/14           6/6
+hx_llr_hard.sv            57/57           18/18
+hx_llr_prior.sv           18/18           8/8
+hx_llr_slot.sv            55/55           14/14
+hx_lvl.sv                 139/139         50/50
+hx_lvl_bank.sv            69/70           32/33
+hx_lvl_fc.sv              125/125         32/32
+hx_lvl_free.sv            26/26           20/20
 hx_lvl_out.sv             45/45           24/24
 hx_lvl_param.sv           74/74           20/20
-hx_out.sv                 88/88           22/22
+hx_lvl_pkg.sv             69/76           11/18
+hx_lvl_prior.sv           23/23           6/6
+hx_out.sv                 89/89           22/22
 hx_qr.sv                  73/73           32/32
 hx_qr_factor.sv           156/159         54/56
 hx_qr_givens.sv           190/198         71/74
@@ -111,15 +118,22 @@ hx_qual_code.sv           135/138         39/40
 hx_qual_err.sv            125/125         26/26
 hx_qual_log2.sv           19/19           8/8
 hx_regs.sv                156/156         46/46
-hx_rot.sv                 115/115         52/52
+hx_rot.sv                 188/188         84/84
+hx_rot_prior.sv           57/57           18/18
+hx_rot_recip.sv           31/31           18/18
 hx_rot_row.sv             40/40           8/8
-hx_tree.sv                41/41           16/16
-**total**                 6387/6417       1193/1202
-                          (99.5%)         (99.3%)
+hx_rot_seed.sv            130/130         0/0
+hx_tree.sv                42/42           16/16
+**total**                 6937/6975       1339/1356
+                          (99.5%)         (98.7%)
 ========================  ==============  =============
 
-The generated QR table and the κ seed table are 2,458 of the counted lines.
-Without them the line figure is 3,117 of 3,144 (99.1%).
+The generated QR table, the κ seed table and the reciprocal seed table of
+rotation are 2,588 of the counted lines. Without them the line figure is
+4,349 of 4,387 (99.1%). The new points left uncovered are seven lines and
+seven branches of functions in ``hx_lvl_pkg.sv`` and one line and branch of
+``hx_lvl_bank.sv``, listed in ``build/coverage/report.txt``; they were not
+examined one by one.
 
 Most of what is left uncovered in the QR unit is the saturation of the
 Givens array's rotated rows and rounded sums (``hx_qr_grot.sv``), which no
