@@ -53,13 +53,32 @@ module hx_lvl_prior
     end
   end
 
+  // The two pairs of low label bits are summed on arrival, so that a table entry adds three
+  // terms instead of five.
+  typedef logic [PedWidth:0] pair_t;
+
+  pair_t pair_low_q;
+  pair_t pair_high_q;
+
   always_ff @(posedge clk) begin
     if (arrive_i) begin
-      level_q <= level_d;
+      level_q     <= level_d;
+      pair_low_q  <= pair_t'(level_d.weight[0]) + pair_t'(level_d.weight[1]);
+      pair_high_q <= pair_t'(level_d.weight[2]) + pair_t'(level_d.weight[3]);
     end
   end
 
   assign level_o = level_q;
+
+  function automatic pair_t pair_term(input logic [1:0] disagree, input hx_ped_t low,
+                                      input hx_ped_t high, input pair_t both);
+    unique case (disagree)
+      2'b00:   return '0;
+      2'b01:   return pair_t'(low);
+      2'b10:   return pair_t'(high);
+      default: return both;
+    endcase
+  endfunction
 
   // PENALTY TABLES
   // A bank may still emit its previous bundle in the cycle after the next one's first record
@@ -69,7 +88,13 @@ module hx_lvl_prior
 
   always_comb begin
     for (int u = 0; u < int'(Symbols); u++) begin
-      table_d[u] = symbol_penalty(level_q, hx_sym_t'(u));
+      logic [SymWidth-1:0] disagree;
+      logic [PenWidth-1:0] sum;
+      disagree = gray_label(hx_sym_t'(u)) ^ level_q.neg;
+      sum = PenWidth'(pair_term(disagree[1:0], level_q.weight[0], level_q.weight[1], pair_low_q))
+          + PenWidth'(pair_term(disagree[3:2], level_q.weight[2], level_q.weight[3], pair_high_q))
+          + PenWidth'(disagree[4] ? level_q.weight[4] : '0);
+      table_d[u] = (sum >= PenWidth'(PedMax)) ? PedMax : sum[PedWidth-1:0];
     end
   end
 
@@ -136,6 +161,14 @@ module hx_lvl_prior
   end
 
   // ASSERTIONS
+  a_table_sum :
+  assert property (@(posedge clk) disable iff (!rst_ni) table_i |-> table_d[Symbols-1] == symbol_penalty(
+      level_q, hx_sym_t'(Symbols - 1)
+  ) && table_d[5] == symbol_penalty(
+      level_q, hx_sym_t'(5)
+  ))
+  else $error("hx_lvl_prior %0d: penalty table entry differs from the label sum", Position);
+
   a_table_after_arrival :
   assert property (@(posedge clk) disable iff (!rst_ni) table_i |-> $past(
       arrive_i

@@ -5,8 +5,9 @@ eight spatial streams on eight receive antennas. It takes jobs (a channel, a
 noise variance and 1 to 64 received vectors) on a 256-bit AXI4-Stream and
 returns 8-bit max-log LLRs on a 128-bit AXI4-Stream, with registers on APB4
 and one level interrupt. It targets about 400 MHz on ASAP7. This is version
-1.1, release 1.0 with per-stream SNR and EVM reports for link adaptation,
-and the ID register reads 0x48580101.
+1.2, release 1.0 with per-stream SNR and EVM reports for link adaptation and
+an a priori LLR input for iterative detection and decoding, and the ID
+register reads 0x48580102.
 
 ```
  s_axis ─► hx_front ─┬─► hx_qr ─► hx_cond ─► hx_ctx (64 contexts) ─┐ context broadcast
@@ -33,6 +34,12 @@ and the ID register reads 0x48580101.
 - per-stream SNR and EVM reports, one beat after the status beat of every
   job whose set asks for them (SHAPE bit 17), formed by the quality unit
   from R, σ² and the detector's own hard decisions
+- a priori LLRs for iterative detection and decoding: a job whose set has
+  the prior option (SHAPE bit 18) carries each vector's a priori LLRs in one
+  to three beats after it, the tree adds their max-log penalties to its
+  distances, and the LLRs that leave are a posteriori LLRs or, with SHAPE
+  bit 19, extrinsic LLRs; a job without the option is detected as in
+  version 1.1
 - RAMs on the PDK's one-port macros and register files above 4,096 bits on
   its 1R1W macros, with a test-mode input for the clock gates
 
@@ -62,10 +69,13 @@ and the versions, are in `tools/README.rst`. `make test` ends with a line
 ## Measured results
 
 Every figure below was measured by the make target named beside it. The
-rate, latency, switch, QR, κ, idle and synthesis figures were measured on
-the final RTL of this version (commit 48ea858, whose RTL is that of every
-later commit). The coverage, mutant and CI figures come from the fresh-clone
-runs named in their rows. The accuracy of the reports was measured on the
+rate, latency, switch and idle figures, with and without priors, were
+measured on the RTL of the a priori input (commit 3e92753, whose RTL is that
+of every later commit). Without priors they are those of version 1.1 to the
+cycle: every measurement line of `make test` is the same on 3e92753 and on
+f76707a. The QR and κ figures were measured on 48ea858, and those units have
+not changed since. The coverage, mutant and CI figures come from the runs
+named in their rows. The accuracy of the reports was measured on the
 model of commit 8a3ea77, the backlog figures on commit 6640b23 and the BER
 and model κ figures on release 1.0, and the model has not changed since. The
 rate, latency, switch, backlog and idle figures come from port activity
@@ -80,6 +90,10 @@ only. Coverage and proof results are in `doc/coverage.rst` and
 | first vector of a job after an idle period | reported | 502 cycles | `make perf` (perf_t2_latency) |
 | bubble cycles per switch between two sets (8x8, 4x4, 2x2, 1x2) | ≤ 16 | 2.04 at most | `make perf` (perf_t4_switch) |
 | targets 1, 2 and 4 with the report option on in every set | as above | 1.000 (8x8), 1.000 (4x4), 223 cycles (502 after idle), 2.04 at most | `make perf` (the `+report` runs) |
+| targets 1, 2 and 4 with priors on in every set, latency from the vector's last prior beat | as above | 1.000 (8x8), 1.000 (4x4), 223 cycles (501 after idle), 2.46 at most | `make perf` (the `+prior` runs) |
+| output of jobs without priors, against version 1.1 | bit-identical | every beat of every test without priors equal to the model, whose path without priors is unchanged, and every measurement unchanged | `make test` |
+| output with all priors zero, against the same job without the option, a posteriori and extrinsic | bit-identical at every shape | equal at every shape | `make test` (prior_zero) |
+| prior jobs of the RTL against the model, both output options | bit-exact | every beat of the prior tests equal | `make test` (prior_*) |
 | idle cycles before a report job's status beat, m_axis ready, every shape | ≤ 8 | 7 (8x8 QPSK) | `make test` (qual_idle) |
 | report beats of the RTL against the model | bit-exact | every report beat of `make test` equal | `make test` |
 | model SNR against double precision, 8x8 and 4x4 streams in range | ≥ 99% within 0.5 dB, none beyond 1 dB | 100.00% of 12,766 within 0.5 dB, worst 0.324 dB | `make qual-accuracy` |
