@@ -336,6 +336,46 @@ the Givens array, and sums split into a low and a high part in the rotation
 pipeline), and its row in Results is on the earlier RTL and the ideal clock.
 ``hx_kctl`` was not laid out again either, and its RTL has not changed.
 
+A priori input
+~~~~~~~~~~~~~~
+
+The a priori input changed ``hx_front``, ``hx_rot``, ``hx_lvl`` (with
+``hx_kctl``), ``hx_llr``, and the fields of ``hx_cfg``, ``hx_regs``,
+``hx_ctx`` and ``hx_out``. We laid out four of them once each on commit
+87709c6, under the port clock and with the settings above. Each routed with
+no DRC and a proved equivalence, and each misses:
+
+=========  ========  =========  =============  ===========  ========  =======  ========  =======
+unit       cells     hold       port latency   setup WC     hold WC   setup    hold BC   make target
+                     buffers    early/late                            BC
+=========  ========  =========  =============  ===========  ========  =======  ========  =======
+hx_front   62,862    56,089     140.8/289.9    −58.2        45.8      121.2    −27.1     ``make pnr-hx_front``
+hx_rot     62,990    37,934     129.3/272.5    2.7          56.3      164.3    −5.1      ``make pnr-hx_rot``
+hx_llr     97,836    21,398     148.9/312.1    3.0          57.2      152.6    −56.4     ``make pnr-hx_llr``
+hx_lvl     128,916   94,795     218.1/428.1    −21.5        13.0      143.9    −121.2    ``make pnr-hx_lvl PNR_PARAMS=Position=1``
+=========  ========  =========  =============  ===========  ========  =======  ========  =======
+
+- ``hx_front`` misses setup on the path from ``sets_i`` to ``take_valid_o``
+  (−87.2 ps on version 1.1) and hold from ``header_q`` to the same output.
+- ``hx_rot`` misses hold by up to 5.1 ps on register outputs of the bundle
+  buffers (``root_rec_o``, ``root_pri_o``). It met both corners on version
+  1.1.
+- ``hx_llr`` misses hold from ``held_q`` to ``leaf_room_o``, an output that
+  a path from an input also reaches, and by up to 12 ps on ``llr_o``. It
+  met both corners on version 1.1, with a port-clock spread of 110 ps
+  against 163 ps now.
+- ``hx_lvl`` at position 1 misses setup from ``in_rec_i`` to the slicer
+  register ``u_fc.near_q`` behind the hold buffers of that input, and hold
+  from ``emitting_q`` to ``out_next_valid_o`` (−20.4 ps on version 1.1). The
+  spread of its port clock grew from 176 ps to 210 ps with the larger
+  engine.
+
+Every hold miss is of the kind described above, and grows with the spread
+of the unit's own clock tree, which the larger units now have. These are
+first attempts on the new RTL. ``hx_cfg``, ``hx_regs``, ``hx_ctx`` and
+``hx_out``, whose change is a field or a constant, and ``hx_lvl`` at
+position 0 were not laid out again.
+
 K controller
 ~~~~~~~~~~~~
 

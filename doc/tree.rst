@@ -421,7 +421,10 @@ a side's next head and its ahead sum        w       table at the head's u ± 2
 * On the arrival of a bundle's first record, the engine's own entry of
   ``in_pri_i`` is turned around for the level's bit count b, so that weight k
   belongs to bit k of the label counted from its least significant bit, and
-  registered. A bundle without ``prior`` registers zero weights.
+  registered. A bundle without ``prior`` registers zero weights. The sums of
+  weights 0 and 1 and of weights 2 and 3 are registered beside them, so that
+  a table entry adds three terms, not five (full-size synthesis missed by
+  86.5 ps on the five-term sum).
 * In the cycle after, the registered weights fill the penalty table of the
   bank the bundle loads. It has 32 entries of 24 bits, each min(2^24 - 1, the
   sum of the weights of the disagreeing bits). The table is written then and not on

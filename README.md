@@ -114,11 +114,11 @@ only. Coverage and proof results are in `doc/coverage.rst` and
 | line / branch coverage of `rtl/` | ≥ 90% / ≥ 90% | 99.5% / 99.3% (6,387 of 6,417 lines, 1,193 of 1,202 branches, fresh clone of a1662bc) | `make coverage` |
 | cover points of the test plan hit | all | 80 of 80 (a1662bc) | `make coverage` |
 | mutants killed, proved equivalent, waived, listed | 30 rows, at most 2 waived | 38 rows (30 across the units, 8 more over the quality unit): 26 killed, 10 proved equivalent, 2 waived, none listed (fresh clone of a1662bc) | `make mutants` |
-| cells after synthesis, ASAP7 RVT slow corner | | 2,577,789 (472,823 registers); before this work (a2b707f) 2,584,333 (473,528 registers) | `make synth` |
-| cell area after synthesis, macros included | | 374,217 µm²; before this work 377,043 µm² | `make synth` |
-| SRAM and register-file macros after synthesis | | 6 fakeram7_256x256, 179 fakeregfile_32x46 (8 of them the quality unit's R store, none in engine 0) and 9 fakeregfile_64x64; before this work 6, 217 (32 and 14) and 9 | `make synth` |
-| worst setup slack at 2.5 ns, synthesis estimate of the layout | ≥ 0 | +0.2 ps, no endpoint below zero (a2b707f before this work: −67 ps on three endpoints of the QR unit's norm sums) | `make synth` |
-| cells of the level engine at position 1 / at position 0 / of the rotation unit / of the quality unit | | 98,094 / 55,646 / 24,381 / 118,151 (before this work 95,834 / 97,689 / 23,961 / 105,587) | `make pnr-hx_lvl PNR_PARAMS=Position=1`, `make pnr-hx_lvl PNR_PARAMS=Position=0`, `make pnr-hx_rot`, `make pnr-hx_qual` |
+| cells after synthesis, ASAP7 RVT slow corner | | 3,089,727 (599,745 registers) with the a priori input (87709c6); version 1.1 (f76707a) 2,577,789 (472,823 registers) | `make synth` |
+| cell area after synthesis, macros included | | 447,683 µm²; version 1.1 374,217 µm² | `make synth` |
+| SRAM and register-file macros after synthesis | | 6 fakeram7_256x256, 179 fakeregfile_32x46 (8 of them the quality unit's R store, none in engine 0) and 19 fakeregfile_64x64 (10 of them the LLR generator's L_A FIFO); version 1.1 6, 179 and 9 | `make synth` |
+| worst setup slack at 2.5 ns, synthesis estimate of the layout | ≥ 0 | +0.2 ps, no endpoint below zero, with the a priori input; its first run missed by 86.5 ps on four endpoints of a level engine's penalty table, now summed in two steps; version 1.1 also +0.2 ps | `make synth` |
+| cells of the level engine at position 1 / of the rotation unit, synthesized for layout | | 128,916 / 62,990 with the a priori input; version 1.1 98,094 / 24,381 | `make pnr-hx_lvl PNR_PARAMS=Position=1`, `make pnr-hx_rot` |
 | gate-level: the detector netlist through the top-level tests of `pnr/gls/suite.txt` | pass | 4 of 4 passed on the netlist of f76707a (RTL of 48ea858): smoke seeds 1 and 2, kfixed seed 1, shapes seed 1, 16 min 29 s with the build | `make gls-top-test` |
 | gate-level: the detector netlist from X through reset and register reads | pass | pass (netlist of f76707a) | `make pnr-gls-top` |
 | gate-level: the register block netlist from X through reset and APB accesses | pass | pass (f76707a) | `make pnr-gls` |
@@ -157,6 +157,18 @@ parameter stage. On the way to 48ea858 one run (c3c3706) missed by 8 ps on
 the leaf sums of the QR rotation pipeline, which now resolve the low bits of
 every sum one stage ahead of the high bits (`doc/qr.rst`).
 
+With the a priori input (commit 87709c6) the flattened detector meets
+2.5 ns with 18.6 ps to spare, on the leaf sums of the QR unit's norm stage,
+and the modules that synthesis builds apart keep their few ps: 0.2 ps in
+`hx_qr_grot_scale`, 2.1 ps in `hx_qr_mul` and in `hx_lvl_fc`, 2.3 ps in
+`hx_qr_gparam_node` and 3.7 ps in `hx_lvl_bank`. The first run of the
+feature missed by 86.5 ps from an engine's registered level weights into its
+penalty table, five weights summed in one cycle. The two pairs of low label
+bits are now summed when the bundle arrives. The feature adds 512,000 cells
+and 127,000 registers, most of them in the level engines (about 9,600
+registers each, of which two thirds hold the priors of the levels below) and
+the front end's and rotation's item and bundle registers.
+
 The switch figure is the extra time of a run alternating between two sets
 against the mean of runs that stay on each set, per switch. For 8x8 1024-QAM
 alternating with 1x2 QPSK the alternating run is 10.6 cycles a switch faster
@@ -166,6 +178,37 @@ than that mean, because the two shapes overlap, so that pair bounds nothing.
 
 Each failing test is listed with its reason in `dv/tests/known_issues.txt`.
 None of these is a data corruption or a hang.
+
+- The a priori input is built, tested at the top level and synthesized, but
+  its sign-off is not complete:
+  - Of the units it changed, `hx_front`, `hx_rot`, `hx_llr` and `hx_lvl`
+    (position 1) were laid out once on its RTL, and each routes with no DRC
+    and a proved equivalence but misses (`doc/signoff.rst`): `hx_front`
+    setup at the slow corner by 58.2 ps (`sets_i` to `take_valid_o`) and
+    hold at the fast corner by 27.1 ps, `hx_rot` hold by 5.1 ps on
+    register outputs, `hx_llr` hold by 56.4 ps (`held_q` to
+    `leaf_room_o`), and `hx_lvl` setup by 21.5 ps (`in_rec_i` to the
+    slicer) and hold by 121.2 ps (`emitting_q` to `out_next_valid_o`).
+    `hx_cfg`, `hx_regs`, `hx_ctx` and `hx_out` were not laid out again.
+  - The gate-level runs and the CI run pinned to two cores were not made on
+    its final commit.
+  - The raw vector buffer's unbounded proof takes every item as one entry.
+    Items of a vector and its prior entries are proved in order, whole and
+    without loss or duplication to a depth of 16 cycles only
+    (`doc/formal.rst`).
+  - Two mutant rows over its files (49 and 50) survive their tests, and we
+    expect both to be equivalent, but no proof is written
+    (`dv/tests/known_issues.txt`).
+  - Target 1 runs at 16-QAM, two input beats a vector with priors. The input
+    rate at 8x8 1024-QAM, four beats a vector, is measured by the front-end
+    bench only (1,596 beats in 1,604 cycles).
+  - With the extrinsic option and very strong priors on large shapes at low
+    SNR, the penalties alone can saturate a PED. The LLRs of such a vector
+    are what the arithmetic gives, and no bound on them is stated or tested.
+- The rotation bench's `tail_switch` test (`make test-ctx-tail`) finds that a
+  two-stream bundle that follows a one-row bundle of a one-stream job is
+  offered 9 cycles after it, where rotation's budget gives 8 cycles for a
+  full bundle. Version 1.1 does the same, and no target is affected.
 
 - At fixed K = 16 one 2x2 16-QAM decision of the model at 14 dB differs from
   exhaustive ML by more than 0.25 σ² (make model-check-k16). The
