@@ -83,6 +83,27 @@ so a PED saturates at 2^24 - 1 and never wraps. Because the rounding is
 monotonic in abs(d(s)), a side's increments never fall as it moves away from the
 first child.
 
+A priori penalties
+------------------
+
+A bundle of a prior job (``prior`` set in its sideband) brings a weight w_t
+and a sign bit g_t for each label bit t of every engine position's level, in
+``hx_prior_t`` (see ``rotation.rst``). For a level of b = log2 P bits, the
+label of index u is c = u xor (u >> 1), and its bit t (t = 0 the most
+significant) is bit b − 1 − t of c. The level's penalty of symbol u is
+
+    π(u) = min(2^24 − 1, Σ over t < b of w_t · [bit t of the label ≠ g_t])
+
+so a bit whose label disagrees with the sign of its prior costs the prior's
+magnitude. Zero weights give π = 0 for every symbol, and a bundle without the
+option has zero weights everywhere. The engines do not rely on that. They take
+π = 0 for a bundle whose ``prior`` bit is clear, whatever its weights, and
+ignore the weights of bits t >= b and the entries of pass-through positions.
+
+A child's PED is then min(2^24 − 1, parent PED + increment + π(u)), exact
+before the saturation. It is called the full PED below where the difference
+matters. Penalties are never negative, so a PED never falls along a path.
+
 First child
 -----------
 
@@ -100,23 +121,35 @@ Enumeration order
 Each parent lists its children in zigzag order. The first child comes first.
 After that there are two sides, up (s0+2, s0+4, ... up to P-1) and down
 (s0-2, s0-4, ... down to -(P-1)), each in that order. The next child is the
-head of the side whose PED is lower, and the down side on equal PEDs. When a
-side is used up, the other one continues alone. The rank of a child is its
-place in this list, starting from 0.
+head of the side whose (full) PED is lower, and the down side on equal PEDs.
+When a side is used up, the other one continues alone. The rank of a child is
+its place in this list, starting from 0. The first child and the order along
+each side depend on the channel distance alone, and the choice between the
+two heads on the full PED.
 
-While PEDs are below saturation and rr > 0, rank order is the same as ordering
-by PED and then by lower symbol value. Among saturated children of one parent
-it is not, and rank order applies.
+While PEDs are below saturation, rr > 0 and the bundle has no priors, rank
+order is the same as ordering by PED and then by lower symbol value. Among
+saturated children of one parent it is not, and rank order applies.
 
 Survivors
 ---------
 
-All children of all parents of a level are ordered by the key (PED, parent
-slot, rank), where the parent slot is the index of the parent record in the
-bundle, 0 to K_in - 1. The level's survivors are the first K_out children in
-that order, and they leave the engine in that order. Because the two sides of
-a parent are monotonic in PED, the order is also the order in which the
-minimum finder picks them.
+Each parent slot (the index of the parent record in the bundle, 0 to
+K_in − 1) holds one contender, its first child at the start. The minimum
+finder picks K_out times. Each pick takes the contender of least (PED,
+parent slot), which becomes the next survivor and leaves the engine in that
+order, and the winning slot's contender moves on to its next child in
+enumeration order (none when its children are used up).
+
+Without priors the two sides of a parent are monotonic in PED, so the
+survivors are the first K_out children of the level in the order of the key
+(PED, parent slot, rank), and they leave in ascending PED. With priors a
+parent's later child can cost less than the one that just won, so survivors
+need not leave in ascending PED, and the K_out survivors are the least of
+the children visited, not of all children. In both modes every survivor is
+the least contender at its pick, K_out and the K + 3 timing below are the
+same, and PEDs never fall along a path. With every weight zero the search is
+that of a bundle without priors, bit for bit.
 
 Residuals
 ---------
@@ -150,7 +183,10 @@ min          min(``chan_k``, max(2, K_γ))
 K_γ is ``k_gamma_low`` when PED(second) <= PED(first) + LTV,
 ``k_gamma_mid`` when it is above that but at most PED(first) + HTV, and
 ``k_gamma_high`` otherwise. PED(first) and PED(second) are the PEDs of the
-level's first two survivors, and the sums are exact in 25 bits. K_γ cannot go
+level's first two survivors, and the sums are exact in 25 bits. With priors
+the second survivor's PED can be below the first's. γ = PED(second) −
+PED(first) then counts as zero, which the comparisons above already give
+(K_γ = ``k_gamma_low``). K_γ cannot go
 below 2, because two survivors have left by the time it is known. A requested
 K of 0 is taken as 1, and one above 16 as 16. Then K_out = min(requested K,
 C). The cap is what stops a QPSK root from asking for ten children of a
@@ -158,7 +194,8 @@ single parent.
 
 SIC applies when ``sic_en`` is set, K_in >= 2 and more than half of the
 level's first children have the best first child's symbol (2 * count > K_in).
-The best first child is the one first in (PED, parent slot). A member's first
+The best first child is the one first in (PED, parent slot), by full PED in
+a bundle with priors. A member's first
 engine has one parent, so SIC never applies there. Under SIC the survivors are
 the K_in first children, K_out = K_in, and they still leave in key order. No
 sibling is ever enumerated.
@@ -254,10 +291,10 @@ the previous one started it. The root is therefore accepted when the first
 engine's count is 3 or less. The count resets to 7, so the root port is closed
 during reset and in the first cycle after it.
 
-The count is formed one cycle before it is read. It is 7 while the bank is
-loading, is full or emits a bundle whose K_out was not registered a cycle
-earlier, the number of emission cycles left while it emits a decided bundle,
-and 0 when the bank is idle. Because a record that the previous engine chooses
+The count is formed one cycle before it is read, in ``hx_lvl_free``. It is 7
+while the bank is loading, is full or emits a bundle whose K_out was not
+registered a cycle earlier, the number of emission cycles left while it emits
+a decided bundle, and 0 when the bank is idle. Because a record that the previous engine chooses
 in the cycle the count is formed arrives before the count is read, each engine
 tells the next one, a cycle ahead, that a record is coming. An engine starts a
 bundle only after the final record of the one before, so the receiving engine
@@ -364,6 +401,71 @@ pass-through bundles and once the bank's survivors have left. The first-child
 pipeline, the parent and passenger arrays, the residual update and the
 handshake counters stay on the free-running clock.
 
+Penalties in the engine
+-----------------------
+
+We add the penalties where they cost no stage. The table gives the cycle in
+which each value is registered, counted from the arrival a of a bundle's first
+record, the arrival p of each parent, or a win w.
+
+==========================================  ======  ============================
+value                                       cycle   formed from
+==========================================  ======  ============================
+level weights (``hx_lvl_prior``)            a       ``in_pri_i[Position]``
+penalty table of the loading bank           a + 1   level weights
+π of u0 - 3 to u0 + 3, beside the squares   p + 1   level weights, slicer's u0
+first child and side heads, full PEDs       p + 2   one add of the parent PED
+a side's next head and its ahead sum        w       table at the head's u ± 2
+==========================================  ======  ============================
+
+* On the arrival of a bundle's first record, the engine's own entry of
+  ``in_pri_i`` is turned around for the level's bit count b, so that weight k
+  belongs to bit k of the label counted from its least significant bit, and
+  registered. A bundle without ``prior`` registers zero weights. The sums of
+  weights 0 and 1 and of weights 2 and 3 are registered beside them, so that
+  a table entry adds three terms, not five (full-size synthesis missed by
+  86.5 ps on the five-term sum).
+* In the cycle after, the registered weights fill the penalty table of the
+  bank the bundle loads. It has 32 entries of 24 bits, each min(2^24 - 1, the
+  sum of the weights of the disagreeing bits). The table is written then and not on
+  arrival, because the bank may still emit its previous bundle in the arrival
+  cycle and the one after, and it is first read for a win after its first
+  load at a + 2. Each bank has its own table.
+* The square stage forms π of the seven symbols u0 - 3 to u0 + 3 from the
+  registered weights, beside the multipliers. It registers, for the first
+  child and the four side symbols, the biased square plus π · 2^8, and for
+  u0 ± 2 and u0 ± 3 the step 8 rr^2 plus π · 2^8. Because π has no bits
+  below 2^8, the rounding shift of the first sum is the increment plus π.
+  The third stage therefore keeps its one addition of the parent PED, and
+  chooses the side that gives the lookahead contender from those sums as it
+  did from the increments.
+* Each side head keeps, beside its exact square D and its first difference
+  F, the sum A = F + π(next) · 2^8 (``ahead``), where next is the symbol the
+  side steps to. A step forms the new head's PED as the parent PED plus
+  (D + A) >> 8, saturated, which is one addition after the one of D and A,
+  as before. Its new A is F + 8 rr^2 + π · 2^8 of the symbol after that,
+  read from the bank's table at the old head's u ± 2.
+
+The table read and the A adder run beside the choice between the winner's two
+heads, which compares their registered full PEDs as it did without priors, so
+no adder follows that choice. A saturated D or F keeps A saturated, and a side
+whose D is saturated keeps its PED at 2^24 - 1.
+
+An engine passes on the entries of ``in_pri_i`` above its own position.
+Three bundles can be alive in an engine at once, one leaving, one waiting in
+the other bank, and one arriving for the bank that is still leaving, because
+the arriving one's first record comes up to two cycles before that bank's
+last record leaves. The engine therefore keeps the entries per bank from the
+first record's arrival, and copies them into an output register when the
+bundle's first record is chosen. ``out_pri_o`` is that register, with zeros at
+positions up to ``Position``, and is held while the bundle's records leave.
+
+The cost at position 1 is about 9,600 registers: 5,250 for the passed
+priors (three copies of 14 entries), 2,432 for the ``ahead`` sums of the 64
+side heads, 1,536 for the two tables and 447 for the weights and the sums of
+the square stage. The two tables and the three copies of the passed priors
+run on gated clocks that tick only when they are written.
+
 Parent and passenger arrays
 ---------------------------
 
@@ -468,12 +570,17 @@ in_first_i        in    logic       first record of a bundle
 in_last_i         in    logic       final record of a bundle
 in_rec_i          in    hx_rec_t    the record; ``res[Position]`` is read
 in_bnd_i          in    hx_bnd_t    bundle sideband
+in_pri_i          in    hx_prior_t  converted priors of the bundle, constant
+                                    across its records; entry ``Position`` is
+                                    read
 in_res_i          in    hx_resv_t   ``res`` of the record two cycles earlier
 in_next_valid_i   in    logic       a record arrives in the next cycle
 in_next_slot_i    in    hx_slot_t   the slot of that record
 in_free_o         out   hx_free_t   cycles until the next bundle's bank is
                                     free, 7 when unknown
-out_*             out               the same signals toward the next engine
+out_*             out               the same signals toward the next engine;
+                                    ``out_pri_o`` is zero at positions up to
+                                    ``Position``
 out_free_i        in    hx_free_t   the next engine's count
 stat_nodes_o      out   2 bits      child PEDs computed in the previous cycle
 stat_decision_o   out   logic       a K decision in the previous cycle
@@ -497,6 +604,7 @@ root_valid_i   in    logic       root record of a bundle
 root_ready_o   out   logic
 root_rec_i     in    hx_rec_t
 root_bnd_i     in    hx_bnd_t
+root_pri_i     in    hx_prior_t  converted priors, held with the root
 leaf_valid_o   out   logic       record of the last engine
 leaf_first_o   out   logic       first record of a bundle
 leaf_last_o    out   logic       final record of a bundle
@@ -546,14 +654,42 @@ record at the first engine) and the bank's idle branch, which its gated clock
 never reaches.
 
 The chain testbench was also built with the simulator, and its random run and
-the 8x8 contract run pass there as well.
+the 8x8 contract run pass there as well. With the priors, the simulator's
+build of the chain passes the random run of seed 1, the K sweep and the 8x8
+contract run with and without priors. The coverage build was made before the
+priors were added and has not been repeated.
 
-The engines assert that survivors leave in PED order, that a PED never falls
-along a path, that live records come first and number K_out, that a bundle
-has max(K_out, Q) records, that emission never stops inside a bundle, that a
-bank is never written while it is full or emitting, and that the first win
-comes three cycles after the last parent when the engine and the next one are
-free. They also assert that every record was announced in the cycle before it
+Half of the bundles of the random and reset runs carry priors. Their weights
+are drawn in one of four ways per bundle: random (with signs that agree with
+the symbol sent 70% of the time, at a random scale of up to 2^22), strong
+(2^22 to 2^24 - 1, and 2^24 - 1 itself for 30% of the bits), zero, and
+contradicting (2^16 to 2^23 against every bit of the symbol sent). Unused
+weight entries carry random values, and 30% of the bundles without priors
+bring random weights, which must be ignored. The chain compares every record
+of a prior bundle with the model's prior-mode ``tree``, and checks that the
+model agrees with the prior mode of ``tree_ref`` and with a prior reference in
+``tb_lvl.cpp`` written from this document, and that it gives the search
+without priors for zero weights. The single engines compare with the
+reference in ``tb_lvl.cpp``, check that ``tree_ref`` agrees with it, and
+check ``out_pri_o`` on every record. Each random run also prints how many prior levels, levels whose
+survivors leave out of PED order, γ decisions with the second survivor below
+the first, saturated penalties, side choices that a penalty turned, prior
+levels under SIC and with a γ decision, zero-weight bundles and contradicting
+bundles it saw, and fails when one of them is zero or when no prior level of
+some stream count was seen. A further chain run gives every slot a fixed K
+from 1 to 16 by its tag, with SIC off, 4 to 8 streams and priors on every
+bundle, and fails unless prior levels kept every K_out from 1 to 16. The
+contract runs carry no priors, and both are repeated with priors on every
+bundle, which give the same 200-cycle latency, no gap and the same cycle
+count.
+
+The engines assert that survivors of bundles without priors leave in PED
+order, that every survivor is the least contender of its pick (the lower slot
+on equal PEDs) in both modes, that a PED never falls along a path, that live
+records come first and number K_out, that a bundle has max(K_out, Q) records,
+that emission never stops inside a bundle, that a bank is never written while
+it is full or emitting, and that the first win comes three cycles after the
+last parent when the engine and the next one are free. They also assert that every record was announced in the cycle before it
 arrived, with its own slot. The tree asserts that a root is never taken for a
 slot whose parameters are not ready (see Timing), which every unit and
 top-level test checks.
@@ -646,3 +782,31 @@ the residual update, so no stage behind the arrays was re-timed and the
 engine keeps its cycle counts. An earlier synthesis of position 8 with both
 arrays in flops gave 143,645 cells, of them 43,335 registers, and 21,720 µm²,
 and met the clock with 46 ps to spare.
+
+With the priors, position 1 was synthesized by ``make paths-hx_lvl
+PNR_PARAMS=Position=1`` on the commit before them and on b9917ee, each in the
+default build and the builds of seeds 1 and 2. Position 0 was not run.
+
+=======  =======  =========  ======  =================  ===========================
+commit   cells    registers  µm²     slack (ps),        latest path of the default
+                                     default, 1, 2      build
+=======  =======  =========  ======  =================  ===========================
+17fd76d  97,182   21,810     15,517  3, 25, 11          ``in_rec_i`` to
+                                                        ``u_fc.near_q``
+b9917ee  128,916  31,398     20,722  23, 40, 49         ``in_rec_i`` to
+                                                        ``u_fc.near_q``
+=======  =======  =========  ======  =================  ===========================
+
+The priors add 9,588 registers and 5,205 µm² (34%) at position 1, most of it
+in the passed priors, the ``ahead`` sums and the tables (see Penalties in the
+engine). The slicer path from ``in_rec_i`` stays the latest in all three
+builds. Next come the new paths of the square stage, from ``u_fc.sym0_q`` and
+the registered weights through the penalty sum to ``u_fc.total_q``, with 25,
+53 and 54 ps to spare in the three builds, and the table's write from the
+weights with 36 ps in the default build. No path into a bank's side registers
+is among the eight latest paths of any of the three builds. With ideal clocks,
+the latest path from the comparison matrix to a ``down_q`` or ``up_q``
+register of the default build had -265 and -212 ps before the priors and -65
+and -123 ps with them, and that from ``u_fc.square_q`` to a ``down_q``
+register -66 and -8 ps. Those figures leave out the clock gates' delay, which
+the estimate counts. No layout of the engine with priors was run.

@@ -22,11 +22,15 @@ rtl/hx_kctl.sv
 rtl/hx_llr.sv
 rtl/hx_llr_hard.sv
 rtl/hx_llr_slot.sv
+rtl/hx_llr_prior.sv
+rtl/hx_llr_extrinsic.sv
 rtl/hx_lvl.sv
 rtl/hx_lvl_bank.sv
 rtl/hx_lvl_fc.sv
+rtl/hx_lvl_free.sv
 rtl/hx_lvl_out.sv
 rtl/hx_lvl_param.sv
+rtl/hx_lvl_prior.sv
 rtl/hx_out.sv
 rtl/hx_qr.sv
 rtl/hx_qr_factor.sv
@@ -50,6 +54,9 @@ rtl/hx_qual_err.sv
 rtl/hx_qual_log2.sv
 rtl/hx_regs.sv
 rtl/hx_rot.sv
+rtl/hx_rot_prior.sv
+rtl/hx_rot_recip.sv
 rtl/hx_rot_row.sv
+rtl/hx_rot_seed.sv
 rtl/hx_tree.sv
 rtl/hx_detector.sv

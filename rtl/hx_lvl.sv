@@ -18,6 +18,7 @@ module hx_lvl
     input  logic            in_last_i,
     input  hx_rec_t         in_rec_i,
     input  hx_bnd_t         in_bnd_i,
+    input  hx_prior_t       in_pri_i,          // constant across the bundle's records
     // The last position keeps no residual of the record.
     // verilator lint_off UNUSEDSIGNAL
     input  hx_resv_t        in_res_i,          // residuals of the record two cycles earlier
@@ -31,6 +32,7 @@ module hx_lvl
     output logic            out_last_o,
     output hx_rec_t         out_rec_o,
     output hx_bnd_t         out_bnd_o,
+    output hx_prior_t       out_pri_o,
     output hx_resv_t        out_res_o,         // residuals of the record two cycles earlier
     output logic            out_next_valid_o,
     output hx_slot_t        out_next_slot_o,
@@ -122,6 +124,7 @@ module hx_lvl
   // FIRST-CHILD PIPELINE
   hx_slot_load_t fc_load;
   hx_res_t load_next;
+  hx_prior_lvl_t prior_level;
 
   hx_lvl_fc u_fc (
       .clk    (clk),
@@ -131,6 +134,7 @@ module hx_lvl
       .ped_i  (load_param.first ? '0 : in_rec_i.ped),
       .param_i(load_param),
       .next_i (load_next),
+      .prior_i(prior_level),
       .load_o (fc_load)
   );
 
@@ -206,6 +210,31 @@ module hx_lvl
       stage2_q <= stage1_q;
     end
   end
+
+  // PRIORS
+  hx_pen_t bank_penalty[2];
+  logic start;
+  logic emit_bank_q;
+
+  hx_lvl_prior #(
+      .Position(Position)
+  ) u_prior (
+      .clk           (clk),
+      .rst_ni        (rst_ni),
+      .test_en_i     (test_en_i),
+      .arrive_i      (in_valid_i && in_first_i),
+      .arrive_bank_i (arrive_bank_q),
+      .arrive_prior_i(in_bnd_i.prior),
+      .pam_i         (load_param.pam),
+      .prior_i       (in_pri_i),
+      .table_i       (stage1_valid_q && stage1_q.first && !stage1_q.through),
+      .table_bank_i  (stage1_q.bank),
+      .level_o       (prior_level),
+      .penalty_o     (bank_penalty),
+      .start_i       (start),
+      .start_bank_i  (emit_bank_q),
+      .prior_o       (out_pri_o)
+  );
 
   // the next-level residual arrives with the deeper ones
   hx_res_t next_res;
@@ -319,11 +348,9 @@ module hx_lvl
   );
 
   // EMISSION CONTROL
-  logic emit_bank_q;
   logic emitting_q;
   hx_sidx_t emit_index_q;
   bank_info_t emit_info;
-  logic start;
   logic active;
   hx_sidx_t emit_index;
   logic emit_through;
@@ -401,6 +428,7 @@ module hx_lvl
         .step_i     (emit_param.step),
         .rnext_i    (emit_param.rnext),
         .pam_i      (emit_param.pam),
+        .penalty_i  (bank_penalty[b]),
         .win_slot_o (bank_win_slot[b]),
         .win_cand_o (bank_win_cand[b]),
         .win_more_o (bank_win_more[b]),
@@ -479,66 +507,27 @@ module hx_lvl
   end
 
   // BANK-FREE COUNT TO THE PREVIOUS ENGINE
-  logic arrive_bank_d;
-  logic in_bundle_d;
-  logic target_bank;
-  hx_cnt_t total_d;
-  logic total_known_d;
-  hx_free_t free_d;
-  hx_free_t free_q;
-  hx_cnt_t remaining;
-
-  // The count is read one cycle after it is formed, when the record that the
-  // previous engine is choosing now has arrived. The previous engine starts a
-  // bundle only after its last record, so an announced record is taken as the
-  // last of its bundle and the next bundle as bound for the other bank.
-  assign arrive_bank_d = (in_valid_i && in_last_i) ? !arrive_bank_q : arrive_bank_q;
-  assign in_bundle_d = in_valid_i ? !in_last_i : in_bundle_q;
-  assign target_bank = (in_next_valid_i || in_bundle_d) ? !arrive_bank_d : arrive_bank_d;
-
-  // the count uses K_out as registered, to keep the minimum finder off this path
-  assign total_known_d = emit_through || (kout_held_known && !start);
-  assign total_d = (emit_through || kout_held < emit_info.count) ? emit_info.count : kout_held;
-  assign remaining = total_d - hx_cnt_t'(emit_index_d);
-
-  // a bank is taken from its first record's arrival, which one-record bundles make visible
-  logic [1:0] loading_d;
-
-  always_comb begin
-    loading_d = '0;
-    if (in_valid_i) begin
-      loading_d[arrive_bank_q] = 1'b1;
-    end
-    if (stage1_valid_q) begin
-      loading_d[stage1_q.bank] = 1'b1;
-    end
-    if (in_next_valid_i) begin
-      loading_d[arrive_bank_d] = 1'b1;
-    end
-  end
-
-  always_comb begin
-    free_d = '0;
-    if (full_d[target_bank] || loading_d[target_bank]) begin
-      free_d = FreeUnknown;
-    end else if (emitting_d && emit_bank_d == target_bank) begin
-      if (!total_known_d || remaining >= hx_cnt_t'(FreeUnknown)) begin
-        free_d = FreeUnknown;
-      end else begin
-        free_d = hx_free_t'(remaining);
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_ni) begin
-    if (!rst_ni) begin
-      free_q <= FreeUnknown;  // no bundle may start toward an engine in reset
-    end else begin
-      free_q <= free_d;
-    end
-  end
-
-  assign in_free_o = free_q;
+  hx_lvl_free u_free (
+      .clk            (clk),
+      .rst_ni         (rst_ni),
+      .in_valid_i     (in_valid_i),
+      .in_last_i      (in_last_i),
+      .in_next_valid_i(in_next_valid_i),
+      .arrive_bank_i  (arrive_bank_q),
+      .in_bundle_i    (in_bundle_q),
+      .stage1_valid_i (stage1_valid_q),
+      .stage1_bank_i  (stage1_q.bank),
+      .full_i         (full_d),
+      .emitting_i     (emitting_d),
+      .emit_bank_i    (emit_bank_d),
+      .emit_index_i   (emit_index_d),
+      .through_i      (emit_through),
+      .start_i        (start),
+      .count_i        (emit_info.count),
+      .kout_i         (kout_held),
+      .kout_known_i   (kout_held_known),
+      .free_o         (in_free_o)
+  );
 
   // READS
   assign parent_re = active && (emit_through || win);
@@ -641,9 +630,10 @@ module hx_lvl
     end
   end
 
+  // With priors a parent's later child can cost less than the survivor before it.
   a_ped_ascending :
   assert property (@(posedge clk) disable iff (!rst_ni)
-      out_valid_o && !out_first_o && out_rec_o.live && !out_ctl_q.through
+      out_valid_o && !out_first_o && out_rec_o.live && !out_ctl_q.through && !out_bnd_o.prior
       |-> out_rec_o.ped >= last_ped_q)
   else $error("hx_lvl %0d: survivors leave out of PED order", Position);
 

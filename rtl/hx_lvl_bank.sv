@@ -15,13 +15,13 @@ module hx_lvl_bank
     input  logic          [StepWidth-1:0] step_i,
     input  hx_rr_t                        rnext_i,
     input  logic          [          5:0] pam_i,
+    input  hx_pen_t                       penalty_i,    // the bundle's penalty of each symbol
     output hx_sidx_t                      win_slot_o,
     output hx_cand_t                      win_cand_o,
     output logic                          win_more_o,   // the winner has another child
     output hx_cnt_t                       sic_count_o   // first children with the best symbol
 );
 
-  localparam int unsigned Symbols = 2 ** SymWidth;
   localparam int unsigned SlotWidth = (Slots > 1) ? $clog2(Slots) : 1;
 
   typedef logic [SlotWidth-1:0] slot_t;
@@ -100,11 +100,11 @@ module hx_lvl_bank
     refill_down = win_down;
     if (take_up) begin
       refill_nxt = side_cand(win_up);
-      refill_up  = side_step(win_up, 1'b1, win_base, step_i, rnext_i, pam_i);
+      refill_up  = side_step(win_up, 1'b1, win_base, step_i, rnext_i, pam_i, penalty_i);
     end else begin
       refill_nxt = side_cand(win_down);
       if (win_down.exists) begin
-        refill_down = side_step(win_down, 1'b0, win_base, step_i, rnext_i, pam_i);
+        refill_down = side_step(win_down, 1'b0, win_base, step_i, rnext_i, pam_i, penalty_i);
       end
     end
     if (!refill_i) begin
@@ -212,6 +212,22 @@ module hx_lvl_bank
   a_one_winner :
   assert property (@(posedge clk) disable iff (!rst_ni) win_i |-> $onehot(win_hot))
   else $error("hx_lvl_bank: comparison matrix has no single winner");
+
+  // With priors a later child can beat the one that just won, but never a contender of its pick.
+  logic win_least;
+
+  always_comb begin
+    win_least = 1'b1;
+    for (int b = 0; b < int'(Slots); b++) begin
+      if (cur_q[b].valid && cand_before(cur_q[b], win_cur, b < int'(win_slot))) begin
+        win_least = 1'b0;
+      end
+    end
+  end
+
+  a_least_contender :
+  assert property (@(posedge clk) disable iff (!rst_ni) win_i |-> win_least)
+  else $error("hx_lvl_bank: survivor is not the least contender of its pick");
 
   a_win_valid :
   assert property (@(posedge clk) disable iff (!rst_ni) win_i |-> win_cur.valid)

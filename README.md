@@ -5,8 +5,9 @@ eight spatial streams on eight receive antennas. It takes jobs (a channel, a
 noise variance and 1 to 64 received vectors) on a 256-bit AXI4-Stream and
 returns 8-bit max-log LLRs on a 128-bit AXI4-Stream, with registers on APB4
 and one level interrupt. It targets about 400 MHz on ASAP7. This is version
-1.1, release 1.0 with per-stream SNR and EVM reports for link adaptation,
-and the ID register reads 0x48580101.
+1.2, release 1.0 with per-stream SNR and EVM reports for link adaptation and
+an a priori LLR input for iterative detection and decoding, and the ID
+register reads 0x48580102.
 
 ```
  s_axis ─► hx_front ─┬─► hx_qr ─► hx_cond ─► hx_ctx (64 contexts) ─┐ context broadcast
@@ -33,6 +34,12 @@ and the ID register reads 0x48580101.
 - per-stream SNR and EVM reports, one beat after the status beat of every
   job whose set asks for them (SHAPE bit 17), formed by the quality unit
   from R, σ² and the detector's own hard decisions
+- a priori LLRs for iterative detection and decoding: a job whose set has
+  the prior option (SHAPE bit 18) carries each vector's a priori LLRs in one
+  to three beats after it, the tree adds their max-log penalties to its
+  distances, and the LLRs that leave are a posteriori LLRs or, with SHAPE
+  bit 19, extrinsic LLRs; a job without the option is detected as in
+  version 1.1
 - RAMs on the PDK's one-port macros and register files above 4,096 bits on
   its 1R1W macros, with a test-mode input for the clock gates
 
@@ -62,10 +69,13 @@ and the versions, are in `tools/README.rst`. `make test` ends with a line
 ## Measured results
 
 Every figure below was measured by the make target named beside it. The
-rate, latency, switch, QR, κ, idle and synthesis figures were measured on
-the final RTL of this version (commit 48ea858, whose RTL is that of every
-later commit). The coverage, mutant and CI figures come from the fresh-clone
-runs named in their rows. The accuracy of the reports was measured on the
+rate, latency, switch and idle figures, with and without priors, were
+measured on the RTL of the a priori input (commit 3e92753, whose RTL is that
+of every later commit). Without priors they are those of version 1.1 to the
+cycle: every measurement line of `make test` is the same on 3e92753 and on
+f76707a. The QR and κ figures were measured on 48ea858, and those units have
+not changed since. The coverage, mutant and CI figures come from the runs
+named in their rows. The accuracy of the reports was measured on the
 model of commit 8a3ea77, the backlog figures on commit 6640b23 and the BER
 and model κ figures on release 1.0, and the model has not changed since. The
 rate, latency, switch, backlog and idle figures come from port activity
@@ -80,6 +90,10 @@ only. Coverage and proof results are in `doc/coverage.rst` and
 | first vector of a job after an idle period | reported | 502 cycles | `make perf` (perf_t2_latency) |
 | bubble cycles per switch between two sets (8x8, 4x4, 2x2, 1x2) | ≤ 16 | 2.04 at most | `make perf` (perf_t4_switch) |
 | targets 1, 2 and 4 with the report option on in every set | as above | 1.000 (8x8), 1.000 (4x4), 223 cycles (502 after idle), 2.04 at most | `make perf` (the `+report` runs) |
+| targets 1, 2 and 4 with priors on in every set, latency from the vector's last prior beat | as above | 1.000 (8x8), 1.000 (4x4), 223 cycles (501 after idle), 2.46 at most | `make perf` (the `+prior` runs) |
+| output of jobs without priors, against version 1.1 | bit-identical | every beat of every test without priors equal to the model, whose path without priors is unchanged, and every measurement unchanged | `make test` |
+| output with all priors zero, against the same job without the option, a posteriori and extrinsic | bit-identical at every shape | equal at every shape | `make test` (prior_zero) |
+| prior jobs of the RTL against the model, both output options | bit-exact | every beat of the prior tests equal | `make test` (prior_*) |
 | idle cycles before a report job's status beat, m_axis ready, every shape | ≤ 8 | 7 (8x8 QPSK) | `make test` (qual_idle) |
 | report beats of the RTL against the model | bit-exact | every report beat of `make test` equal | `make test` |
 | model SNR against double precision, 8x8 and 4x4 streams in range | ≥ 99% within 0.5 dB, none beyond 1 dB | 100.00% of 12,766 within 0.5 dB, worst 0.324 dB | `make qual-accuracy` |
@@ -92,16 +106,19 @@ only. Coverage and proof results are in `doc/coverage.rst` and
 | output bubbles after a 1x2 1024-QAM backlog that fills the raw vector buffer, before an 8x8 job | ≤ 16 cycles | 0 cycles | `make test` (case_backlog_full) |
 | model BER gap to double-precision K-best, 8x8 16-QAM, K = 10 | ≤ 0.5 dB at 10^-2 | 0.00 dB | `make ber` |
 | model BER gap to double-precision K-best, 4x4 256-QAM, K = 10 | ≤ 0.5 dB at 10^-2 | 0.03 dB | `make ber` |
+| model BER with a priori LLRs of mutual information 0.5 against none, 8x8 16-QAM / 4x4 256-QAM, K = 10 | lower SNR at 10^-2 | 2.50 dB / 4.25 dB lower | `make ber` |
+| model BER gap to the double-precision prior-mode search, same priors, 8x8 16-QAM / 4x4 256-QAM, K = 10 | ≤ 0.5 dB at 10^-2 | 0.00 dB / 0.03 dB | `make ber` |
+| model L_APP and extrinsic LLRs at full K against exhaustive max-log, 2x2 QPSK and 1x2 16-QAM, 0 to 20 dB | within the derived bound, at most 1 code | worst 0.564 codes, none beyond | `make prior-check` |
 | κ within a factor of two of the SVD value, model | 95% of 10,000 8x8 channels | 99.76% | `make kappa` |
 | κ within a factor of two of the SVD value, RTL | 95% of 10,000 8x8 channels | 99.79% | `make kappa-rtl` |
 | line / branch coverage of `rtl/` | ≥ 90% / ≥ 90% | 99.5% / 99.3% (6,387 of 6,417 lines, 1,193 of 1,202 branches, fresh clone of a1662bc) | `make coverage` |
 | cover points of the test plan hit | all | 80 of 80 (a1662bc) | `make coverage` |
 | mutants killed, proved equivalent, waived, listed | 30 rows, at most 2 waived | 38 rows (30 across the units, 8 more over the quality unit): 26 killed, 10 proved equivalent, 2 waived, none listed (fresh clone of a1662bc) | `make mutants` |
-| cells after synthesis, ASAP7 RVT slow corner | | 2,577,789 (472,823 registers); before this work (a2b707f) 2,584,333 (473,528 registers) | `make synth` |
-| cell area after synthesis, macros included | | 374,217 µm²; before this work 377,043 µm² | `make synth` |
-| SRAM and register-file macros after synthesis | | 6 fakeram7_256x256, 179 fakeregfile_32x46 (8 of them the quality unit's R store, none in engine 0) and 9 fakeregfile_64x64; before this work 6, 217 (32 and 14) and 9 | `make synth` |
-| worst setup slack at 2.5 ns, synthesis estimate of the layout | ≥ 0 | +0.2 ps, no endpoint below zero (a2b707f before this work: −67 ps on three endpoints of the QR unit's norm sums) | `make synth` |
-| cells of the level engine at position 1 / at position 0 / of the rotation unit / of the quality unit | | 98,094 / 55,646 / 24,381 / 118,151 (before this work 95,834 / 97,689 / 23,961 / 105,587) | `make pnr-hx_lvl PNR_PARAMS=Position=1`, `make pnr-hx_lvl PNR_PARAMS=Position=0`, `make pnr-hx_rot`, `make pnr-hx_qual` |
+| cells after synthesis, ASAP7 RVT slow corner | | 3,089,727 (599,745 registers) with the a priori input (87709c6); version 1.1 (f76707a) 2,577,789 (472,823 registers) | `make synth` |
+| cell area after synthesis, macros included | | 447,683 µm²; version 1.1 374,217 µm² | `make synth` |
+| SRAM and register-file macros after synthesis | | 6 fakeram7_256x256, 179 fakeregfile_32x46 (8 of them the quality unit's R store, none in engine 0) and 19 fakeregfile_64x64 (10 of them the LLR generator's L_A FIFO); version 1.1 6, 179 and 9 | `make synth` |
+| worst setup slack at 2.5 ns, synthesis estimate of the layout | ≥ 0 | +0.2 ps, no endpoint below zero, with the a priori input; its first run missed by 86.5 ps on four endpoints of a level engine's penalty table, now summed in two steps; version 1.1 also +0.2 ps | `make synth` |
+| cells of the level engine at position 1 / of the rotation unit, synthesized for layout | | 128,916 / 62,990 with the a priori input; version 1.1 98,094 / 24,381 | `make pnr-hx_lvl PNR_PARAMS=Position=1`, `make pnr-hx_rot` |
 | gate-level: the detector netlist through the top-level tests of `pnr/gls/suite.txt` | pass | 4 of 4 passed on the netlist of f76707a (RTL of 48ea858): smoke seeds 1 and 2, kfixed seed 1, shapes seed 1, 16 min 29 s with the build | `make gls-top-test` |
 | gate-level: the detector netlist from X through reset and register reads | pass | pass (netlist of f76707a) | `make pnr-gls-top` |
 | gate-level: the register block netlist from X through reset and APB accesses | pass | pass (f76707a) | `make pnr-gls` |
@@ -140,6 +157,18 @@ parameter stage. On the way to 48ea858 one run (c3c3706) missed by 8 ps on
 the leaf sums of the QR rotation pipeline, which now resolve the low bits of
 every sum one stage ahead of the high bits (`doc/qr.rst`).
 
+With the a priori input (commit 87709c6) the flattened detector meets
+2.5 ns with 18.6 ps to spare, on the leaf sums of the QR unit's norm stage,
+and the modules that synthesis builds apart keep their few ps: 0.2 ps in
+`hx_qr_grot_scale`, 2.1 ps in `hx_qr_mul` and in `hx_lvl_fc`, 2.3 ps in
+`hx_qr_gparam_node` and 3.7 ps in `hx_lvl_bank`. The first run of the
+feature missed by 86.5 ps from an engine's registered level weights into its
+penalty table, five weights summed in one cycle. The two pairs of low label
+bits are now summed when the bundle arrives. The feature adds 512,000 cells
+and 127,000 registers, most of them in the level engines (about 9,600
+registers each, of which two thirds hold the priors of the levels below) and
+the front end's and rotation's item and bundle registers.
+
 The switch figure is the extra time of a run alternating between two sets
 against the mean of runs that stay on each set, per switch. For 8x8 1024-QAM
 alternating with 1x2 QPSK the alternating run is 10.6 cycles a switch faster
@@ -149,6 +178,37 @@ than that mean, because the two shapes overlap, so that pair bounds nothing.
 
 Each failing test is listed with its reason in `dv/tests/known_issues.txt`.
 None of these is a data corruption or a hang.
+
+- The a priori input is built, tested at the top level and synthesized, but
+  its sign-off is not complete:
+  - Of the units it changed, `hx_front`, `hx_rot`, `hx_llr` and `hx_lvl`
+    (position 1) were laid out once on its RTL, and each routes with no DRC
+    and a proved equivalence but misses (`doc/signoff.rst`): `hx_front`
+    setup at the slow corner by 58.2 ps (`sets_i` to `take_valid_o`) and
+    hold at the fast corner by 27.1 ps, `hx_rot` hold by 5.1 ps on
+    register outputs, `hx_llr` hold by 56.4 ps (`held_q` to
+    `leaf_room_o`), and `hx_lvl` setup by 21.5 ps (`in_rec_i` to the
+    slicer) and hold by 121.2 ps (`emitting_q` to `out_next_valid_o`).
+    `hx_cfg`, `hx_regs`, `hx_ctx` and `hx_out` were not laid out again.
+  - The gate-level runs and the CI run pinned to two cores were not made on
+    its final commit.
+  - The raw vector buffer's unbounded proof takes every item as one entry.
+    Items of a vector and its prior entries are proved in order, whole and
+    without loss or duplication to a depth of 16 cycles only
+    (`doc/formal.rst`).
+  - Two mutant rows over its files (49 and 50) survive their tests, and we
+    expect both to be equivalent, but no proof is written
+    (`dv/tests/known_issues.txt`).
+  - Target 1 runs at 16-QAM, two input beats a vector with priors. The input
+    rate at 8x8 1024-QAM, four beats a vector, is measured by the front-end
+    bench only (1,596 beats in 1,604 cycles).
+  - With the extrinsic option and very strong priors on large shapes at low
+    SNR, the penalties alone can saturate a PED. The LLRs of such a vector
+    are what the arithmetic gives, and no bound on them is stated or tested.
+- The rotation bench's `tail_switch` test (`make test-ctx-tail`) finds that a
+  two-stream bundle that follows a one-row bundle of a one-stream job is
+  offered 9 cycles after it, where rotation's budget gives 8 cycles for a
+  full bundle. Version 1.1 does the same, and no target is affected.
 
 - At fixed K = 16 one 2x2 16-QAM decision of the model at 14 dB differs from
   exhaustive ML by more than 0.25 σ² (make model-check-k16). The
