@@ -204,26 +204,37 @@ the top level. Expected beats and root records come from the model's
 ``broadcast``, ``slot_desc`` and ``rotate`` functions, and the bundle rules of
 ``doc/rotation.rst`` are checked by the testbench itself.
 
-==========  ====================================================================
-test        content
-==========  ====================================================================
-sizes       every stream count from 1 to 8, vectors offered at once, bundle sizes
-            exact, 8x8 latency and bundle interval measured
-ring        70 contexts with done pulses held, the ring full for 200 cycles,
-            then a second lap with rejected jobs between
-random      400 jobs, a quarter rejected, 1 to 64 vectors, full-scale samples,
-            random stalls on every handshake and random done delays, done
-            pulses of rejected jobs allowed before their contexts
-gather      vectors of up to four streams trickle in while the tree is ready for
-            3 cycles in 150, so bundles gather members
-trickle     vectors trickle in while the tree is always ready, so bundles leave
-            part-filled
-early       rejected jobs whose done pulses all come before their contexts,
-            between accepted jobs
-short       300 jobs of one or two vectors, interval between loads measured
-reset       reset in mid-traffic four times, new traffic from the first cycle
-            after reset
-==========  ====================================================================
+============  ====================================================================
+test          content
+============  ====================================================================
+sizes         every stream count from 1 to 8, vectors offered at once, bundle sizes
+              exact, 8x8 latency and bundle interval measured
+ring          70 contexts with done pulses held, the ring full for 200 cycles,
+              then a second lap with rejected jobs between
+random        400 jobs, a quarter rejected, 1 to 64 vectors, full-scale samples,
+              random stalls on every handshake and random done delays, done
+              pulses of rejected jobs allowed before their contexts
+gather        vectors of up to four streams trickle in while the tree is ready for
+              3 cycles in 150, so bundles gather members
+trickle       vectors trickle in while the tree is always ready, so bundles leave
+              part-filled
+early         rejected jobs whose done pulses all come before their contexts,
+              between accepted jobs
+short         300 jobs of one or two vectors, interval between loads measured
+reset         reset in mid-traffic four times, new traffic from the first cycle
+              after reset
+prior_*       the same kinds of traffic with a priori LLRs: every stream count
+              and bundle size (``prior_sizes``), prior and plain jobs in turn at
+              full rate (``prior_switch``), random stalls with the conversion
+              factor's corners, f = 0 and saturated weights (``prior_mix``),
+              gathered bundles (``prior_gather``) and reset (``prior_reset``);
+              the converted priors and raw LLRs of every root are compared with
+              the model's ``prior_levels`` and ``bundle_la``
+tail_switch   a 17-vector job of one stream, then a job of two streams, at
+              full rate; run alone by ``make test-ctx-tail``, a known issue
+              (the second job's first bundle comes one cycle past the bundle
+              timing)
+============  ====================================================================
 
 Every test checks each broadcast beat, the slot of every load against the
 slots still held, the dispatch order and ring index, and every root record
