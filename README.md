@@ -70,16 +70,19 @@ and the versions, are in `tools/README.rst`. `make test` ends with a line
 
 Every figure below was measured by the make target named beside it. The
 rate, latency, switch and idle figures, with and without priors, were
-measured on the RTL of the a priori input (commit 3e92753, whose RTL is that
-of every later commit). Without priors they are those of version 1.1 to the
-cycle: every measurement line of `make test` is the same on 3e92753 and on
-f76707a. The QR and κ figures were measured on 48ea858, and those units have
+measured on the RTL of commit 3e92753. Commit 87709c6, whose RTL is that of
+every later commit, sums the level engine's penalty table in two steps with
+the same values and cycles, and every measurement line of the top-level
+suite came out the same on it. Without priors the figures are those of
+version 1.1 to the cycle: every measurement line of `make test` is the same
+on 3e92753 and on f76707a. The QR and κ figures were measured on 48ea858, and those units have
 not changed since. The coverage, mutant and CI figures come from the runs
 named in their rows. The accuracy of the reports was measured on the
 model of commit 8a3ea77, the backlog figures on commit 6640b23 and the BER
-and model κ figures on release 1.0, and the model has not changed since. The
-rate, latency, switch, backlog and idle figures come from port activity
-only. Coverage and proof results are in `doc/coverage.rst` and
+and model κ figures on release 1.0, and the model's path without priors has not
+changed since. The figures of the model with priors come from the model of
+commit 6263c1b. The rate, latency, switch, backlog and idle figures come
+from port activity only. Coverage and proof results are in `doc/coverage.rst` and
 `doc/formal.rst`, and the layout of each unit in `doc/signoff.rst`.
 
 | figure | target | measured | make target |
