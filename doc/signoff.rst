@@ -330,10 +330,21 @@ latency for each corner (the early and late arrival of that corner's own
 tree), would remove the conflict. Neither was done here, and the misses are
 listed with the figures above.
 
-``hx_qr`` was not laid out again. Its RTL changed for the full-size timing
-(the norm sums of the parameter unit, a register on the node mantissas of
-the Givens array, and sums split into a low and a high part in the rotation
-pipeline), and its row in Results is on the earlier RTL and the ideal clock.
+``hx_qr``, whose RTL changed for the full-size timing (the norm sums of the
+parameter unit, a register on the node mantissas of the Givens array, and
+sums split into a low and a high part in the rotation pipeline), was laid
+out once under the port clock on commit f76707a with ``make pnr-hx_qr
+PNR_CORES=4``, and the run did not finish. Its seven parts synthesized to
+935,499 cells and each passed the synthesis step of the equivalence check.
+The flow then ran for about 100 minutes in clock-tree synthesis on a machine
+shared with other work. Its hold repair found 87,486 endpoints with hold
+violations, inserted 16,477 hold buffers and reported that 6,455 more fixes
+had no room in the packed rows, and it stopped there with a worst hold slack
+of −158 ps. At that point the flow held 15 GB and starved a CI run of
+memory, so it was stopped. The unit's row in Results is still on the earlier
+RTL and the ideal clock. The same port-clock conflict as in the units above
+is likely, on a unit whose port latency spans the widest tree of the design,
+and this attempt is listed as a miss.
 ``hx_kctl`` was not laid out again either, and its RTL has not changed.
 
 A priori input

@@ -240,9 +240,12 @@ None of these is a data corruption or a hang.
   register output, and comes from the spread between the fast and the slow
   tree that the one latency carries. Registering those handshake outputs,
   or a latency for each corner, would remove it. `hx_qr`, whose RTL changed
-  for the full-size timing, was not laid out again, and its last layout
-  (ideal port clock, earlier RTL) passed. `hx_tree` and the whole detector
-  are not laid out.
+  for the full-size timing, was laid out once under the port clock and did
+  not finish: its seven synthesized parts passed equivalence, and the flow
+  was stopped in clock-tree synthesis, where the hold repair could not
+  place its buffers (worst hold slack −158 ps at that step). Its last
+  finished layout (ideal port clock, earlier RTL) passed. `hx_tree` and the
+  whole detector are not laid out.
 - With no set using the report option the output is that of release 1.0 bit
   for bit, and the cycles are those of release 1.0 except that the context
   store's writer can take one cycle more for a context when it meets the
