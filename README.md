@@ -114,9 +114,9 @@ from port activity only. Coverage and proof results are in `doc/coverage.rst` an
 | model L_APP and extrinsic LLRs at full K against exhaustive max-log, 2x2 QPSK and 1x2 16-QAM, 0 to 20 dB | within the derived bound, at most 1 code | worst 0.564 codes, none beyond | `make prior-check` |
 | κ within a factor of two of the SVD value, model | 95% of 10,000 8x8 channels | 99.76% | `make kappa` |
 | κ within a factor of two of the SVD value, RTL | 95% of 10,000 8x8 channels | 99.79% | `make kappa-rtl` |
-| line / branch coverage of `rtl/` | ≥ 90% / ≥ 90% | 99.5% / 99.3% (6,387 of 6,417 lines, 1,193 of 1,202 branches, fresh clone of a1662bc) | `make coverage` |
-| cover points of the test plan hit | all | 80 of 80 (a1662bc) | `make coverage` |
-| mutants killed, proved equivalent, waived, listed | 30 rows, at most 2 waived | 38 rows (30 across the units, 8 more over the quality unit): 26 killed, 10 proved equivalent, 2 waived, none listed (fresh clone of a1662bc) | `make mutants` |
+| line / branch coverage of `rtl/` | ≥ 90% / ≥ 90% | 99.4% / 98.7% (6,947 of 6,989 lines, 1,341 of 1,358 branches, fresh clone of 47370d8); version 1.1 99.5% / 99.3% (a1662bc) | `make coverage` |
+| cover points of the test plan hit | all | 149 of 149, 69 of them for the a priori input (47370d8) | `make coverage` |
+| mutants killed, proved equivalent, waived, listed | 30 rows, at most 2 waived | 48 rows (30 across the units, 8 over the quality unit, 10 over the files of the a priori input): 34 killed, 10 proved equivalent, 2 waived, 2 listed (fresh clone of 47370d8) | `make mutants` |
 | cells after synthesis, ASAP7 RVT slow corner | | 3,089,727 (599,745 registers) with the a priori input (87709c6); version 1.1 (f76707a) 2,577,789 (472,823 registers) | `make synth` |
 | cell area after synthesis, macros included | | 447,683 µm²; version 1.1 374,217 µm² | `make synth` |
 | SRAM and register-file macros after synthesis | | 6 fakeram7_256x256, 179 fakeregfile_32x46 (8 of them the quality unit's R store, none in engine 0) and 19 fakeregfile_64x64 (10 of them the LLR generator's L_A FIFO); version 1.1 6, 179 and 9 | `make synth` |
@@ -126,8 +126,8 @@ from port activity only. Coverage and proof results are in `doc/coverage.rst` an
 | gate-level: the detector netlist from X through reset and register reads | pass | pass (netlist of f76707a) | `make pnr-gls-top` |
 | gate-level: the register block netlist from X through reset and APB accesses | pass | pass (f76707a) | `make pnr-gls` |
 | every property of the proof harnesses as concurrent SVA in the simulator, 20,000 random cycles each | no failure | no failure in the four harnesses | `make formal` (formal-sim-4state) |
-| whole CI run from a fresh clone, 8 cores | about 30 min (aim), 120 min (limit) | 22 min 21 s, every stage passed (commit a1662bc, machine otherwise idle: lint 0.3, test 5.1, elab 0.0, coverage 4.0, formal 1.4, mutants 11.5 min); version 1.1 15 min 31 s (be0d220) | `.ci/run` |
-| whole CI run from a fresh clone, pinned to 2 cores | under 100 min | 63 min 50 s on commit f76707a, every stage passed (lint 0.4, test 16.8, elab 0.0, coverage 10.2, formal 2.0, mutants 34.5 min); release 1.0 109 min 18 s (845eddf) | `taskset -c 0,1 .ci/run` |
+| whole CI run from a fresh clone, 8 cores | about 30 min (aim), 120 min (limit) | 19 min 10 s, every stage passed (commit 47370d8, machine otherwise idle: lint 0.3, test 3.1, elab 0.0, coverage 3.2, formal 0.6, mutants 12.0 min); version 1.1 22 min 21 s (a1662bc) | `.ci/run` |
+| whole CI run from a fresh clone, pinned to 2 cores | under 100 min | not run on the a priori input; version 1.1 63 min 50 s on commit f76707a, every stage passed (lint 0.4, test 16.8, elab 0.0, coverage 10.2, formal 2.0, mutants 34.5 min); release 1.0 109 min 18 s (845eddf) | `taskset -c 0,1 .ci/run` |
 
 The run pinned to two cores shared the machine with a layout, builds and
 tests on its other six cores. An earlier run of the same kind, on commit
