@@ -665,9 +665,9 @@ void test_idle_gaps(Bench& bench, bool full) {
 // TARGETS
 
 // Target 1: vectors a cycle at the output over a long run of 16-vector jobs
-bool target_throughput(Bench& bench, int streams, int vectors_total, double cycles_per_vector,
-                       const char* name) {
-  setup(bench, 0, make_cfg(streams, streams, hx::k16Qam, 10));
+bool target_throughput(Bench& bench, int streams, int mod, int vectors_total,
+                       double cycles_per_vector, const char* name) {
+  setup(bench, 0, make_cfg(streams, streams, mod, 10));
   for (int job = 0; job < vectors_total / 16; ++job) send_jobs(bench, 0, 1, vectors(16));
   bench.drain(40ull * vectors_total + 20000);
   const auto& timing = bench.vector_timing();
@@ -679,22 +679,49 @@ bool target_throughput(Bench& bench, int streams, int vectors_total, double cycl
   return measure(target_name(bench, name), rate, "of target rate", ">=", 0.95);
 }
 
+// Input beats a cycle over the whole run, from the first header to the last vector's last beat.
+// The header is recorded in the cycle after s_axis takes it, hence the extra cycle.
+void report_input_rate(Bench& bench, int streams, const char* name) {
+  const auto& jobs = bench.job_timing();
+  const auto& timing = bench.vector_timing();
+  if (jobs.empty() || timing.empty()) return;
+  const int job_beats = 2 + streams + 16 * (1 + prior_beats(bench.shadow(0)));
+  const double span = static_cast<double>(timing.back().in_cycle - jobs.front().header_cycle + 2);
+  std::printf("MEASURE %s %.3f input beats a cycle, %d a job (reported)\n",
+              target_name(bench, name).c_str(), jobs.size() * job_beats / span, job_beats);
+}
+
 void test_perf_t1_8x8(Bench& bench, bool full) {
-  if (!target_throughput(bench, 8, full ? 10000 : 1024, 10.0, "target1_8x8")) {
+  if (!target_throughput(bench, 8, hx::k16Qam, full ? 10000 : 1024, 10.0, "target1_8x8")) {
     bench.fail("target 1 at 8x8 missed");
   }
 }
 
 void test_perf_t1_4x4(Bench& bench, bool full) {
-  if (!target_throughput(bench, 4, full ? 10000 : 1024, 5.0, "target1_4x4")) {
+  if (!target_throughput(bench, 4, hx::k16Qam, full ? 10000 : 1024, 5.0, "target1_4x4")) {
     bench.fail("target 1 at 4x4 missed");
   }
 }
 
+// 1024-QAM takes the most prior beats a vector, so the input is nearest its limit
+void test_perf_t1_8x8_1024(Bench& bench, bool full) {
+  const bool met =
+      target_throughput(bench, 8, hx::k1024Qam, full ? 10000 : 1024, 10.0, "target1_8x8_1024");
+  report_input_rate(bench, 8, "target1_8x8_1024_input");
+  if (!met) bench.fail("target 1 at 8x8 1024-QAM missed");
+}
+
+void test_perf_t1_4x4_1024(Bench& bench, bool full) {
+  const bool met =
+      target_throughput(bench, 4, hx::k1024Qam, full ? 10000 : 1024, 5.0, "target1_4x4_1024");
+  report_input_rate(bench, 4, "target1_4x4_1024_input");
+  if (!met) bench.fail("target 1 at 4x4 1024-QAM missed");
+}
+
 // Target 2: first LLR within 240 cycles of the vector's input beat, or of its last prior beat in
 // a prior job, context resident
-void test_perf_t2_latency(Bench& bench, bool full) {
-  setup(bench, 0, make_cfg(8, 8, hx::k16Qam, 10));
+void target_latency(Bench& bench, bool full, int mod, const std::string& name) {
+  setup(bench, 0, make_cfg(8, 8, mod, 10));
   const int jobs = full ? 20 : 4;
   uint64_t first_after_idle = 0;
   uint64_t resident = 0;
@@ -722,12 +749,20 @@ void test_perf_t2_latency(Bench& bench, bool full) {
     }
   }
   std::printf("MEASURE %s %llu cycles (reported, no target)\n",
-              target_name(bench, "target2_first_after_idle").c_str(),
+              target_name(bench, name + "_first_after_idle").c_str(),
               static_cast<unsigned long long>(first_after_idle));
-  if (!measure(target_name(bench, "target2_resident"), static_cast<double>(resident), "cycles",
+  if (!measure(target_name(bench, name + "_resident"), static_cast<double>(resident), "cycles",
                "<=", 240.0)) {
     bench.fail("target 2 missed");
   }
+}
+
+void test_perf_t2_latency(Bench& bench, bool full) {
+  target_latency(bench, full, hx::k16Qam, "target2");
+}
+
+void test_perf_t2_latency_1024(Bench& bench, bool full) {
+  target_latency(bench, full, hx::k1024Qam, "target2_1024");
 }
 
 // Target 4: bubble cycles per set switch against runs that stay on one set
@@ -827,6 +862,9 @@ const std::map<std::string, TestFunction>& tests() {
       {"perf_t1_4x4", test_perf_t1_4x4},
       {"perf_t2_latency", test_perf_t2_latency},
       {"perf_t4_switch", test_perf_t4_switch},
+      {"perf_t1_8x8_1024", test_perf_t1_8x8_1024},
+      {"perf_t1_4x4_1024", test_perf_t1_4x4_1024},
+      {"perf_t2_latency_1024", test_perf_t2_latency_1024},
   };
   return table;
 }
