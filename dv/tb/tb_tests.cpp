@@ -761,8 +761,8 @@ void test_perf_t2_latency(Bench& bench, bool full) {
   target_latency(bench, full, hx::k16Qam, "target2");
 }
 
-void test_perf_t2_latency_1024(Bench& bench, bool full) {
-  target_latency(bench, full, hx::k1024Qam, "target2_1024");
+void test_perf_t2_8x8_1024(Bench& bench, bool full) {
+  target_latency(bench, full, hx::k1024Qam, "target2_8x8_1024");
 }
 
 // Target 4: bubble cycles per set switch against runs that stay on one set
@@ -864,7 +864,7 @@ const std::map<std::string, TestFunction>& tests() {
       {"perf_t4_switch", test_perf_t4_switch},
       {"perf_t1_8x8_1024", test_perf_t1_8x8_1024},
       {"perf_t1_4x4_1024", test_perf_t1_4x4_1024},
-      {"perf_t2_latency_1024", test_perf_t2_latency_1024},
+      {"perf_t2_8x8_1024", test_perf_t2_8x8_1024},
   };
   return table;
 }
