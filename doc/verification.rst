@@ -262,6 +262,11 @@ perf_t1_4x4          target 1 at 4x4
 perf_t2_latency      target 2 with the context resident, and the first vector of
                      a job after an idle period
 perf_t4_switch       target 4 for 8x8, 4x4, 2x2, 1x2 and 8x8 1024-QAM to 1x2 QPSK
+perf_t1_8x8_1024     target 1 at 8x8 1024-QAM, and the input beats a cycle over
+                     the run
+perf_t1_4x4_1024     target 1 at 4x4 1024-QAM, and the input beats a cycle
+perf_t2_8x8_1024     target 2 at 8x8 1024-QAM, and the first vector of a job
+                     after an idle period
 qual_shapes          every shape n x m with n ≤ m and reports on, one modulation
                      on every stream (all five in turn) or one per stream, a
                      job of several bundles and one of: truncated, overlong, a
@@ -345,7 +350,8 @@ prior_regs           STG_SHAPE and SETs_SHAPE read-back with bits 18 and 19 in
 ===================  ==============================================================
 
 The target tests run again with ``+report`` on seed 2 and with ``+prior`` on
-seed 3, in ``make test`` and in ``make perf``.
+seed 3, in ``make test`` and in ``make perf``. The 1024-QAM target tests run
+in ``make perf`` only, on seed 1 and with ``+prior`` on seed 3.
 
 A priori LLRs
 ~~~~~~~~~~~~~
@@ -381,6 +387,14 @@ The figures come from port activity only.
   Target 2 then counts from each vector's last prior beat, and the gaps of
   400 and 2,000 cycles come before the vector beats. These figures end in
   ``_prior``.
+- Targets 1 and 2 are measured again at 1024-QAM, without and with
+  ``+prior``, against the same limits. With priors a 1024-QAM vector takes
+  four input beats at 8x8 and three at 4x4, more than at any other
+  modulation of those shapes. A 16-vector job then takes 74 beats at 8x8 and
+  54 at 4x4, so the input alone allows 2.16 and 1.48 times the target rate
+  (6.15 and 3.64 times without priors, at 26 and 22 beats). The target 1
+  runs also report the input beats a cycle from the first header to the last
+  vector's last beat. These figures carry ``_1024`` in their names.
 - The idle cycles before a report job's status beat are counted in every
   test as described under Testbench. ``qual_idle`` reports the largest count
   over every shape as ``qual_idle_worst``, against the limit of 8.

@@ -75,8 +75,11 @@ every later commit, sums the level engine's penalty table in two steps with
 the same values and cycles, and every measurement line of the top-level
 suite came out the same on it. Without priors the figures are those of
 version 1.1 to the cycle: every measurement line of `make test` is the same
-on 3e92753 and on f76707a. The QR and κ figures were measured on 48ea858, and those units have
-not changed since. The coverage, mutant and CI figures come from the runs
+on 3e92753 and on f76707a. The 1024-QAM rate and latency figures were
+measured on commit efb0fd3, whose RTL is that of 87709c6, in a run of
+`make perf` that gave every other figure of its lines as listed here. The
+QR and κ figures were measured on 48ea858, and those units have not changed
+since. The coverage, mutant and CI figures come from the runs
 named in their rows. The accuracy of the reports was measured on the
 model of commit 8a3ea77, the backlog figures on commit 6640b23 and the BER
 and model κ figures on release 1.0, and the model's path without priors has not
@@ -94,6 +97,8 @@ from port activity only. Coverage and proof results are in `doc/coverage.rst` an
 | bubble cycles per switch between two sets (8x8, 4x4, 2x2, 1x2) | ≤ 16 | 2.04 at most | `make perf` (perf_t4_switch) |
 | targets 1, 2 and 4 with the report option on in every set | as above | 1.000 (8x8), 1.000 (4x4), 223 cycles (502 after idle), 2.04 at most | `make perf` (the `+report` runs) |
 | targets 1, 2 and 4 with priors on in every set, latency from the vector's last prior beat | as above | 1.000 (8x8), 1.000 (4x4), 223 cycles (501 after idle), 2.46 at most | `make perf` (the `+prior` runs) |
+| targets 1 and 2 at 1024-QAM, without / with priors on in every set, latency from the vector's last input beat | as above | 1.000 / 1.000 (8x8), 1.000 / 1.000 (4x4), 229 / 229 cycles (508 / 505 after idle) | `make perf` (perf_t1_8x8_1024, perf_t1_4x4_1024, perf_t2_8x8_1024) |
+| input beats a cycle in the 1024-QAM target 1 runs, from the first header to the last vector's last beat, without / with priors | reported (the port takes one a cycle) | 0.170 / 0.467 (8x8), 0.287 / 0.676 (4x4) | `make perf` (perf_t1_8x8_1024, perf_t1_4x4_1024) |
 | output of jobs without priors, against version 1.1 | bit-identical | every beat of every test without priors equal to the model, whose path without priors is unchanged, and every measurement unchanged | `make test` |
 | output with all priors zero, against the same job without the option, a posteriori and extrinsic | bit-identical at every shape | equal at every shape | `make test` (prior_zero) |
 | prior jobs of the RTL against the model, both output options | bit-exact | every beat of the prior tests equal | `make test` (prior_*) |
@@ -202,9 +207,6 @@ None of these is a data corruption or a hang.
   - Two mutant rows over its files (49 and 50) survive their tests, and we
     expect both to be equivalent, but no proof is written
     (`dv/tests/known_issues.txt`).
-  - Target 1 runs at 16-QAM, two input beats a vector with priors. The input
-    rate at 8x8 1024-QAM, four beats a vector, is measured by the front-end
-    bench only (1,596 beats in 1,604 cycles).
   - With the extrinsic option and very strong priors on large shapes at low
     SNR, the penalties alone can saturate a PED. The LLRs of such a vector
     are what the arithmetic gives, and no bound on them is stated or tested.
