@@ -483,8 +483,9 @@ exclusions of ``dv/coverage/exclusions.txt``, it covered 523 of the 525 lines
 and all 136 branches of hx_llr, hx_llr_hard, hx_llr_slot, hx_llr_prior,
 hx_llr_extrinsic, hx_out and the FIFO and register-file wrappers. The lines
 left are the default arms of two case statements that no legal input
-reaches. The testbench runs the register file in its flop build only, and
-``make test-rf`` does not run the 64 x 640 shape.
+reaches. The testbench runs the register file in its flop build only.
+``make test-rf`` runs the 64 x 640 shape in both builds, ten
+fakeregfile_64x64 tiles in the macro build.
 
 The layouts of both units, with their cell counts after synthesis, are in
 ``doc/signoff.rst``.

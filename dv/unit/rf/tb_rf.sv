@@ -5,7 +5,7 @@ module tb_rf;
 
   localparam int unsigned Cycles = 20000;
   localparam int unsigned TimeoutCycles = 2 * Cycles;
-  localparam int unsigned Shapes = 5;
+  localparam int unsigned Shapes = 6;
 
   // SHAPES
   // level engine parent and passenger arrays, rotation's Q1^H table, and the raw vector
@@ -20,6 +20,9 @@ module tb_rf;
   localparam int unsigned SideWidth = $bits(hx_tag_t) + 1;
   // the last engine's parent array, forced onto macros below the flop limit
   localparam int unsigned LastParentWidth = $bits(hx_parent_t) - MaxLevels * ResWidth;
+  // the LLR generator's L_A FIFO, ten macro tiles side by side
+  localparam int unsigned PriorWords = 64;
+  localparam int unsigned PriorWidth = $bits(hx_la_t);
 
   // CLOCK
   logic clk = 1'b0;
@@ -90,6 +93,16 @@ module tb_rf;
   ) u_last_parent (
       .clk       (clk),
       .finished_o(finished[4])
+  );
+
+  tb_rf_port #(
+      .Name  ("prior"),
+      .Words (PriorWords),
+      .Width (PriorWidth),
+      .Cycles(Cycles)
+  ) u_prior (
+      .clk       (clk),
+      .finished_o(finished[5])
   );
 
 endmodule
