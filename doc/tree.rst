@@ -639,6 +639,14 @@ engines compare their statistics ports with ``tree_ref``. The engine at
 position 15 also gets the SIC case of parents at PED 1.0 and 1.1 whose first
 children come to 3.0 and 1.2, which must leave as 1.2 and then 3.0.
 
+One more run of the chain and of each single engine (``+kclamp``) gives 60%
+of the K fields of every slot a value of 0 or of 17 to 31, which the K
+controller must take as 1 and 16. It fails unless bundles under the fixed or
+channel policy without SIC asked for both. The front end rejects a set with
+such a K field, so no top-level test reaches the clamp. A copy of the RTL
+that clamps 0 to 2, and another that clamps large values to 15, pass the
+random runs of the chain and of the engine at position 6 and fail this one.
+
 ``make test-lvl-macro`` builds the same testbench under ``HX_ASAP7_MACROS``
 with the macro models of ``dv/macros``, which return random bits for a read
 that the macro leaves undefined. It runs the chain on seed 1, one reset run

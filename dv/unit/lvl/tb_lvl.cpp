@@ -83,6 +83,9 @@ double prior_share = 0.5;
 // every slot at fixed K by its tag: two phases give K = 1 to 7 and 9 to 15 on the slots
 // used from the start and 8 and 16 on the slot loaded halfway
 bool ksweep_mode = false;
+// K fields of 0 and of 17 to 31, which the K controller takes as 1 and 16; the front end
+// rejects such sets, so only this bench reaches the clamp
+bool kclamp_mode = false;
 
 Slot make_slot(uint8_t tag) {
   Slot s;
@@ -111,6 +114,11 @@ Slot make_slot(uint8_t tag) {
     d.k_fixed = static_cast<uint8_t>(tag >= 200 ? 8 * (tag - 199) : tag % 16 + 1);
     d.sic_en = false;
     d.streams = static_cast<uint8_t>(8 - tag % 5);
+  }
+  if (kclamp_mode) {
+    for (uint8_t* k : {&d.k_fixed, &d.chan_k, &d.k_gamma_low, &d.k_gamma_mid, &d.k_gamma_high}) {
+      if (chance(0.6)) *k = static_cast<uint8_t>(chance(0.5) ? 0 : rand_int(17, 31));
+    }
   }
   if (perf_mode) {
     d.streams = static_cast<uint8_t>(perf_streams);
@@ -548,6 +556,7 @@ int main(int argc, char** argv) {
     if (a == "+reset") reset_mode = true;
     if (a == "+prior") prior_share = 1.0;
     if (a == "+ksweep") ksweep_mode = true;
+    if (a == "+kclamp") kclamp_mode = true;
     if (a.rfind("+coverage=", 0) == 0) coverage_file = a.substr(10);
     if (a.rfind("+perf=", 0) == 0) {
       perf_mode = true;
@@ -581,6 +590,8 @@ int main(int argc, char** argv) {
   std::deque<hx::Prior> expected_pri;
   uint64_t zero_weight_bundles = 0;
   uint64_t contradicting_bundles = 0;
+  uint64_t k_from_zero = 0;   // bundles whose K decisions ask for K = 0
+  uint64_t k_from_above = 0;  // and for K above 16
   std::deque<uint64_t> taken_cycles;
   uint64_t max_latency = 0;
   uint64_t last_leaf_start = 0;
@@ -752,6 +763,20 @@ int main(int argc, char** argv) {
       want.through_levels += ref_stats.through_levels;
       want.zero_diag_levels += ref_stats.zero_diag_levels;
 #endif
+      // out-of-range K under the fixed and channel policies without SIC, where every decision
+      // of the bundle takes its K from the clamp
+      {
+        const hx::SlotDesc& kd = gen_slots[b.slot].desc;
+        bool decided = !kd.sic_en;
+#ifdef HX_TB_ENGINE
+        decided = decided && lvlref::geometry(kPos, kd.streams).member < b.bnd.members;
+#endif
+        const int asked = kd.k_policy == hx::kKFixed     ? kd.k_fixed
+                          : kd.k_policy == hx::kKChannel ? kd.chan_k
+                                                         : 1;
+        k_from_zero += decided && asked == 0;
+        k_from_above += decided && asked > hx::kMaxK;
+      }
       expected_bnd.push_back(b.bnd);
       expected_pri.push_back(b.prior);
       zero_weight_bundles += b.bnd.prior && b.weights == Weights::kZero;
@@ -1134,6 +1159,14 @@ int main(int argc, char** argv) {
     ++errors;
   }
 #endif
+  if (kclamp_mode) {
+    std::printf("  bundles asking for K = 0   %llu\n", static_cast<unsigned long long>(k_from_zero));
+    std::printf("  bundles asking for K > 16  %llu\n", static_cast<unsigned long long>(k_from_above));
+    if (k_from_zero == 0 || k_from_above == 0) {
+      std::printf("ERROR: the run never asked for a K of 0 or above 16\n");
+      ++errors;
+    }
+  }
   std::printf("  slot loads in mid-traffic %llu\n", static_cast<unsigned long long>(reloads));
   if (reloads == 0 && !perf_mode && !reset_mode) {
     std::printf("ERROR: no slot was loaded in mid-traffic\n");

@@ -32,12 +32,13 @@ $(LVL_BUILD)/engine%/Vhx_lvl: $(LVL_RTL) $(LVL_DIR)/tb_lvl.cpp $(LVL_DIR)/tree_r
 	  -GPosition=$* --Mdir $(@D) --top-module hx_lvl \
 	  $(LVL_RTL) $(LVL_CPP) > $(@D)/build.log 2>&1 || { tail -n 40 $(@D)/build.log; exit 1; }
 
-# random runs, resets in mid-traffic, a sweep of fixed K from 1 to 16 with priors on every
-# bundle, then the K = 10 latency and interval contract at 8x8 and with 4x4 bundles, without
-# priors and with priors on every bundle
+# random runs, resets in mid-traffic, K fields of 0 and above 16, a sweep of fixed K from 1
+# to 16 with priors on every bundle, then the K = 10 latency and interval contract at 8x8 and
+# with 4x4 bundles, without priors and with priors on every bundle
 test-lvl-chain: $(LVL_BUILD)/chain/Vhx_tree
 	@for seed in $(LVL_SEEDS); do $(LVL_BUILD)/chain/Vhx_tree +seed=$$seed || exit 1; done
 	$(LVL_BUILD)/chain/Vhx_tree +seed=4 +reset
+	$(LVL_BUILD)/chain/Vhx_tree +seed=6 +kclamp
 	$(LVL_BUILD)/chain/Vhx_tree +seed=5 +phases=2 +ksweep +prior
 	$(LVL_BUILD)/chain/Vhx_tree +seed=1 +perf=8 +phases=2 +bundles=200
 	$(LVL_BUILD)/chain/Vhx_tree +seed=1 +perf=4 +phases=2 +bundles=200
@@ -47,6 +48,7 @@ test-lvl-chain: $(LVL_BUILD)/chain/Vhx_tree
 $(addprefix test-lvl-engine-,$(LVL_POSITIONS)): test-lvl-engine-%: $(LVL_BUILD)/engine%/Vhx_lvl
 	@for seed in $(LVL_SEEDS); do $(LVL_BUILD)/engine$*/Vhx_lvl +seed=$$seed +phases=12 || exit 1; done
 	$(LVL_BUILD)/engine$*/Vhx_lvl +seed=4 +phases=12 +reset
+	$(LVL_BUILD)/engine$*/Vhx_lvl +seed=5 +phases=12 +kclamp
 
 # The chain goes first. It holds every engine position, so a fault in the mutant run usually
 # fails it, and make stops there rather than after the engine benches.
