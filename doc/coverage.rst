@@ -135,8 +135,11 @@ The generated QR table, the κ seed table and the reciprocal seed table of
 rotation are 2,588 of the counted lines. Without them the line figure is
 4,349 of 4,387 (99.1%). The new points left uncovered are seven lines and
 seven branches of functions in ``hx_lvl_pkg.sv`` and one line and branch of
-``hx_lvl_bank.sv``, listed in ``build/coverage/report.txt``; they were not
-examined one by one.
+``hx_lvl_bank.sv``, listed in ``build/coverage/report.txt``. Those of
+``hx_lvl_pkg.sv`` are described below. In a coverage build of the engine
+benches, the only point of ``hx_lvl_bank.sv`` left at zero is line 223, the
+arm of the assertion helper ``win_least`` that finds a contender ahead of the
+winner. It was not examined further.
 
 Most of what is left uncovered in the QR unit is the saturation of the
 Givens array's rotated rows and rounded sums (``hx_qr_grot.sv``), which no
@@ -179,7 +182,7 @@ point                                   reason
 Points left uncovered
 ---------------------
 
-Twenty-one points stay in the figures as uncovered:
+These points stay in the figures as uncovered:
 
 - ``hx_cond.sv`` ``grid_scale``, every arm. The function runs for every
   scaled column, but each arm ends in ``return``. On a small probe module,
@@ -197,6 +200,43 @@ Twenty-one points stay in the figures as uncovered:
 - The default arm of the Givens array's state machine (``hx_qr_givens.sv``),
   which is reset to its idle state and only assigned its three enum values.
   It is not excluded.
+- Seven ``if`` arms that end in ``return`` in ``hx_lvl_pkg.sv``, one line
+  and one branch each: the saturation of ``child_ped`` (line 130), both
+  early returns of ``cand_before`` (195, 198), both bounds of ``sat_res``
+  (230, 233) and both ends of ``clamp_k`` (240, 243). Every one of them
+  runs, but no test can make its count rise. In the C++ that Verilator
+  generated for the engine benches, such an arm sets the result and jumps
+  to the end of the function, and the arm's counter is incremented nowhere
+  in the model. The ``if`` arm of ``symbol_penalty``, which has no
+  ``return``, is counted. These points are not excluded, and the RTL is not
+  rewritten for the tool.
+
+We showed that the seven arms run from the same coverage data. A function's
+block point counts its calls and the ``else`` arm counts the calls that go
+past the ``if``, so the difference is the number of times the arm ran. We
+built the engine benches at positions 1, 6 and 15 with the coverage options
+of the top level (with ``--x-assign unique --x-initial unique``, without
+which the data held no point of the package) and ran the seeds of
+``test-lvl``. The differences are evaluations of the combinational logic,
+not bundles:
+
+==========================  ====  ===============  ===========================
+arm                         line  evaluations      runs
+==========================  ====  ===============  ===========================
+``child_ped`` saturation    130   246,036          random and reset
+``cand_before`` validity    195   1,585,658        random and reset
+``cand_before`` PED         198   1,357,265        random and reset
+``sat_res`` upper bound     230   1,343            random and reset
+``sat_res`` lower bound     233   1,529            random and reset
+``clamp_k`` from 0          240   11,129           ``+kclamp``
+``clamp_k`` above 16        243   18,634           ``+kclamp``
+==========================  ====  ===============  ===========================
+
+The front end rejects a set with a K field of 0 or above 16, and the
+condition-number unit gives ``chan_k`` of 0 only to a rejected job, so no
+detected bundle of the top level reaches the two arms of ``clamp_k``. The
+``+kclamp`` runs of ``test-lvl`` drive such K fields into the engines and
+the chain and compare every record with the model (``tree.rst``).
 
 Added test
 ----------
