@@ -363,11 +363,15 @@ Report Detector::detect_job() {
     stats_.nodes += stats.nodes;
     stats_.decisions += stats.decisions;
     stats_.k_sum += stats.k_sum;
+    stats_.survivors += stats.survivors;
+    stats_.saturated += stats.saturated;
+    stats_.penalty_saturated += stats.penalty_saturated;
+    stats_.saturated_ties += stats.saturated_ties;
     cnt_nodes_ += stats.nodes;
     cnt_ksum_ += stats.k_sum;
     cnt_kdec_ += uint32_t(stats.decisions);
     if (desc.report) qual_add_bundle(desc, rq, root, hard_dec(desc, records, bundle), sums);
-    for (const LlrVec& vec : llr(desc, records, bundle, bundle_la(desc, group))) {
+    for (const LlrVec& vec : llr(desc, records, bundle, bundle_la(desc, group), &llr_stats_)) {
       auto beats = vector_beats(vec);
       for (size_t b = 0; b < beats.size(); ++b) {
         Pending pending;

@@ -1,4 +1,5 @@
 #include <algorithm>
+#include <cstdlib>
 
 #include "hx_model.h"
 
@@ -77,6 +78,10 @@ std::vector<Candidate> candidates(const SlotDesc& desc, const std::vector<Record
   return list;
 }
 
+uint32_t candidate_ped(const Record& rec, const Bundle& bundle, int m) {
+  return m == bundle.members - 1 ? rec.ped : rec.pass_ped[m];
+}
+
 int best_of(const std::vector<Candidate>& list) {
   int best = 0;
   for (int x = 1; x < int(list.size()); ++x)
@@ -90,8 +95,17 @@ std::vector<LlrVec> llr(const SlotDesc& desc, const std::vector<Record>& records
   return llr(desc, records, bundle, BundleLa{});
 }
 
+void LlrStats::add(const LlrStats& other) {
+  members += other.members;
+  members_saturated += other.members_saturated;
+  positions += other.positions;
+  one_saturated += other.one_saturated;
+  both_saturated += other.both_saturated;
+  both_saturated_largest = std::max(both_saturated_largest, other.both_saturated_largest);
+}
+
 std::vector<LlrVec> llr(const SlotDesc& desc, const std::vector<Record>& records, const Bundle& bundle,
-                        const BundleLa& la) {
+                        const BundleLa& la, LlrStats* stats) {
   const Layout lay = layout_of(desc);
   const bool extrinsic = desc.prior && desc.extrinsic;
   std::vector<LlrVec> out;
@@ -102,12 +116,22 @@ std::vector<LlrVec> llr(const SlotDesc& desc, const std::vector<Record>& records
     vec.index = uint8_t((bundle.first_index + m) % 64);
     vec.job_end = bundle.job_end && m == bundle.members - 1;
     vec.bytes = uint8_t(lay.bytes);
+    if (stats) {
+      stats->members += 1;
+      bool any = false;
+      for (const Candidate& c : list) any |= candidate_ped(records[c.record], bundle, m) == kPedMax;
+      stats->members_saturated += any;
+    }
     for (int k = 0; k < lay.bytes; ++k) {
       std::array<int64_t, 2> least{};
       std::array<bool, 2> seen{};
+      std::array<bool, 2> saturated{};
       for (const Candidate& c : list) {
         int bit = c.label[k];
-        if (!seen[bit] || c.z < least[bit]) least[bit] = c.z;
+        if (!seen[bit] || c.z < least[bit]) {
+          least[bit] = c.z;
+          saturated[bit] = candidate_ped(records[c.record], bundle, m) == kPedMax;
+        }
         seen[bit] = true;
       }
       // The extrinsic difference is rounded as L_APP is, half away from zero,
@@ -126,6 +150,16 @@ std::vector<LlrVec> llr(const SlotDesc& desc, const std::vector<Record>& records
         value = 0;
       }
       vec.llr[k] = int8_t(value);
+
+      if (stats && seen[0] && seen[1]) {
+        stats->positions += 1;
+        stats->one_saturated += saturated[0] != saturated[1];
+        if (saturated[0] && saturated[1]) {
+          stats->both_saturated += 1;
+          const int shift = std::abs(value + (extrinsic ? la[m * lay.bytes + k] : 0));
+          stats->both_saturated_largest = std::max<uint64_t>(stats->both_saturated_largest, shift);
+        }
+      }
     }
     out.push_back(vec);
   }

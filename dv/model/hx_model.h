@@ -472,6 +472,25 @@ struct TreeStats {
   uint64_t nodes = 0;      // child PEDs computed
   uint64_t decisions = 0;  // K decisions
   uint64_t k_sum = 0;      // sum of chosen K
+  // saturation counts for the tests, not seen at any port
+  uint64_t survivors = 0;          // survivors of every level
+  uint64_t saturated = 0;          // survivors whose PED is 2^24 - 1
+  uint64_t penalty_saturated = 0;  // of those, parent PED plus increment still below 2^24 - 1
+  uint64_t saturated_ties = 0;     // levels whose last survivor and first child left out are
+                                   // both at 2^24 - 1, so the tie rule chose the survivors
+};
+
+// Saturation counts of the LLR generator for the tests. A minimum is saturated
+// when the first candidate of least z for that bit value has PED 2^24 - 1.
+struct LlrStats {
+  uint64_t members = 0;
+  uint64_t members_saturated = 0;  // members with a saturated candidate in the list
+  uint64_t positions = 0;          // positions whose list holds both bit values
+  uint64_t one_saturated = 0;      // of those, exactly one minimum saturated
+  uint64_t both_saturated = 0;     // both minima saturated
+  // largest abs(LLR) over those, abs(LLR + L_A) for extrinsic output
+  uint64_t both_saturated_largest = 0;
+  void add(const LlrStats& other);
 };
 
 Job parse_header(const uint32_t* header_words, const std::array<Cfg, kNumSets>& sets,
@@ -517,7 +536,8 @@ std::vector<Record> tree(const SlotDesc&, const RColumns&, const Record& root, c
                          TreeStats* stats = nullptr, int search_k = 0);
 std::vector<LlrVec> llr(const SlotDesc&, const std::vector<Record>&, const Bundle&);
 // The same for a prior bundle, with its raw a priori LLRs (member m, position k at m * B + k)
-std::vector<LlrVec> llr(const SlotDesc&, const std::vector<Record>&, const Bundle&, const BundleLa&);
+std::vector<LlrVec> llr(const SlotDesc&, const std::vector<Record>&, const Bundle&, const BundleLa&,
+                        LlrStats* stats = nullptr);
 
 // Hard decision of every member, PAM index per original stream, I then Q
 struct Decision {
@@ -636,6 +656,7 @@ class Detector {
   uint8_t set_lock() const;
   int jobs_in_flight() const { return jobs_in_flight_; }
   const TreeStats& tree_stats() const { return stats_; }
+  const LlrStats& llr_stats() const { return llr_stats_; }
   // Contexts of accepted jobs in order, for unit benches downstream of QR
   const std::vector<Ctx>& contexts() const { return contexts_; }
 
@@ -689,6 +710,7 @@ class Detector {
   };
   std::deque<Pending> out_;
   TreeStats stats_;
+  LlrStats llr_stats_;
   std::vector<Ctx> contexts_;
 };
 

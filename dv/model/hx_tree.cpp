@@ -218,6 +218,17 @@ std::vector<Record> tree(const SlotDesc& desc, const RColumns& cols, const Recor
       if (!sic)
         for (int x = 0; x < k_out; ++x)
           if (pool[x].rank + 1 < pam) stats->nodes += 1;
+
+      // saturation
+      stats->survivors += k_out;
+      for (int x = 0; x < k_out; ++x) {
+        if (pool[x].ped != kPedMax) continue;
+        stats->saturated += 1;
+        const int64_t d = parents[pool[x].parent].res[e] - rr * (2 * pool[x].u - (pam - 1));
+        if (child_ped(parents[pool[x].parent].ped, d, 0) < kPedMax) stats->penalty_saturated += 1;
+      }
+      if (k_out < int(pool.size()) && pool[k_out - 1].ped == kPedMax && pool[k_out].ped == kPedMax)
+        stats->saturated_ties += 1;
     }
 
     // records

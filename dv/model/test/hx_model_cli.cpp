@@ -27,6 +27,13 @@
 // a posteriori LLRs and "ext v B .." with the extrinsic ones. The "vec" line
 // carries the LLRs that the job's options select.
 //
+// "stats" before all of these adds, after the job's last line, "stats" with the
+// saturation counts of the job's tree and LLRs: survivors, saturated survivors,
+// survivors saturated by their penalty, levels tied at saturation, members,
+// members with a saturated candidate, positions with both bit values in the
+// list, of those the positions with one and with both minima saturated, and
+// the largest abs(LLR) of the latter, abs(LLR + L_A) for extrinsic output.
+//
 // With the arguments "case FILE" it replays a case file of dv/tests/cases
 // through Detector and prints the expected m_axis beats (see doc/model.rst).
 
@@ -140,6 +147,8 @@ int main(int argc, char** argv) {
     int search_k = 0;
     bool prior = false;
     int extrinsic = 0;
+    const bool print_stats = word == "stats";
+    if (print_stats) std::cin >> word;
     if (word == "prior") {
       std::cin >> extrinsic >> word;
       if (!std::cin || extrinsic < 0 || extrinsic > 1 || word == "cond") {
@@ -234,6 +243,8 @@ int main(int argc, char** argv) {
     }
     RqMat rq = rq_matrix(ctx.r, ctx.r_frac);
     QualSums sums;
+    TreeStats tree_stats;
+    LlrStats llr_stats;
     int members = bundle_members(n);
     for (int first = 0; first < count; first += members) {
       int last = std::min(count, first + members);
@@ -242,10 +253,10 @@ int main(int argc, char** argv) {
       Record root = rotate(ctx, desc, group, 0, uint8_t(first), last == count, bundle);
       const Prior levels_prior = prior_levels(desc, group);
       const BundleLa la = bundle_la(desc, group);
-      auto records = tree(desc, cols, root, bundle, levels_prior, nullptr, search_k);
+      auto records = tree(desc, cols, root, bundle, levels_prior, &tree_stats, search_k);
       HardDec hard = hard_dec(desc, records, bundle);
       if (desc.report) qual_add_bundle(desc, rq, root, hard, sums);
-      auto llrs = llr(desc, records, bundle, la);
+      auto llrs = llr(desc, records, bundle, la, &llr_stats);
 
       // both outputs of a prior job, whatever its extrinsic option
       std::vector<LlrVec> post, ext;
@@ -270,6 +281,13 @@ int main(int argc, char** argv) {
         std::cout << "ext " << first + i;
         print_llrs(ext[i]);
       }
+    }
+    if (print_stats) {
+      std::cout << "stats " << tree_stats.survivors << ' ' << tree_stats.saturated << ' '
+                << tree_stats.penalty_saturated << ' ' << tree_stats.saturated_ties << ' ' << llr_stats.members
+                << ' ' << llr_stats.members_saturated << ' ' << llr_stats.positions << ' '
+                << llr_stats.one_saturated << ' ' << llr_stats.both_saturated << ' '
+                << llr_stats.both_saturated_largest << '\n';
     }
     if (desc.report) {
       Report report = qual_report(desc, qual_slot(desc, rq), sums, 0);
