@@ -626,6 +626,178 @@ void test_prior_report(Bench& bench, bool full) {
   require_cover(bench, "report_prior", "no report beat of a prior job");
 }
 
+// PED SATURATION
+
+namespace {
+
+// One shape of the saturation test, each job on one of two sets: a small LLR scale, or the
+// reset scale at a lower SNR
+struct SaturateShape {
+  int streams;
+  int antennas;
+  int mod;
+  const char* name;
+  uint8_t small_scale;
+  double small_snr[2];  // dB, lowest and highest
+  double reset_snr[2];
+};
+
+constexpr uint8_t kResetScale = 0x20;
+
+// Rewrites the priors of every vector sent to magnitude 127 against the bit sent, with the code
+// -128 on some bits 0
+void contradict_priors(Bench& bench, JobSpec& spec) {
+  const int priors = prior_beats(spec.cfg);
+  for (size_t vector = 0; vector < spec.vector_beat.size(); ++vector) {
+    std::vector<int8_t> codes;
+    for (int stream = 0; stream < spec.cfg.streams; ++stream) {
+      for (int axis = 0; axis < 2; ++axis) {
+        for (int bit : pam_bits(spec.pam[vector][2 * stream + axis], spec.cfg.mod[stream])) {
+          const bool minimum = bit == 0 && bench.rng().chance(0.1);
+          codes.push_back(static_cast<int8_t>(bit == 0 ? (minimum ? -128 : -127) : 127));
+        }
+      }
+    }
+    for (int beat = 0; beat < priors; ++beat) {
+      const size_t at = spec.vector_beat[vector] + 1 + static_cast<size_t>(beat);
+      for (int byte = 0; byte < 32; ++byte) {
+        const size_t position = 32 * static_cast<size_t>(beat) + byte;
+        if (position >= codes.size()) break;
+        uint32_t& word = spec.beats[at].data[byte / 4];
+        const int shift = 8 * (byte % 4);
+        const auto code = static_cast<uint32_t>(static_cast<uint8_t>(codes[position]));
+        word = (word & ~(0xFFu << shift)) | (code << shift);
+      }
+    }
+    spec.la[vector] = codes;
+  }
+}
+
+// Largest less least sum of s^2 / Es over the real levels of a vector, the spread of the
+// symbol energy that the metric subtracts
+double energy_spread(const hx::Cfg& cfg) {
+  double spread = 0.0;
+  for (int stream = 0; stream < cfg.streams; ++stream) {
+    const double points = 2 << cfg.mod[stream];
+    const double energy = 2.0 * (points * points - 1.0) / 3.0;
+    spread += 2.0 * ((points - 1.0) * (points - 1.0) - 1.0) / energy;
+  }
+  return spread;
+}
+
+// Leaves of the whole tree, capped above 16
+int leaves(const hx::Cfg& cfg) {
+  int count = 1;
+  for (int stream = 0; stream < cfg.streams && count <= 16; ++stream) {
+    count *= (2 << cfg.mod[stream]) * (2 << cfg.mod[stream]);
+  }
+  return count;
+}
+
+}  // namespace
+
+// Priors of magnitude 127 against every bit sent, at 1x2 16-QAM, 4x4 256-QAM and 8x8 1024-QAM,
+// K = 16 and 2, a posteriori and extrinsic, at low SNR and small LLR scales, so that the
+// penalties of the priors saturate partial distances. Every LLR is compared with the model as
+// in every test. Each phase counts from the model the saturated survivors, those that their
+// penalty saturated, the levels whose survivors were chosen among ties at 2^24 - 1 and the LLRs
+// whose two minima are saturated, and fails when one of them is zero. Where K keeps every leaf,
+// the candidate that agrees with every prior is in the list, so an LLR with one saturated
+// minimum is required there instead of the tie and the two. An LLR whose minima are both
+// saturated depends only on the symbol energies of the candidates, so its magnitude (with
+// extrinsic output, that of LLR + L_A) must stay within llr_scale / 16 times their spread, plus
+// one code. The shapes run in the order of that bound at the reset scale, and the largest such
+// LLR of the run so far is checked after each phase.
+void test_prior_saturate(Bench& bench, bool full) {
+  Rng& rng = bench.rng();
+  bench.in_gap = 0.2;
+  bench.out_stall = 0.3;
+  const SaturateShape shapes[] = {
+      {1, 2, hx::k16Qam, "1x2 16-QAM", 2, {-10.0, 4.0}, {-14.0, -8.0}},
+      {4, 4, hx::k256Qam, "4x4 256-QAM", 4, {-4.0, 10.0}, {-10.0, 2.0}},
+      {8, 8, hx::k1024Qam, "8x8 1024-QAM", 2, {-4.0, 10.0}, {0.0, 12.0}},
+  };
+  SignTally signs;
+  uint8_t set = 0;
+  for (const SaturateShape& shape : shapes) {
+    for (int k : {16, 2}) {
+      for (bool extrinsic : {false, true}) {
+        hx::Cfg small = prior_cfg(shape.streams, shape.antennas, shape.mod, k, extrinsic);
+        small.llr_scale = shape.small_scale;
+        const hx::Cfg reset = prior_cfg(shape.streams, shape.antennas, shape.mod, k, extrinsic);
+        const uint8_t sets[] = {set, static_cast<uint8_t>((set + 1) % 8)};
+        program(bench, sets[0], small);
+        setup(bench, sets[1], reset);
+        bench.drain();
+        const hx::TreeStats tree_before = bench.model().tree_stats();
+        const hx::LlrStats llr_before = bench.model().llr_stats();
+
+        const int members = hx::bundle_members(shape.streams);
+        const int jobs = full ? 16 : 6;
+        for (int job = 0; job < jobs; ++job) {
+          const bool on_small = job % 2 == 0;
+          const double* range = on_small ? shape.small_snr : shape.reset_snr;
+          const double snr = range[0] + (range[1] - range[0]) * rng.uniform();
+          JobOptions options =
+              prior_job(bench, rng.range(1, 2 * members + 1), PriorKind::kContrary, snr);
+          options.set = sets[on_small ? 0 : 1];
+          JobSpec spec = bench.job(bench.shadow(options.set), options);
+          contradict_priors(bench, spec);
+          signs.add(spec);
+          check_model_status(bench, spec);
+          bench.send(spec);
+        }
+        bench.drain();
+
+        // counts of this phase, from the model
+        const hx::TreeStats& tree = bench.model().tree_stats();
+        const hx::LlrStats& llrs = bench.model().llr_stats();
+        const uint64_t survivors = tree.survivors - tree_before.survivors;
+        const uint64_t saturated = tree.saturated - tree_before.saturated;
+        const uint64_t by_penalty = tree.penalty_saturated - tree_before.penalty_saturated;
+        const uint64_t ties = tree.saturated_ties - tree_before.saturated_ties;
+        const uint64_t vectors = llrs.members - llr_before.members;
+        const uint64_t vectors_saturated = llrs.members_saturated - llr_before.members_saturated;
+        const uint64_t positions = llrs.positions - llr_before.positions;
+        const uint64_t one = llrs.one_saturated - llr_before.one_saturated;
+        const uint64_t both = llrs.both_saturated - llr_before.both_saturated;
+        const char* mode = extrinsic ? "extrinsic" : "a posteriori";
+        std::printf("prior_saturate: %s K %d %s: %" PRIu64 " of %" PRIu64
+                    " survivors saturated, %" PRIu64 " by their penalty, %" PRIu64
+                    " levels tied at saturation, %" PRIu64 " of %" PRIu64
+                    " vectors with a saturated candidate, %" PRIu64 " of %" PRIu64
+                    " LLRs with both bit values have both minima saturated and %" PRIu64
+                    " one\n",
+                    shape.name, k, mode, saturated, survivors, by_penalty, ties,
+                    vectors_saturated, vectors, both, positions, one);
+        bench.cover().hit("prior_sat_survivor", saturated);
+        bench.cover().hit("prior_sat_penalty", by_penalty);
+        bench.cover().hit("prior_sat_tie", ties);
+        bench.cover().hit("prior_sat_one_minimum", one);
+        bench.cover().hit(extrinsic ? "prior_sat_minima_ext" : "prior_sat_minima_app", both);
+        const bool every_leaf = k >= leaves(small);
+        const bool reached = by_penalty > 0 && (every_leaf ? one > 0 : ties > 0 && both > 0);
+        if (bench.errors() == 0 && !reached) {
+          bench.fail(std::string("test error: the saturation corner was not reached at ") +
+                     shape.name + " K " + std::to_string(k) + " " + mode);
+        }
+
+        const double bound = kResetScale / 16.0 * energy_spread(small) + 1.0;
+        if (static_cast<double>(llrs.both_saturated_largest) > bound) {
+          bench.fail("model: an LLR with both minima saturated is " +
+                     std::to_string(llrs.both_saturated_largest) + " codes from the channel-free "
+                     "value, beyond the energy bound at " + shape.name);
+        }
+        set = static_cast<uint8_t>((set + 2) % 8);
+      }
+    }
+  }
+  std::printf("prior_saturate: largest LLR with both minima saturated %" PRIu64
+              " codes (LLR + L_A with extrinsic output)\n",
+              bench.model().llr_stats().both_saturated_largest);
+  signs.report(bench, "prior_saturate");
+}
+
 // REGISTERS
 
 // STG_SHAPE read-back with bits 18 and 19 in each combination and random other bits, the

@@ -57,5 +57,6 @@ void test_prior_full_buffer(Bench& bench, bool full);
 void test_prior_reset(Bench& bench, bool full);
 void test_prior_report(Bench& bench, bool full);
 void test_prior_regs(Bench& bench, bool full);
+void test_prior_saturate(Bench& bench, bool full);
 
 }  // namespace tb
