@@ -9,7 +9,8 @@ MODEL_PYTHON ?= python3
 # Package constants that the probe does not read are not a fault of the probe.
 MODEL_VLT_WAIVERS := -Wno-UNUSEDPARAM
 
-.PHONY: model-check model-check-k16 prior-check model-cases ber kappa qual-accuracy model-lib
+.PHONY: model-check model-check-k16 prior-check model-cases ber kappa qual-accuracy model-lib \
+  prior-saturation
 
 UNIT_TESTS += model-check model-check-k16
 
@@ -92,6 +93,10 @@ BER_WORKERS ?= $(shell nproc 2>/dev/null || echo 2)
 
 ber: $(MODEL_BUILD)/hx_model_cli
 	$(MODEL_RUN_PY) dv/scripts/ber.py --workers $(BER_WORKERS)
+
+# How often the prior-mode search saturates at the points of make ber and below
+prior-saturation: $(MODEL_BUILD)/hx_model_cli
+	$(MODEL_RUN_PY) dv/scripts/prior_saturation.py --workers $(BER_WORKERS)
 
 qual-accuracy: $(MODEL_BUILD)/hx_model_cli
 	$(MODEL_RUN_PY) dv/scripts/qual_accuracy.py --workers 2
