@@ -91,7 +91,14 @@ evaluation cannot change it. ``qual_test`` checks it against the formula.
 
 ``tree()`` returns the records out of the last engine in order, with the
 passenger fields of every member. ``TreeStats`` adds up the visited nodes,
-K decisions and chosen K as ``stat_o`` would over the bundle.
+K decisions and chosen K as ``stat_o`` would over the bundle. For the tests
+it also counts the survivors, those at 2^24 − 1, those that their penalty
+took there, and the levels whose survivors were chosen among ties at
+2^24 − 1. ``llr()`` takes an optional ``LlrStats``, which counts the members
+with a saturated candidate and the positions with one or both minima
+saturated (Saturation with priors in ``tree.rst``). ``Detector`` adds both up
+over the jobs it detects (``tree_stats()``, ``llr_stats()``). No count
+changes a result.
 
 A priori LLRs
 ~~~~~~~~~~~~~
@@ -111,7 +118,7 @@ The prior option is split the same way as the units that carry it:
                              const Bundle&, const Prior&, TreeStats* = nullptr,
                              int search_k = 0);
     std::vector<LlrVec> llr(const SlotDesc&, const std::vector<Record>&, const Bundle&,
-                            const BundleLa&);
+                            const BundleLa&, LlrStats* = nullptr);
 
 ``prior_factor()`` forms e, fn and r of the slot from f = ``inv_sigma2`` ·
 ``llr_scale``, with ``zero`` set for f = 0. The model takes r as the exact
@@ -215,6 +222,10 @@ f and the tree's real R by real level, and after each vector line ``yhat``
 carries the LLRs that the options select. ``hx_cli.job_text()`` takes the
 priors as ``la`` with ``extrinsic``, and ``hx_cli.parse()`` keeps the new
 lines as ``f``, ``rr``, ``yhat``, ``post`` and ``ext``.
+
+``stats`` in front of all of these adds a ``stats`` line after the job's
+last line, with the job's saturation counts of ``TreeStats`` and
+``LlrStats``. ``make prior-saturation`` reads it.
 
 Called as ``hx_model_cli case FILE``, it replays a case file through
 ``Detector`` and prints the expected m_axis beats, described below.

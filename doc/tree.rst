@@ -104,6 +104,79 @@ A child's PED is then min(2^24 − 1, parent PED + increment + π(u)), exact
 before the saturation. It is called the full PED below where the difference
 matters. Penalties are never negative, so a PED never falls along a path.
 
+Saturation with priors
+~~~~~~~~~~~~~~~~~~~~~~
+
+The LLR generator turns a PED p into p·f/2^28 codes, f = ``inv_sigma2`` ·
+``llr_scale`` (``llr.rst``), so the saturated PED 2^24 − 1 stands for f/16
+codes of metric, which is 1024/σ² nats and 2048/σ² codes at the reset
+``llr_scale``. Without priors only the channel distance can get there, at very
+low SNR. A prior of a codes that a label contradicts adds a·2^28/f PED units,
+so a candidate saturates once its channel metric and the priors it
+contradicts reach f/16 codes together, and one prior saturates a child by
+itself when a ≥ f/16. Penalties alone can never saturate a PED of a vector
+whose B priors add up to less than f/16 codes. For 80 priors of 127 that
+needs f above 162,560, which is 1/σ² above 4.96 at the reset scale (16 dB for
+eight streams).
+
+Once PEDs saturate, the tie rules of Survivors choose. A saturated contender
+wins only when every contender is saturated, and then the lowest parent slot
+wins and moves on to its next child. A level whose contenders are all
+saturated therefore keeps the children of its lowest parent slot in rank
+order, the down side first because the two side heads tie, and goes on to the
+next slot only when those are used up. γ is then 0, so K_γ is
+``k_gamma_low``. The survivors of one parent share every level above it, so a
+list that saturated high in the tree holds one bit value at most positions.
+Those LLRs are ±``llr_clip`` with the sign of the value in the list.
+
+Where both bit values are in the list and both minima come from saturated
+candidates, z of each is floor(((2^24 − 1)·f − W·sc)/2^24) (``llr.rst``), so
+M1 − M0 depends only on the bias sums W0 and W1 of the two candidates. The
+LLR then carries no channel information:
+
+* L_APP is sc·(W0 − W1)/2^28 within one code, the difference of the two
+  candidates' ‖s‖² in unit energy times the scale in codes a nat. Its
+  magnitude is at most sc/16 times the spread of ‖s‖² over the vector's
+  constellation, plus one code (46 codes at 8x8 1024-QAM and the reset
+  scale), and its sign favours the bit value whose candidate has the larger
+  energy;
+* the extrinsic LLR is sat127 of the same difference less L_A, which is −L_A
+  within that bound. The detector hands the decoder its own prior with the
+  sign inverted.
+
+Where only one minimum is saturated, the saturated metric is no more than the
+exact one, so the LLR understates the evidence for the unsaturated value. The
+hard decision is the candidate of least z in every case.
+
+``make prior-saturation`` (``dv/scripts/prior_saturation.py``) counts this in
+the model at fixed K = 10 and the reset scale, on the channels, symbols and
+noise of the first of the eight chunks of ``make ber`` at each of its points
+(2,000 vectors a point), and at lower SNR in steps of 2 dB down to −10 dB. It
+runs three kinds of priors: those of ``make ber`` (mutual information 0.5),
+and magnitude 127 with and against every bit sent.
+
+===========  =====================  ======================  ===============================
+shape        priors                 points of ``make ber``  vectors with a saturated
+                                                            candidate, below them
+===========  =====================  ======================  ===============================
+8x8 16-QAM   mutual information     none of 26,000 vectors  0.2% at −8 dB, 4.4% at −10 dB
+             0.5
+8x8 16-QAM   127 with the bits      none                    0.05% at 2 dB, 98% at 0 dB
+8x8 16-QAM   127 against the bits   none                    0.4% at 4 dB, 53% at 2 dB, all
+                                                            from −2 dB down
+4x4 256-QAM  mutual information     none of 34,000 vectors  1.0% at −10 dB only
+             0.5
+4x4 256-QAM  127 with the bits      none                    1.4% at 2 dB, 40% at 0 dB
+4x4 256-QAM  127 against the bits   none                    3.0% at 4 dB, 53% at 2 dB, all
+                                                            from −2 dB down
+===========  =====================  ======================  ===============================
+
+No LLR with both minima saturated was above 3 codes in abs(L_APP), or in
+abs(LLR + L_A) for the extrinsic output, far inside the bound, because the
+candidates of such a list differ only on the last levels. The top-level test
+``prior_saturate`` drives this corner at 1x2 16-QAM, 4x4 256-QAM and 8x8
+1024-QAM and compares it with the model (``verification.rst``).
+
 First child
 -----------
 

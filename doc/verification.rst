@@ -342,6 +342,11 @@ prior_report         prior jobs with the report option at six shapes, a
 prior_regs           STG_SHAPE and SETs_SHAPE read-back with bits 18 and 19 in
                      every combination, against the register table and the
                      model, the ID, and one job per combination
+prior_saturate       priors of 127 against every bit sent at 1x2 16-QAM, 4x4
+                     256-QAM and 8x8 1024-QAM, K = 16 and 2, a posteriori and
+                     extrinsic, each job on a set at LLR scale 2 or 4 or at the
+                     reset scale and a lower SNR, so that the penalties
+                     saturate partial distances (see A priori LLRs below)
 ===================  ==============================================================
 
 The target tests run again with ``+report`` on seed 2 and with ``+prior`` on
@@ -355,6 +360,23 @@ same job without the prior option, bit for bit. The extrinsic LLR of
 ``llr.rst`` rounds the magnitude of its difference half away from zero, as
 the a posteriori LLR does, so this holds with either output option, and
 ``prior_zero`` requires equal beats from all three jobs.
+
+``prior_saturate`` drives the corner of saturated partial distances that
+``tree.rst`` describes under Saturation with priors. Its twelve phases, one
+per shape, K and output option, count from the model (``TreeStats`` and
+``LlrStats``) the saturated survivors, those that their penalty saturated,
+the levels whose survivors were chosen among ties at 2^24 − 1, and the LLRs
+with one or both minima saturated. A phase fails unless a penalty saturated a
+survivor, a level tied at saturation and an LLR had both minima saturated. At
+1x2 16-QAM with K = 16 the list keeps every leaf, including the one that
+agrees with every prior, so there an LLR with one saturated minimum is
+required instead of the tie and the two. The test also fails if an LLR whose
+minima are both saturated lies outside the energy bound of ``tree.rst``,
+checked after each phase against the bound of the phase's shape at the reset
+scale, with the shapes in the order of that bound. On seeds 1 to 4, and 5
+under ``+full``, every phase reached the corner, every LLR matched the model,
+and the largest such LLR was 2 codes (3 under ``+full``) against a bound of
+46 at 8x8 1024-QAM.
 
 Target measurements
 -------------------
@@ -538,7 +560,13 @@ the suite into ``build/tb/test/cover.txt`` and names every point of
 - ``reset_prior_in_flight``: a reset that met an accepted prior job;
 - ``report_prior``: a report beat of a prior job;
 - ``prior_regs_options_0`` to ``prior_regs_options_3``: STG_SHAPE bits 18
-  and 19 written and committed in each combination.
+  and 19 written and committed in each combination;
+- ``prior_sat_survivor``, ``prior_sat_penalty`` and ``prior_sat_tie``: a
+  survivor at 2^24 − 1, one that its penalty took there, and a level whose
+  survivors were chosen among ties at 2^24 − 1, counted in the model;
+- ``prior_sat_one_minimum``, ``prior_sat_minima_app`` and
+  ``prior_sat_minima_ext``: an LLR with one saturated minimum, and an a
+  posteriori and an extrinsic LLR whose two minima are both saturated.
 
 The slot tests aim at bundles of two detection slots that enter the tree with
 no idle cycle between them, but no cover point counts that event, because the
