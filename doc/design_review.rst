@@ -212,8 +212,9 @@ for the plan as first written, and the plan was changed for each.
        beats delivers it with the missing priors zero, marks it last and
        reports TRUNCATED with the prior-cut flag.
      - ``prior_tlast`` (TLAST on every prior beat of the first, a middle
-       and the last vector, bit-exact), ``perf_t2_latency`` with ``+prior``
-       (latency from each vector's last prior beat), ``test-front``
+       and the last vector, bit-exact), ``perf_t2_latency`` and
+       ``perf_t2_8x8_1024`` with ``+prior`` (latency from each vector's last
+       prior beat, at 16-QAM and 1024-QAM), ``test-front``
    * - A priori input, 8x8 at K = 10 with one more cycle per engine: 223
        measured cycles plus sixteen engine cycles and an LLR stage leave no
        margin under 240, for jobs without priors too.
