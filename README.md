@@ -117,6 +117,7 @@ from port activity only. Coverage and proof results are in `doc/coverage.rst` an
 | model BER with a priori LLRs of mutual information 0.5 against none, 8x8 16-QAM / 4x4 256-QAM, K = 10 | lower SNR at 10^-2 | 2.50 dB / 4.25 dB lower | `make ber` |
 | model BER gap to the double-precision prior-mode search, same priors, 8x8 16-QAM / 4x4 256-QAM, K = 10 | ≤ 0.5 dB at 10^-2 | 0.00 dB / 0.03 dB | `make ber` |
 | model L_APP and extrinsic LLRs at full K against exhaustive max-log, 2x2 QPSK and 1x2 16-QAM, 0 to 20 dB | within the derived bound, at most 1 code | worst 0.564 codes, none beyond | `make prior-check` |
+| model vectors with a PED saturated by penalties, at the points of `make ber` with its priors and with priors of 127 with and against every bit | reported; the LLRs of such a vector are stated in `doc/tree.rst` | none at any point of `make ber`; against every bit, 53% of vectors 2 dB below them; both minima saturated gave at most 3 codes | `make prior-saturation` |
 | κ within a factor of two of the SVD value, model | 95% of 10,000 8x8 channels | 99.76% | `make kappa` |
 | κ within a factor of two of the SVD value, RTL | 95% of 10,000 8x8 channels | 99.79% | `make kappa-rtl` |
 | line / branch coverage of `rtl/` | ≥ 90% / ≥ 90% | 99.4% / 98.7% (6,947 of 6,989 lines, 1,341 of 1,358 branches, fresh clone of 47370d8); version 1.1 99.5% / 99.3% (a1662bc) | `make coverage` |
@@ -207,9 +208,6 @@ None of these is a data corruption or a hang.
   - Two mutant rows over its files (49 and 50) survive their tests, and we
     expect both to be equivalent, but no proof is written
     (`dv/tests/known_issues.txt`).
-  - With the extrinsic option and very strong priors on large shapes at low
-    SNR, the penalties alone can saturate a PED. The LLRs of such a vector
-    are what the arithmetic gives, and no bound on them is stated or tested.
 - The rotation bench's `tail_switch` test (`make test-ctx-tail`) finds that a
   two-stream bundle that follows a one-row bundle of a one-stream job is
   offered 9 cycles after it, where rotation's budget gives 8 cycles for a
