@@ -756,7 +756,13 @@ tests are:
   (2,356 cycles);
 - ``shapes``, seed 1: two jobs for each of up to three antenna counts at
   every stream count from 1 to 8, with input gaps and output backpressure
-  (4,407 cycles).
+  (4,407 cycles);
+- ``prior_alternate``, seed 7: sets without priors, with a posteriori and
+  with extrinsic output alternating between adjacent jobs under output
+  backpressure (5,985 cycles);
+- ``prior_report``, seed 5: prior jobs with the report option, a posteriori
+  and extrinsic, with truncated, prior-cut and overlong jobs among them
+  (3,168 cycles).
 
 On the netlist of commit 773992b, every other test of ``dv/tb/suite.txt``
 of that time was also run by hand at seed 1 alone, the short target
@@ -767,7 +773,32 @@ been run on the netlist.
 Gate-level results
 ~~~~~~~~~~~~~~~~~~
 
-On commit f76707a (the RTL of 48ea858), ``make synth``, ``make pnr-gls``,
+On commit 9889eee (the RTL of 87709c6, version 1.2), ``make synth``, ``make
+pnr-gls``, ``make pnr-gls-top`` and ``make gls-top-test`` passed, with the two
+prior tests added to ``pnr/gls/suite.txt``. The synthesis took 2 min 59 s and
+gave the figures of 87709c6 again (3,089,727 cells, 599,745 of them
+registers, no listed path below zero). The simulator's build of the testbench
+on the larger netlist no longer fits in the machine's 23 GB. Two builds were
+stopped by the kernel when the machine ran out of memory, one of them with
+nothing else running. The third build ran with a swap file of 16 GB and
+peaked at 23.3 GB. Unit proofs and layouts ran beside the six tests, which
+took 1,271 s one after the other:
+
+=====================  ===========
+test                   run time
+=====================  ===========
+``smoke`` seed 1       37.5 s
+``smoke`` seed 2       37.3 s
+``kfixed`` seed 1      179.2 s
+``shapes`` seed 1      331.4 s
+``prior_alternate`` 7  452.7 s
+``prior_report`` 5     232.8 s
+=====================  ===========
+
+The whole target took 23 min 12 s with the build. The netlist of 87709c6 is
+the final one of version 1.2.
+
+On commit f76707a (the RTL of 48ea858, version 1.1), ``make synth``, ``make pnr-gls``,
 ``make pnr-gls-top`` and ``make gls-top-test`` passed. The synthesis (3 min
 34 s on eight threads), the two register-level runs and the simulator's
 build of the testbench on the netlist ran with nothing else on the machine,

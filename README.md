@@ -128,9 +128,9 @@ from port activity only. Coverage and proof results are in `doc/coverage.rst` an
 | SRAM and register-file macros after synthesis | | 6 fakeram7_256x256, 179 fakeregfile_32x46 (8 of them the quality unit's R store, none in engine 0) and 19 fakeregfile_64x64 (10 of them the LLR generator's L_A FIFO); version 1.1 6, 179 and 9 | `make synth` |
 | worst setup slack at 2.5 ns, synthesis estimate of the layout | ≥ 0 | +0.2 ps, no endpoint below zero, with the a priori input; its first run missed by 86.5 ps on four endpoints of a level engine's penalty table, now summed in two steps; version 1.1 also +0.2 ps | `make synth` |
 | cells of the level engine at position 1 / of the rotation unit, synthesized for layout | | 128,916 / 62,990 with the a priori input; version 1.1 98,094 / 24,381 | `make pnr-hx_lvl PNR_PARAMS=Position=1`, `make pnr-hx_rot` |
-| gate-level: the detector netlist through the top-level tests of `pnr/gls/suite.txt` | pass | 4 of 4 passed on the netlist of f76707a (RTL of 48ea858): smoke seeds 1 and 2, kfixed seed 1, shapes seed 1, 16 min 29 s with the build | `make gls-top-test` |
-| gate-level: the detector netlist from X through reset and register reads | pass | pass (netlist of f76707a) | `make pnr-gls-top` |
-| gate-level: the register block netlist from X through reset and APB accesses | pass | pass (f76707a) | `make pnr-gls` |
+| gate-level: the detector netlist through the top-level tests of `pnr/gls/suite.txt` | pass | 6 of 6 passed on the netlist of 9889eee (RTL of 87709c6): smoke seeds 1 and 2, kfixed seed 1, shapes seed 1, prior_alternate seed 7, prior_report seed 5, 23 min 12 s with the build | `make gls-top-test` |
+| gate-level: the detector netlist from X through reset and register reads | pass | pass (netlist of 9889eee) | `make pnr-gls-top` |
+| gate-level: the register block netlist from X through reset and APB accesses | pass | pass (9889eee) | `make pnr-gls` |
 | every property of the proof harnesses as concurrent SVA in the simulator, 20,000 random cycles each | no failure | no failure in the four harnesses | `make formal` (formal-sim-4state) |
 | whole CI run from a fresh clone, 8 cores | about 30 min (aim), 120 min (limit) | 19 min 10 s, every stage passed (commit 47370d8, machine otherwise idle: lint 0.3, test 3.1, elab 0.0, coverage 3.2, formal 0.6, mutants 12.0 min); version 1.1 22 min 21 s (a1662bc) | `.ci/run` |
 | whole CI run from a fresh clone, pinned to 2 cores | under 100 min | not run on the a priori input; version 1.1 63 min 50 s on commit f76707a, every stage passed (lint 0.4, test 16.8, elab 0.0, coverage 10.2, formal 2.0, mutants 34.5 min); release 1.0 109 min 18 s (845eddf) | `taskset -c 0,1 .ci/run` |
@@ -199,8 +199,7 @@ None of these is a data corruption or a hang.
     `leaf_room_o`), and `hx_lvl` setup by 21.5 ps (`in_rec_i` to the
     slicer) and hold by 121.2 ps (`emitting_q` to `out_next_valid_o`).
     `hx_cfg`, `hx_regs`, `hx_ctx` and `hx_out` were not laid out again.
-  - The gate-level runs and the CI run pinned to two cores were not made on
-    its final commit.
+  - The CI run pinned to two cores was not made on its final commit.
   - The raw vector buffer's unbounded proof takes every item as one entry.
     Items of a vector and its prior entries are proved in order, whole and
     without loss or duplication to a depth of 16 cycles only
@@ -251,12 +250,12 @@ None of these is a data corruption or a hang.
   store's writer can take one cycle more for a context when it meets the
   loader's read of the new fraction word, which shows at the ports only
   while the context ring or its queue is full (`doc/quality.rst`).
-- `make gls-top-test` passed on the netlist of f76707a. The synthesis, the
-  two register-level runs and the simulator's build of the testbench ran with
-  nothing else on the machine, and the build held about 20 GB. During the
-  four tests a lint and a model build ran on two other cores for about two
-  minutes, and unrelated builds started in the last nine minutes. `shapes`
-  seed 1 took 449 s against the limit of 1,200 s.
+- `make gls-top-test` passed on the netlist of 9889eee (RTL of 87709c6).
+  The simulator's build of the testbench on that netlist peaked at 23.3 GB,
+  more than the machine's 23 GB, and ran with a swap file of 16 GB after two
+  builds without one were stopped for lack of memory. Unit proofs and layouts
+  ran beside the six tests. `prior_alternate` seed 7 took 453 s against the
+  limit of 1,200 s.
 - No DRC deck was run beyond the router's own checks, because the platform
   has none for ASAP7.
 - The top-level tests on the detector netlist (`make gls-top-test`) run in a
