@@ -250,7 +250,9 @@ GLS_TEST_DIR := $(BUILD)/pnr/gls_test
 GLS_TEST_OBJ := $(GLS_TEST_DIR)/obj
 GLS_TEST_SUITE := pnr/gls/suite.txt
 # A run of the netlist holds 8 to 11 GB, so the runs go one at a time; three side by side
-# ran the machine out of memory.
+# ran the machine out of memory. The build itself peaked at 23.3 GB on the netlist of version
+# 1.2 and needs that much memory and swap together (poppy's gate step was killed twice on a
+# 23 GB machine without swap).
 GLS_TEST_JOBS ?= 1
 # A test on the netlist runs far slower than on the RTL, so it gets its own wall-clock limit.
 # shapes seed 1 took 595 s on the netlist of 6640b23 and ran past 600 s twice on 046d021, each
