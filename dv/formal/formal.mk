@@ -13,9 +13,9 @@ FORMAL_PROOFS := hx_fifo hx_cfg hx_front_rawbuf hx_front_rawbuf_order hx_out hx_
 FORMAL_SIM_CYCLES ?= 20000
 FORMAL_SIM_SEED ?= 1
 
-# The raw vector buffer is proved with RawDepth = 8, and its order check with
-# RawDepth = 4 so that the bounded run wraps the pointers. Each package copy differs
-# from rtl/hx_pkg.sv in that one value only.
+# The raw vector buffer is proved with RawDepth = 8 (hx_front_rawbuf.sby) and with
+# RawDepth = 4 (hx_front_rawbuf_order.sby), where the bounded task wraps the pointers.
+# Each package copy differs from rtl/hx_pkg.sv in that one value only.
 
 # stimulus width of each harness; a stale value fails the build on a width warning
 FORMAL_STIM_hx_cfg := 62

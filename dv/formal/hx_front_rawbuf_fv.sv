@@ -91,6 +91,76 @@ module hx_front_rawbuf_fv
   logic write_accept;
   logic read_accept;
 
+`ifdef HX_FV_INDUCT
+  // The induction proof reads the buffer's state through the probe, which holds the buffer
+  // read without its own assertions and brings its registers and arrays out as ports.
+  localparam int unsigned PtrWidth = $clog2(RawDepth) + 1;
+  localparam int unsigned OutDepth = 4;
+  localparam int unsigned OutPtrWidth = $clog2(OutDepth);
+  localparam int unsigned OutCountWidth = $clog2(OutDepth + 1);
+
+  typedef logic [PtrWidth-1:0] ptr_t;
+
+  ptr_t                        probe_write_ptr;
+  ptr_t                        probe_read_ptr;
+  logic                        probe_read_pending;
+  logic                        probe_read_bank;
+  part_t                       probe_part;
+  logic                        probe_prior;
+  word_t                       probe_y;
+  word_t   [MaxPriorBeats-2:0] probe_la;
+  logic    [     RawDepth-1:0] probe_entry_last;
+  logic    [     RawDepth-1:0] probe_entry_prior;
+  logic    [     RawDepth-1:0] probe_entry_job_end;
+  hx_tag_t [     RawDepth-1:0] probe_entry_tag;
+  word_t   [     RawDepth-1:0] probe_entry_word;
+  logic    [              1:0] probe_read_last;
+  logic    [              1:0] probe_read_prior;
+  logic    [              1:0] probe_read_job_end;
+  hx_tag_t [              1:0] probe_read_tag;
+  word_t   [              1:0] probe_read_word;
+  hx_vec_t [     OutDepth-1:0] probe_out_item;
+  logic    [  OutPtrWidth-1:0] probe_out_write_ptr;
+  logic    [  OutPtrWidth-1:0] probe_out_read_ptr;
+  logic    [OutCountWidth-1:0] probe_out_count;
+
+  hx_front_rawbuf_probe u_probe (
+      .clk            (clk),
+      .rst_ni         (rst_ni),
+      .wr_valid_i     (write_valid),
+      .wr_ready_o     (write_ready),
+      .wr_word_i      (write_word),
+      .wr_tag_i       (write_tag),
+      .wr_job_end_i   (write_job_end),
+      .wr_last_i      (write_last),
+      .wr_prior_i     (write_prior),
+      .rd_valid_o     (read_valid),
+      .rd_ready_i     (read_ready),
+      .rd_data_o      (read_data),
+      .write_ptr_o    (probe_write_ptr),
+      .read_ptr_o     (probe_read_ptr),
+      .read_pending_o (probe_read_pending),
+      .read_bank_o    (probe_read_bank),
+      .part_o         (probe_part),
+      .prior_o        (probe_prior),
+      .y_o            (probe_y),
+      .la_o           (probe_la),
+      .entry_last_o   (probe_entry_last),
+      .entry_prior_o  (probe_entry_prior),
+      .entry_job_end_o(probe_entry_job_end),
+      .entry_tag_o    (probe_entry_tag),
+      .entry_word_o   (probe_entry_word),
+      .read_last_o    (probe_read_last),
+      .read_prior_o   (probe_read_prior),
+      .read_job_end_o (probe_read_job_end),
+      .read_tag_o     (probe_read_tag),
+      .read_word_o    (probe_read_word),
+      .out_item_o     (probe_out_item),
+      .out_write_ptr_o(probe_out_write_ptr),
+      .out_read_ptr_o (probe_out_read_ptr),
+      .out_count_o    (probe_out_count)
+  );
+`else
   hx_front_rawbuf u_dut (
       .clk         (clk),
       .rst_ni      (rst_ni),
@@ -105,6 +175,7 @@ module hx_front_rawbuf_fv
       .rd_ready_i  (read_ready),
       .rd_data_o   (read_data)
   );
+`endif
 
   assign write_accept = write_valid && write_ready;
   assign read_accept  = read_valid && read_ready;
@@ -268,11 +339,229 @@ module hx_front_rawbuf_fv
       assert (!read_expected || read_valid || read_wait_q < wait_t'(ReadWait));
       assert (write_ready || !read_ready || write_wait_q < wait_t'(WriteWait));
       assert (!blocked_q || write_ready);
-`ifdef HX_FV_BMC
+`ifdef HX_FV_ORDER
       assert (!read_accept || !read_watched || watched_ok(read_data, watch_q));
 `endif
     end
   end
+
+`ifdef HX_FV_INDUCT
+  // INDUCTION INVARIANTS
+  typedef struct packed {
+    logic last;
+    logic prior;
+    logic job_end;
+    hx_tag_t tag;
+    logic [1:0] bits;
+  } entry_t;
+
+  typedef struct packed {
+    part_t part;
+    seq_t  item;
+    logic  ok;
+  } walk_t;
+
+  // One step of the walk over the entries held: the entry must fit the item it continues,
+  // and an entry of the watched item must carry what the harness wrote.
+  function automatic walk_t walk_entry(input walk_t walk, input entry_t entry, input logic watching,
+                                       input seq_t watch_seq, input watch_t watch,
+                                       input logic watch_writing);
+    walk_t next;
+    next = walk;
+
+    // item shape
+    next.ok = next.ok && (walk.part != part_t'(ItemEntries - 1) || entry.last);
+    next.ok = next.ok && (entry.prior || (walk.part == '0 && entry.last));
+    next.ok = next.ok && (walk.part == '0 || entry.prior);
+
+    // watched item
+    if (watching && walk.item == watch_seq) begin
+      if (walk.part == '0) begin
+        next.ok = next.ok && entry.bits == watch.y_bits && entry.prior == watch.prior;
+      end else begin
+        next.ok = next.ok && entry.bits == watch.la_bits[walk.part-1'b1];
+      end
+      if (entry.last) begin
+        next.ok = next.ok && !watch_writing && entry.tag == watch.tag
+            && entry.job_end == watch.job_end && watch.entries == walk.part;
+      end
+    end
+
+    next.part = entry.last ? '0 : walk.part + 1'b1;
+    next.item = walk.item + seq_t'(entry.last);
+    return next;
+  endfunction
+
+  // BUFFER STATE
+  // The compared bits are cut from every word before a word is picked by pointer, which
+  // keeps the solver's terms narrow.
+  entry_t [RawDepth-1:0] stored;  // by entry address
+  entry_t [1:0] in_flight;  // read registers, by bank
+  logic [OutDepth-1:0] slot_ok;  // output slot holds the watched item whole
+  ptr_t level;
+  logic read_issue;
+  logic item_push;
+  seq_t current_item;  // the item in assembly, or the next to enter it
+
+  for (genvar a = 0; a < RawDepth; a++) begin : g_stored
+    assign stored[a] = '{
+            last: probe_entry_last[a],
+            prior: probe_entry_prior[a],
+            job_end: probe_entry_job_end[a],
+            tag: probe_entry_tag[a],
+            bits: word_bits(probe_entry_word[a])
+        };
+  end
+
+  for (genvar b = 0; b < 2; b++) begin : g_in_flight
+    assign in_flight[b] = '{
+            last: probe_read_last[b],
+            prior: probe_read_prior[b],
+            job_end: probe_read_job_end[b],
+            tag: probe_read_tag[b],
+            bits: word_bits(probe_read_word[b])
+        };
+  end
+
+  for (genvar i = 0; i < OutDepth; i++) begin : g_slot
+    assign slot_ok[i] = watched_ok(probe_out_item[i], watch_q);
+  end
+
+  assign level = probe_write_ptr - probe_read_ptr;
+  assign read_issue = level != '0 && 32'(probe_out_count) + 32'(probe_read_pending) < OutDepth;
+  assign item_push = probe_read_pending && in_flight[probe_read_bank].last;
+  assign current_item = read_item_q + seq_t'(probe_out_count);
+
+  // ENTRY WALK
+  // The entries are walked from the read in flight to the write pointer, each with its
+  // place in its item and its item number. The walk must end where the writer is, so the
+  // item ends held match the harness's item count. The first item end found gives the
+  // cycles until its item is pushed if a read issues every cycle.
+  walk_t walk;
+  logic last_held;
+  int unsigned push_delay;
+
+  always_comb begin
+    entry_t entry;
+    ptr_t   address;
+
+    walk = '{part: probe_part, item: current_item, ok: 1'b1};
+    last_held = 1'b0;
+    push_delay = 0;
+
+    // read in flight
+    if (probe_read_pending) begin
+      entry = in_flight[probe_read_bank];
+      walk = walk_entry(walk, entry, watch_valid_q, watch_seq_q, watch_q, watch_writing_q);
+      last_held = entry.last;
+    end
+
+    // entries stored
+    for (int unsigned k = 0; k < RawDepth; k++) begin
+      address = probe_read_ptr + ptr_t'(k);
+      address[PtrWidth-1] = 1'b0;
+      if (ptr_t'(k) < level) begin
+        entry = stored[address];
+        walk  = walk_entry(walk, entry, watch_valid_q, watch_seq_q, watch_q, watch_writing_q);
+        if (!last_held) begin
+          push_delay = k + 1;
+          last_held  = entry.last;
+        end
+      end
+    end
+  end
+
+  // ASSEMBLY AND OUTPUT ITEMS
+  logic assembly_ok;
+  logic out_ok;
+
+  always_comb begin
+    assembly_ok = probe_part == '0 || probe_prior;
+    if (watch_valid_q && current_item == watch_seq_q && probe_part != '0) begin
+      assembly_ok = assembly_ok && word_bits(probe_y) == watch_q.y_bits &&
+          probe_prior == watch_q.prior;
+      for (int unsigned w = 0; w < MaxPriorBeats - 1; w++) begin
+        if (w + 1 < 32'(probe_part)) begin
+          assembly_ok = assembly_ok && word_bits(probe_la[w]) == watch_q.la_bits[w];
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    logic [OutPtrWidth-1:0] slot;
+    out_ok = 1'b1;
+    for (int unsigned j = 0; j < OutDepth; j++) begin
+      slot = probe_out_read_ptr + OutPtrWidth'(j);
+      if (j < 32'(probe_out_count) && watch_valid_q && read_item_q + seq_t'(j) == watch_seq_q) begin
+        out_ok = out_ok && !watch_writing_q && slot_ok[slot];
+      end
+    end
+  end
+
+  // HELD ITEM
+  logic    held_q;
+  hx_vec_t held_item_q;
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_q <= 1'b0;
+    end else begin
+      held_q <= read_valid && !read_ready;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    held_item_q <= read_data;
+  end
+
+  // INVARIANTS
+  // They are checked in the cycle they describe, so that k-induction assumes them in
+  // every earlier step.
+  always_comb begin
+    if (rst_ni) begin
+      // pointers
+      assert (32'(level) <= RawDepth);
+      assert (!probe_read_pending || probe_read_bank != probe_read_ptr[0]);
+      assert (32'(probe_out_count) + 32'(probe_read_pending) <= OutDepth);
+      assert (probe_out_write_ptr == probe_out_read_ptr + OutPtrWidth'(probe_out_count));
+
+      // entries and items held
+      assert (walk.ok);
+      assert (walk.part == write_part_q);
+      assert (walk.item == write_item_q);
+      assert (assembly_ok);
+      assert (out_ok);
+
+      // waits
+      assert (!last_held || push_delay <= 32'(probe_out_count) + 32'(probe_read_pending) + 1);
+      assert (last_held || level <= 1 || 32'(level) <= 32'(probe_out_count) + 32'(probe_read_pending));
+      assert (probe_out_count != '0 || !last_held || 32'(read_wait_q) + push_delay < ReadWait);
+      assert (write_wait_q == '0 || level != ptr_t'(RawDepth)
+          || 32'(probe_out_count) + 32'(probe_read_pending) < OutDepth);
+      assert (write_wait_q < wait_t'(2)
+          || (level != ptr_t'(RawDepth) && probe_read_ptr[0] != probe_write_ptr[0]));
+      assert (!blocked_q || (level != ptr_t'(RawDepth) && probe_read_ptr[0] != probe_write_ptr[0]));
+
+      // writer and watched item
+      assert (write_part_q == '0 || write_prior_q);
+      assert (!watch_writing_q || (watch_valid_q && watch_seq_q == write_item_q
+          && write_part_q != '0 && watch_q.prior && watch_q.entries == write_part_q - 1'b1));
+      assert (!watch_valid_q
+          || 32'(seq_t'(watch_seq_q - read_item_q)) < 32'(items_held) + 32'(watch_writing_q));
+
+      // the buffer's own assertions, restated because the proofs read it without them
+      assert (!write_accept || level != ptr_t'(RawDepth));
+      assert (!write_accept || !read_issue || probe_write_ptr[0] != probe_read_ptr[0]);
+      assert (!item_push || probe_out_count != OutCountWidth'(OutDepth) || read_accept);
+      assert (!probe_read_pending || probe_part != part_t'(ItemEntries - 1)
+          || in_flight[probe_read_bank].last);
+      assert (!probe_read_pending || probe_part == '0
+          || (in_flight[probe_read_bank].prior && probe_prior));
+      assert (!held_q || (read_valid && read_data == held_item_q));
+    end
+  end
+`endif
 
   always_ff @(posedge clk) begin
     if (rst_ni && !init_q) begin

@@ -1,14 +1,23 @@
+[tasks]
+bmc
+induct
+
 [options]
 timeout 600
-mode bmc
-depth 16
+bmc: mode bmc
+bmc: depth 16
+induct: mode prove
+induct: depth 1
 
 [engines]
-abc bmc3
+bmc: abc bmc3
+induct: smtbmc bitwuzla
 
 [script]
-read_slang --ignore-assertions hx_pkg.sv hx_sram_sp.sv hx_rf_1r1w.sv hx_fifo.sv hx_front_rawbuf.sv --top hx_front_rawbuf
-read_slang -DFORMAL -DHX_FV_BMC hx_pkg.sv hx_front_rawbuf_fv.sv --top hx_front_rawbuf_fv
+bmc: read_slang --ignore-assertions hx_pkg.sv hx_sram_sp.sv hx_rf_1r1w.sv hx_fifo.sv hx_front_rawbuf.sv --top hx_front_rawbuf
+bmc: read_slang -DFORMAL -DHX_FV_ORDER hx_pkg.sv hx_front_rawbuf_fv.sv --top hx_front_rawbuf_fv
+induct: read_slang --ignore-assertions hx_pkg.sv hx_sram_sp.sv hx_rf_1r1w.sv hx_fifo.sv hx_front_rawbuf.sv hx_front_rawbuf_probe.sv --top hx_front_rawbuf_probe
+induct: read_slang -DFORMAL -DHX_FV_ORDER -DHX_FV_INDUCT hx_pkg.sv hx_front_rawbuf_fv.sv --top hx_front_rawbuf_fv
 prep -top hx_front_rawbuf_fv
 
 [files]
@@ -17,4 +26,5 @@ prep -top hx_front_rawbuf_fv
 ../../rtl/hx_lib/hx_rf_1r1w.sv
 ../../rtl/hx_lib/hx_fifo.sv
 ../../rtl/hx_front_rawbuf.sv
+hx_front_rawbuf_probe.sv
 hx_front_rawbuf_fv.sv
