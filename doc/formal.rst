@@ -101,52 +101,124 @@ read-back path.
 Raw vector buffer
 -----------------
 
-``hx_front_rawbuf`` is proved with ``RawDepth`` = 8 (two banks of four
-entries) behind its four-item output FIFO, and its order is checked with
-``RawDepth`` = 4. ``formal.mk`` writes copies of ``hx_pkg.sv`` with only that
-value changed into ``build/formal/raw8/`` and ``build/formal/raw4/``. A bank
-conflict needs the output FIFO full and two entries in the macros, so four
-entries are too few to reach the blocked-write case.
+``hx_front_rawbuf`` is proved behind its four-item output FIFO in two sizes,
+with ``RawDepth`` = 8 (two banks of four entries) in ``hx_front_rawbuf.sby``
+and with ``RawDepth`` = 4 in ``hx_front_rawbuf_order.sby``. ``formal.mk``
+writes copies of ``hx_pkg.sv`` with only that value changed into
+``build/formal/raw8/`` and ``build/formal/raw4/``. A bank conflict needs the
+output FIFO full and two entries in the macros, so four entries are too few
+to reach the blocked-write case.
 
 The harness writes items as the front end does: a vector entry, and for an
 item with priors, chosen freely, up to three prior entries, the last one
 marked, with the item's prior flag on every entry. One item is picked freely
-at its vector entry and followed to its read.
+at its vector entry and followed to its read. These are the properties:
 
-- No item is read unless a complete one is stored, and at most
-  ``RawDepth`` + 4 complete items are held.
-- A stored item is offered on ``rd_valid`` within two cycles whenever
-  ``rd_valid`` is low for items of one entry, and within three cycles for
-  items of up to four, whatever the writer does, so the read always wins a
-  bank conflict.
-- A write that is held off while the buffer cannot be full proceeds in the
-  next cycle, and with the reader ready ``wr_ready`` is never low for more
-  than two cycles in a row.
-- The picked item leaves as the read of the same number, whole: its tag,
-  ``job_end`` and prior flag, the first and middle bit of its vector word
-  and of each prior word it holds, and zero in those bits of every prior
-  word it does not hold.
+1. No item is read unless a complete one is stored, and at most
+   ``RawDepth`` + 4 complete items are held.
+2. A stored item is offered on ``rd_valid`` within three cycles whenever
+   ``rd_valid`` is low, whatever the writer does, so the read always wins a
+   bank conflict. With items of one entry the bound is two cycles.
+3. A write that is held off while the buffer cannot be full proceeds in the
+   next cycle, and with the reader ready ``wr_ready`` is never low for more
+   than two cycles in a row.
+4. The picked item leaves as the read of the same number, whole: its tag,
+   ``job_end`` and prior flag, the first and middle bit of its vector word
+   and of each prior word it holds, and zero in those bits of every prior
+   word it does not hold.
+5. An item offered and not taken is offered again, unchanged, in the next
+   cycle.
 
-The prove task (``-DHX_FV_PLAIN``) takes every item as one entry and proves
-the first three properties unbounded. With items of up to four entries pdr
-did not converge in ten minutes, because the prover has to count the item
-ends held in the side file. The order task checks all four properties with
-items of up to four entries, bounded to 16 cycles. In that time the write
-pointer of the four-entry buffer wraps and the output FIFO turns over. The
-blocked-write property there applies only while so few items are stored
-that the buffer cannot be full, which is weaker than the entry count that
-the simulation keeps. The cover task runs with items of up to four entries
-and reaches a watched four-entry item read after the buffer has wrapped, a
-prior item cut at its vector entry, a blocked write, a write held two
-cycles and a stored item waiting two cycles.
+The two induct tasks prove all five properties unbounded with items of up to
+four entries, at both sizes. The times below are wall-clock for each task
+run alone with ``sby`` on one core of a loaded machine, on commit e12185a.
 
-The buffer never looks at the data and routes every bit of a word alike, so
-the compared bits stand for the word. In simulation, at ``RawDepth`` = 512,
-every entry carries its item number and its place in the item, and every
-read is compared with the item's length and prior flag as written. The
-reader stops for the first quarter of every 4,096 cycles there, so the
-buffer fills (518 entries held at the peak of the 20,000-cycle run, 6,353
-items read, 403 of them of four entries) and writes meet a full buffer.
+=====================  ======  =======  ==========  ===============  =========  =====
+File                   Task    Entries  Properties  Engine           Depth      Time
+=====================  ======  =======  ==========  ===============  =========  =====
+hx_front_rawbuf        induct  1 to 4   1 to 5      smtbmc bitwuzla  k = 1      43 s
+hx_front_rawbuf_order  induct  1 to 4   1 to 5      smtbmc bitwuzla  k = 1      33 s
+hx_front_rawbuf        prove   1        1 to 3      abc pdr          unbounded  33 s
+hx_front_rawbuf_order  bmc     1 to 4   1 to 4      abc bmc3         16         93 s
+hx_front_rawbuf        cover   1 to 4   covers      smtbmc yices     24         21 s
+=====================  ======  =======  ==========  ===============  =========  =====
+
+The induct tasks read the buffer through ``dv/formal/hx_front_rawbuf_probe.sv``.
+This wrapper instantiates the buffer unchanged and brings out, through
+hierarchical references, its pointers, read registers, stored side words and
+bank words by entry address, item assembly registers and output FIFO. The
+wrapper is read together with the buffer under ``--ignore-assertions``, and
+the harness is read on its own as in the other tasks. The probe's outputs
+appear only in assertions, so a wrong probe can fail the proof but never
+pass it.
+
+The harness walks the entries held, from the read in flight through the
+stored entries to the write pointer. Each entry is given its place in its
+item, starting from the assembly count, and its item number, starting from
+the harness's read count plus the output FIFO's count. The invariants are
+asserted in the cycle they describe, and with them every assertion is
+inductive in one step:
+
+- The pointers differ by at most ``RawDepth``, a read in flight came from
+  the other bank, and the output FIFO's count plus the read in flight is at
+  most four.
+- Every entry fits its item. The fourth entry ends it, an entry without the
+  prior flag is a whole item, and every later entry carries the flag. The
+  walk ends at the writer's place and item count, so the item ends held
+  match the harness's count of complete items.
+- Every entry of the watched item, in flight, stored or assembled, carries
+  the watched bits, its last entry carries the watched tag, ``job_end`` and
+  length, and a watched item in the output FIFO is whole.
+- The first item end held is at most one plus the output count plus the
+  read in flight away from its push. While the output FIFO is empty, the
+  read wait so far plus that distance stays below three. Without an item end
+  held, at most one entry, or the output count plus the read in flight, is
+  stored.
+- A write wait leaves the buffer not full or the read free to issue. Two
+  cycles of write wait, or a blocked write, leave the buffer not full with
+  the read pointer on the other bank.
+
+The induct tasks also restate the buffer's own assertions, which the other
+tasks leave to simulation: the level in range, no write when full, one
+access per bank, room in the output FIFO for a push, at most four entries an
+item, and the prior flag on every entry after the first. Property 5 is the
+buffer's held-item assertion.
+
+The induct tasks run on Bitwuzla. Yices proves the four-entry task in 25 s,
+but did not finish the induction step of the eight-entry one in ten minutes.
+Without the invariants, pdr did not converge in ten minutes with items of up
+to four entries, because it has to count the item ends held in the side
+file. The prove task keeps items of one entry and the tighter read bound.
+
+A copy of the buffer that inverts ``job_end`` of a four-entry item pushed
+while three items wait in the output FIFO passes the bmc task and fails both
+induct tasks. A 24-cycle bounded run at ``RawDepth`` = 4 fails it in step
+16, one past the bmc task's depth.
+
+Not covered:
+
+- Property 3 holds a blocked write to the next cycle only while so few items
+  are stored that the buffer cannot be full (four times the items held plus
+  three below ``RawDepth``, so one item at ``RawDepth`` = 8 and none at 4).
+  That is weaker than the entry count that the simulation keeps.
+- Two bits of each word are compared. The buffer never looks at the data and
+  routes every bit of a word alike, which we read from the RTL and did not
+  prove.
+- The tag and ``job_end`` of the entries before an item's last are not
+  compared, because the buffer takes the item's fields from its last entry.
+- The proofs hold at 4 and 8 entries. No proof is made at the shipped 512.
+
+The cover task runs with items of up to four entries and reaches a watched
+four-entry item read after the buffer has wrapped, a prior item cut at its
+vector entry, a blocked write, a write held two cycles and a stored item
+waiting two cycles.
+
+In simulation, at ``RawDepth`` = 512, every entry carries its item number
+and its place in the item, and every read is compared with the item's length
+and prior flag as written. The reader stops for the first quarter of every
+4,096 cycles there, so the buffer fills (518 entries held at the peak of the
+20,000-cycle run, 6,353 items read, 403 of them of four entries) and writes
+meet a full buffer.
 
 Output formatter
 ----------------

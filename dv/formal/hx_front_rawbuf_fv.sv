@@ -323,8 +323,8 @@ module hx_front_rawbuf_fv
     assume (!init_q || !rst_ni);
   end
 
-  // The unbounded proof keeps to items of one entry, because with longer items the
-  // prover would have to count the item ends held in the side file.
+  // The pdr proof keeps to items of one entry, because with longer items it would have to
+  // count the item ends held in the side file. The induction proof states that count.
 `ifdef HX_FV_PLAIN
   always_comb begin
     assume (!prior_choice);
