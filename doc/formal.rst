@@ -17,6 +17,10 @@ concurrent assertions with implication outside ``ifndef SYNTHESIS``
 ``--ignore-assertions`` and the harness is read on its own, so the harness sees
 only the unit's ports and the unit's own assertions are left to simulation. ``hx_ctx`` guards its assertions, so it is read
 together with its harness, which then also refers to the store's pointers.
+The induction tasks of ``hx_front_rawbuf`` read the buffer inside a probe
+wrapper (``hx_front_rawbuf_probe.sv``) that brings its pointers, side file and
+output FIFO out as ports, so their harness states invariants on that state and
+restates the buffer's own assertions.
 
 Every harness also holds the same properties as concurrent SVA under
 ``ifndef FORMAL``, without the strengthening invariants of the induction
@@ -51,7 +55,8 @@ Results
 -------
 
 Run times are wall-clock from one ``make -j4 formal`` on commit c6dd29b,
-on an 8-core machine shared with layouts and builds. The tasks of one file
+on an 8-core machine shared with layouts and builds. The two ``induct`` rows
+were timed alone on one core of a loaded machine, on commit 65ca163. The tasks of one file
 run in parallel, so the times include waiting for a core. The proof of
 ``hx_out`` runs k-induction and PDR side by side and ends when the first
 engine passes, which was k-induction.
@@ -63,6 +68,10 @@ hx_fifo                 prove  abc pdr       unbounded  9 s    PASS
 hx_cfg                  prove  abc pdr       unbounded  67 s   PASS
 hx_front_rawbuf         prove  abc pdr       unbounded  16 s   PASS
 hx_front_rawbuf_order   bmc    abc bmc3      16         59 s   PASS
+hx_front_rawbuf         induct smtbmc        k = 1      43 s   PASS
+                               bitwuzla
+hx_front_rawbuf_order   induct smtbmc        k = 1      33 s   PASS
+                               bitwuzla
 hx_out                  prove  smtbmc yices  k = 3      4 s    PASS
 hx_ctx                  ring   smtbmc yices  k = 4      5 s    PASS
 hx_ctx                  slot   smtbmc yices  k = 4      25 s   PASS

@@ -131,6 +131,7 @@ from port activity only. Coverage and proof results are in `doc/coverage.rst` an
 | gate-level: the detector netlist through the top-level tests of `pnr/gls/suite.txt` | pass | 6 of 6 passed on the netlist of 9889eee (RTL of 87709c6): smoke seeds 1 and 2, kfixed seed 1, shapes seed 1, prior_alternate seed 7, prior_report seed 5, 23 min 12 s with the build | `make gls-top-test` |
 | gate-level: the detector netlist from X through reset and register reads | pass | pass (netlist of 9889eee) | `make pnr-gls-top` |
 | gate-level: the register block netlist from X through reset and APB accesses | pass | pass (9889eee) | `make pnr-gls` |
+| raw vector buffer: items of a vector and up to three prior entries leave in order, whole, once, and within the stated waits | proved | proved unbounded by induction at RawDepth 4 and 8 (commit 65ca163) | `make formal` (hx_front_rawbuf, hx_front_rawbuf_order) |
 | every property of the proof harnesses as concurrent SVA in the simulator, 20,000 random cycles each | no failure | no failure in the four harnesses | `make formal` (formal-sim-4state) |
 | whole CI run from a fresh clone, 8 cores | about 30 min (aim), 120 min (limit) | 19 min 10 s, every stage passed (commit 47370d8, machine otherwise idle: lint 0.3, test 3.1, elab 0.0, coverage 3.2, formal 0.6, mutants 12.0 min); version 1.1 22 min 21 s (a1662bc) | `.ci/run` |
 | whole CI run from a fresh clone, pinned to 2 cores | under 100 min | not run on the a priori input; version 1.1 63 min 50 s on commit f76707a, every stage passed (lint 0.4, test 16.8, elab 0.0, coverage 10.2, formal 2.0, mutants 34.5 min); release 1.0 109 min 18 s (845eddf) | `taskset -c 0,1 .ci/run` |
@@ -200,10 +201,6 @@ None of these is a data corruption or a hang.
     slicer) and hold by 121.2 ps (`emitting_q` to `out_next_valid_o`).
     `hx_cfg`, `hx_regs`, `hx_ctx` and `hx_out` were not laid out again.
   - The CI run pinned to two cores was not made on its final commit.
-  - The raw vector buffer's unbounded proof takes every item as one entry.
-    Items of a vector and its prior entries are proved in order, whole and
-    without loss or duplication to a depth of 16 cycles only
-    (`doc/formal.rst`).
   - Two mutant rows over its files (49 and 50) survive their tests, and we
     expect both to be equivalent, but no proof is written
     (`dv/tests/known_issues.txt`).
