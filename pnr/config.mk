@@ -102,3 +102,10 @@ endif
 ifeq ($(DESIGN_NAME),hx_ctx)
 export HOLD_SLACK_MARGIN = 40
 endif
+
+# The rotation unit's register outputs (root_rec_o, root_pri_o) are launched by the fast tree
+# and captured at the late latency of the port clock. With the margin of 20 ps they missed
+# hold at BC by up to 5.1 ps, so this unit is repaired with the margin of the context store.
+ifeq ($(DESIGN_NAME),hx_rot)
+export HOLD_SLACK_MARGIN = 40
+endif
