@@ -72,15 +72,6 @@ endif
 ifeq ($(DESIGN_NAME),hx_lvl)
 export CORE_UTILIZATION = 30
 export PLACE_DENSITY = 0.50
-
-# On this core the tree of position 1 reached its registers at 218 ps (BC) to 428 ps (WC),
-# and the 210 ps between them sized the hold buffers of every input and left no room on the
-# outputs that an input also reaches. Nearly all of that latency is cell delay, about twice
-# as slow at WC as at BC, so a tree of fewer levels narrows the range. It may therefore use
-# the stronger buffers, which drive longer wires and more pins at the same slew, and every
-# level above the registers gets the non-default rule.
-export CTS_ARGS += -buf_list {BUFx10_ASAP7_75t_R BUFx16f_ASAP7_75t_R BUFx24_ASAP7_75t_R} \
-  -apply_ndr full
 endif
 
 # The condition-number estimator is synthesized as its three estimate units and the rest,
