@@ -100,3 +100,15 @@ endif
 ifeq ($(DESIGN_NAME),hx_rot)
 export HOLD_SLACK_MARGIN = 40
 endif
+
+# The LLR generator's register outputs (llr_o) missed hold at BC by up to 12 ps with the
+# margin of 20 ps, in the same way as those of the rotation unit, so it gets the larger margin.
+ifeq ($(DESIGN_NAME),hx_llr)
+export HOLD_SLACK_MARGIN = 40
+endif
+
+# The front end's register outputs missed hold at BC as well (bank_job_q to chan_o by 19.6 ps
+# on version 1.1), so it gets the same margin.
+ifeq ($(DESIGN_NAME),hx_front)
+export HOLD_SLACK_MARGIN = 40
+endif
