@@ -352,40 +352,121 @@ A priori input
 
 The a priori input changed ``hx_front``, ``hx_rot``, ``hx_lvl`` (with
 ``hx_kctl``), ``hx_llr``, and the fields of ``hx_cfg``, ``hx_regs``,
-``hx_ctx`` and ``hx_out``. We laid out four of them once each on commit
-87709c6, under the port clock and with the settings above. Each routed with
-no DRC and a proved equivalence, and each misses:
+``hx_ctx`` and ``hx_out``. We laid out each of them under the port clock,
+and the table gives one row per run. A run's commit is the one that its
+summary names, and its settings are those of ``pnr/config.mk`` at that
+commit. ``hx_lvl (0)`` and ``hx_lvl (1)`` are the engines at positions 0 and
+1 (``PNR_PARAMS=Position=0`` and ``1``).
 
-=========  ========  =========  =============  ===========  ========  =======  ========  =======
-unit       cells     hold       port latency   setup WC     hold WC   setup    hold BC   make target
-                     buffers    early/late                            BC
-=========  ========  =========  =============  ===========  ========  =======  ========  =======
-hx_front   62,862    56,089     140.8/289.9    −58.2        45.8      121.2    −27.1     ``make pnr-hx_front``
-hx_rot     62,990    37,934     129.3/272.5    2.7          56.3      164.3    −5.1      ``make pnr-hx_rot``
-hx_llr     97,836    21,398     148.9/312.1    3.0          57.2      152.6    −56.4     ``make pnr-hx_llr``
-hx_lvl     128,916   94,795     218.1/428.1    −21.5        13.0      143.9    −121.2    ``make pnr-hx_lvl PNR_PARAMS=Position=1``
-=========  ========  =========  =============  ===========  ========  =======  ========  =======
+The first attempts of ``hx_front``, ``hx_rot``, ``hx_llr`` and ``hx_lvl
+(1)`` ran with the settings above. That of ``hx_lvl (1)`` ran on eb54fd5,
+whose ``hx_lvl_prior.sv`` still summed the penalty table in one step (87709c6
+sums the low label weights in pairs on arrival), and that of ``hx_rot`` on
+5a0374b, whose rotation sources are those of 87709c6. Every later run is on
+the final RTL and ran as ``make pnr-UNIT PNR_CORES=6``. Cells are after
+synthesis, latency is the early and late source latency of ``clk_io`` and
+slack is in ps.
 
-- ``hx_front`` misses setup on the path from ``sets_i`` to ``take_valid_o``
-  (−87.2 ps on version 1.1) and hold from ``header_q`` to the same output.
-- ``hx_rot`` misses hold by up to 5.1 ps on register outputs of the bundle
-  buffers (``root_rec_o``, ``root_pri_o``). It met both corners on version
-  1.1.
-- ``hx_llr`` misses hold from ``held_q`` to ``leaf_room_o``, an output that
-  a path from an input also reaches, and by up to 12 ps on ``llr_o``. It
-  met both corners on version 1.1, with a port-clock spread of 110 ps
-  against 163 ps now.
-- ``hx_lvl`` at position 1 misses setup from ``in_rec_i`` to the slicer
-  register ``u_fc.near_q`` behind the hold buffers of that input, and hold
-  from ``emitting_q`` to ``out_next_valid_o`` (−20.4 ps on version 1.1). The
-  spread of its port clock grew from 176 ps to 210 ps with the larger
-  engine.
+===========  =======  =======  =======  =======  ===========  ========  =======  ========  =======  ===  ===========  ============================================
+unit         attempt  commit   cells    hold     port         setup WC  hold WC  setup BC  hold BC  DRC  equivalence  make target
+                                        buffers  latency
+===========  =======  =======  =======  =======  ===========  ========  =======  ========  =======  ===  ===========  ============================================
+hx_front     1        87709c6  62,862   56,089   140.8/289.9  −58.2     45.8     121.2     −27.1    0    pass         ``make pnr-hx_front``
+hx_front     2        b400488  62,862   69,605   140.8/289.9                                                 not run      ``make pnr-hx_front``
+hx_rot       1        5a0374b  62,990   37,934   129.3/272.5  2.7       56.3     164.3     −5.1     0    pass         ``make pnr-hx_rot``
+hx_rot       2        b400488  62,990   56,912   129.3/272.5  5.0       74.4     166.4     14.3     0    pass         ``make pnr-hx_rot``
+hx_llr       1        87709c6  97,836   21,398   148.9/312.1  3.0       57.2     152.6     −56.4    0    pass         ``make pnr-hx_llr``
+hx_llr       2        b400488  97,836   34,648   148.9/312.1  6.8       56.7     155.3     −48.8    0    pass         ``make pnr-hx_llr``
+hx_lvl (1)   1        eb54fd5  128,916  94,795   218.1/428.1  −21.5     13.0     143.9     −121.2   0    pass         ``make pnr-hx_lvl PNR_PARAMS=Position=1``
+hx_lvl (1)   2        dd10236  129,289  93,914   243.1/456.4  −19.0     41.1     118.8     −93.9    0    pass         ``make pnr-hx_lvl PNR_PARAMS=Position=1``
+hx_cfg       1        b400488  5,097    2,077    57.0/108.1   11.4      33.6     197.8     16.2     0    pass         ``make pnr-hx_cfg``
+hx_regs      1        b400488  2,918    1,188    49.7/100.4   130.3     31.6     268.7     16.8     0    pass         ``make pnr-hx_regs``
+hx_ctx       1        b400488  7,499    6,180    111.9/230.2  32.6      89.2     189.6     7.1      0    pass         ``make pnr-hx_ctx``
+hx_out       1        b400488  10,647   5,936    71.8/139.4   144.7     41.0     266.6     8.2      0    pass         ``make pnr-hx_out``
+hx_lvl (0)   1        b400488  76,335   69,798   189.7/365.6  −2.7      64.9     155.6     −25.2    0    pass         ``make pnr-hx_lvl PNR_PARAMS=Position=0``
+===========  =======  =======  =======  =======  ===========  ========  =======  ========  =======  ===  ===========  ============================================
 
-Every hold miss is of the kind described above, and grows with the spread
-of the unit's own clock tree, which the larger units now have. These are
-first attempts on the new RTL. ``hx_cfg``, ``hx_regs``, ``hx_ctx`` and
-``hx_out``, whose change is a field or a constant, and ``hx_lvl`` at
-position 0 were not laid out again.
+The second attempt of ``hx_front`` stopped in the clock-tree step (see
+below), so its row gives the hold buffers inserted up to that point and no
+routed figures.
+
+Each unit at its best:
+
+- ``hx_cfg``, ``hx_regs``, ``hx_ctx`` and ``hx_out`` meet both corners at
+  their first attempt on the new RTL, with the settings above. The tightest
+  paths are the APB path from ``cfg_req_i`` to ``cfg_rsp_o`` of ``hx_cfg``
+  (11.4 ps of setup at ``WC``) and the register outputs ``bcast_o`` of
+  ``hx_ctx`` and ``m_axis_tdata`` of ``hx_out`` (7.1 and 8.2 ps of hold at
+  ``BC``).
+- ``hx_rot`` meets both corners at its second attempt, with 5.0 ps of setup
+  at ``WC`` (``root_ready_i`` to ``u_row.prod_q``) and 14.3 ps of hold at
+  ``BC`` (``buf_pri_q`` to ``root_pri_o``).
+- ``hx_llr`` misses hold at ``BC`` by 48.8 ps (second attempt), from
+  ``held_q[1]`` to ``leaf_room_o``. The output ends the path from
+  ``llr_ready_i``, which runs through the same gate and hold buffers with
+  6.8 ps of setup slack at ``WC``, so no further buffer fits. Every path to
+  ``llr_o`` now meets, with 4.8 ps of hold at worst.
+- ``hx_front`` misses setup at ``WC`` by 58.2 ps and hold at ``BC`` by
+  27.1 ps (first attempt), both at ``take_valid_o``, from ``sets_i`` and
+  from ``header_q``.
+- ``hx_lvl (1)`` misses setup at ``WC`` by 19.0 ps and hold at ``BC`` by
+  93.9 ps (second attempt). The setup path runs from ``in_rec_i[21]``
+  through a carry chain of the slicer into ``u_fc.near_q``, and it ends in
+  six hold buffers (178 ps) that the register's short paths need. The hold
+  path runs from ``emitting_q`` to ``out_next_valid_o`` through the gate
+  that ``out_free_i`` also drives, and that input's path to the output has
+  11.5 ps of setup slack at ``WC``. Register outputs to ``out_rec_o`` miss
+  hold by up to 23.8 ps.
+- ``hx_lvl (0)`` misses setup at ``WC`` by 2.7 ps, from ``in_res_i`` to the
+  bank register ``g_bank[0].u_bank.nxt_q``, and hold at ``BC`` by 25.2 ps
+  on register outputs, from the prior store's output register
+  ``u_prior.g_pass.out_q`` to ``out_pri_o`` and from ``out_ctl_q`` to
+  ``out_rec_o`` (24.1 ps). Both ends of its port latency are registers of
+  ``u_prior.g_pass.out_q``, which sit behind one clock gate. The path from
+  ``out_free_i`` to ``out_next_valid_o`` meets, with 38.7 ps of setup at
+  ``WC``.
+
+The spread of the port clock (late less early latency) decides both the
+hold buffers of every input and the room left on an output that an input
+also reaches. For ``hx_lvl (1)`` we tried to narrow it with a tree of fewer
+levels. Commit dd10236 let the tree use BUFx16f and BUFx24 beside BUFx10,
+which drive longer wires and more pins at the same slew, and put the
+non-default rule on every level above the registers. The tree came out 8 to
+10 levels deep, with a latency of 243.1/456.4 ps against 218.1/428.1 ps, so
+the spread stayed at 213 ps (210 ps before).
+
+The tree report shows why. The latest clock pin is a register of the prior
+store (``u_prior.g_pass.g_store[b].store_q``, two banks of 1,750 bits), and
+each bank sits behind one clock gate. The report gives 280.7 ps at ``WC``
+from a clock gate to the last of its registers, and the tree delays every
+other register to match that branch. The spread therefore follows the depth
+behind the gate and not the cells that build the tree. The same registers are
+loaded straight from ``prior_i``, so they were also the worst hold endpoints
+before repair (−206 ps), and the first hold pass stopped at its buffer limit
+(30,968 buffers for 32,275 endpoints) before the second added 60,354.
+The hold miss at ``BC`` fell from 121.2 to 93.9 ps and the setup miss from
+21.5 to 19.0 ps, but the first attempt was on other RTL, so we do not credit
+the tree with that. The setting was taken back in cd78f55, and position 0
+was laid out without it.
+
+The second attempts of ``hx_rot``, ``hx_llr`` and ``hx_front`` repair hold
+with a margin of 40 ps, as ``hx_ctx`` does (30e2414, b400488), to pad the
+register outputs. Their trees came out as in the first attempts, with the
+same latency. The margin closed ``hx_rot`` and every ``llr_o`` path of
+``hx_llr``, while ``leaf_room_o`` stayed short as described above. On
+``hx_front`` it did not fit. The rows were packed where the hold buffers
+had to go, the first hold pass stopped at its limit after 15,131 buffers and
+took the worst setup slack from −95.9 to −111.9 ps, and the second pass
+reached its limit of 60% of the instances after another 54,474 buffers.
+That limit stops the flow, so the run ended there. Its first attempt, with
+the margin of 20 ps, stays the unit's best.
+
+Narrowing the spread of the level engine needs a shallower branch behind the
+prior store's clock gates at both positions, for example one gate for each
+level of stored priors, or copies of the gate placed among its registers.
+Neither was tried here. The outputs that an input also reaches
+(``take_valid_o``, ``leaf_room_o``, ``out_next_valid_o``) keep the conflict
+described in Port clock.
 
 K controller
 ~~~~~~~~~~~~
