@@ -106,9 +106,3 @@ endif
 ifeq ($(DESIGN_NAME),hx_llr)
 export HOLD_SLACK_MARGIN = 40
 endif
-
-# The front end's register outputs missed hold at BC as well (bank_job_q to chan_o by 19.6 ps
-# on version 1.1), so it gets the same margin.
-ifeq ($(DESIGN_NAME),hx_front)
-export HOLD_SLACK_MARGIN = 40
-endif
