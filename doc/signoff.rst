@@ -458,8 +458,8 @@ same latency. The margin closed ``hx_rot`` and every ``llr_o`` path of
 had to go, the first hold pass stopped at its limit after 15,131 buffers and
 took the worst setup slack from −95.9 to −111.9 ps, and the second pass
 reached its limit of 60% of the instances after another 54,474 buffers.
-That limit stops the flow, so the run ended there. Its first attempt, with
-the margin of 20 ps, stays the unit's best.
+That limit stops the flow, so the run ended there. The front end's margin
+was taken back to 20 ps in bad843e, and its first attempt stays the unit's best.
 
 Narrowing the spread of the level engine needs a shallower branch behind the
 prior store's clock gates at both positions, for example one gate for each
