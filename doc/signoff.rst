@@ -449,7 +449,7 @@ The hold miss at ``BC`` fell from 121.2 to 93.9 ps and the setup miss from
 the tree with that. The setting was taken back in cd78f55, and position 0
 was laid out without it.
 
-The second attempts of ``hx_rot``, ``hx_llr`` and ``hx_front`` repair hold
+The second attempts of ``hx_rot``, ``hx_llr`` and ``hx_front`` repaired hold
 with a margin of 40 ps, as ``hx_ctx`` does (30e2414, b400488), to pad the
 register outputs. Their trees came out as in the first attempts, with the
 same latency. The margin closed ``hx_rot`` and every ``llr_o`` path of
