@@ -67,8 +67,10 @@ def main():
                     full = len(body["netnames"][name]["bits"])
                     # A port with a generated name ("$...") stays private in Yosys, where the
                     # Verilog tops cannot connect it, and would read as a free value there. A
-                    # ROM's read register has only such a name, so the "$" is dropped.
-                    label = name.lstrip("$")
+                    # ROM's read register has only such a name, so the "$" is dropped. A read
+                    # register that memory_dff names after its memory ("$\\name$rdreg...") also
+                    # loses the backslash, which would otherwise stay in the port's name.
+                    label = name.lstrip("$").lstrip("\\")
                     piece = label if (low, high) == (0, full - 1) else f"{label}[{high}:{low}]"
                     if piece in registers:
                         sys.exit(f"evert: {piece} is driven by two cells")
