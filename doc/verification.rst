@@ -752,6 +752,10 @@ once the tests of the table have run.
   ROM, loses the leading ``$`` of that name. Its port would otherwise stay
   private, where the Verilog tops cannot connect it, and read as a free
   value in each copy.
+  A read register that Yosys names after its memory (``$\name$rdreg...``)
+  also loses the backslash after the ``$``. Before that it kept it, and the
+  read register of a level engine bank's symbol histogram read as a free
+  value in each copy, so the step of row 50 failed on ``sic_count_o``.
 - ``wrap.py`` puts both copies on one set of registers. A register is shared
   when the fault cannot make it differ, and kept apart, one per copy, when it
   can. Logic that does not read a register kept apart is then the same in
@@ -771,6 +775,10 @@ once the tests of the table have run.
   first line. ``prove.sh`` runs this proof beside the row's own, with the
   product's sources in both copies, as an ``inv`` and a ``cover`` task, and
   the row passes only when both proofs pass.
+- A fault whose module passes the difference on to another module that
+  absorbs it is proved on a top that holds both. The top is written for the
+  proof as ``dv/mutants/equiv/rowID_top.sv``, with every other input free,
+  and the row's file list in ``outcomes.csv`` ends with it.
 
 SymbiYosys then runs smtbmc with Bitwuzla on these tasks:
 
@@ -826,6 +834,8 @@ id    file                    fault                                 outcome
 37    hx_llr.sv               used-bit plane ``|`` to ``&``         killed by ``test-llr``
 41    hx_qual_err.sv          saturation bound ``>`` to ``>=``      proved on ``hx_qual_err``
 44    hx_qual_code.sv         positive D test ``>`` to ``>=``       proved on ``hx_qual_code``, its input rule on ``hx_qual``
+49    hx_rot_prior.sv         window pair bound ``&&`` to ``||``    proved on ``hx_rot_prior``
+50    hx_lvl_fc.sv            big side's first difference to ones   proved on ``hx_lvl_fc`` driving both bank sizes
 ====  ======================  ====================================  ==================================================
 
 ``run.sh 1 4 5 6 16 23 24 30 34`` ran the tests and then the six proofs, all
@@ -873,6 +883,15 @@ input rule proved on ``hx_qual``.
 The new ``test-cond`` case "words in unused lanes" fills the Gram entries of
 the lanes past the stream count with large positive words, which the
 estimator must ignore. It kills mutant 13.
+
+The a priori input has ten rows of its own, 47 to 56, which ``draw.sh --add
+10`` drew over the files that the feature changed in the front end,
+rotation, the level engine and the LLR generator. The fresh-clone run of
+``make mutants`` on 47370d8 killed eight of them. Rows 49 (``hx_rot_prior.sv``,
+the bound of the column's window pairs, ``&&`` to ``||``) and 50
+(``hx_lvl_fc.sv``, the first difference of a side head beyond the grid, zero
+to all ones) survived ``test-ctx`` and ``test-lvl`` and are proved
+equivalent.
 
 What each proof shows:
 
@@ -935,6 +954,44 @@ What each proof shows:
   it in the Yosys front end of ``hx_qual``. With the rule taken out, the
   induction on the unit fails, and with the rule negated, the induction on
   ``hx_qual`` fails, each with a counterexample.
+
+- Mutant 49. The fault lets the column select load window pairs 5 to 7,
+  and pairs past the 40 of a vector. The proof assumes the two input rules
+  that ``hx_rot_prior`` asserts: a row is issued only while the stage
+  registers may load, and a column with priors has 1 to 5 label bits per
+  axis and ends within the vector. Under them the select reads only pairs
+  below ``bits_i``, which both copies load alike. The magnitudes and signs
+  then differ only after a load without a row, and the product stage does
+  not take them in the next cycle. The magnitudes, the signs and the
+  product stage are kept apart, and the product stage is asserted equal in
+  both copies. The induction is split into four tasks by ``rst_ni`` and
+  ``mag_valid_q``, so that in the task where the product stage loads, the
+  operands of its multipliers are equal as a fixed fact. Without the split,
+  the induction on that task ran past 10 minutes.
+- The rules of mutant 49 are not proved on ``hx_rot``, as for mutants 23, 24
+  and 34. ``bits_i`` and ``offset_i`` come from the rotation unit's column
+  table, a register file, so a proof there would need every job to read
+  only rows that its context wrote, which is an order kept by the context
+  store. The simulator checks both assertions in every test. With the label
+  bits allowed up to 6, or the column allowed one pair past the vector, the
+  induction fails with a counterexample.
+- Mutant 50. The fault sets the first difference of a side head whose
+  distance is beyond the grid (``big``) to all ones instead of zero. Such a
+  side has PED PedMax, and a step along it keeps it big with PED PedMax, so
+  its square, difference and ahead sum reach only the same fields of the
+  next side. The contender, the lookahead choice and every PED read none of
+  them. ``load_o`` of ``hx_lvl_fc`` reaches only the two banks of the
+  engine, and ``evert.py`` cannot cut ``hx_lvl`` apart, because its banks
+  run on a latch-based clock gate. ``dv/mutants/equiv/row50_top.sv``
+  therefore drives a one-slot bank (engine position 0) and a 16-slot bank
+  from ``hx_lvl_fc``, with every other input free and the clock ungated. A
+  bank's gate is enabled by its load or its win, and without either every
+  register of the bank holds, so the ungated bank with free inputs covers
+  every sequence that the gated one sees. The 34 side registers are kept
+  apart. Every field but the square, difference and ahead sum is asserted
+  equal in both copies, and those three may differ only where the side is
+  big. With every field asserted equal, the induction fails with a
+  counterexample.
 
 The file of row 44 first named the read register that Yosys gives the table
 of ``u_diff_log``, and now asserts on ``diff_log`` instead. ``prove.sh``
