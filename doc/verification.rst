@@ -966,8 +966,11 @@ What each proof shows:
   product stage are kept apart, and the product stage is asserted equal in
   both copies. The induction is split into four tasks by ``rst_ni`` and
   ``mag_valid_q``, so that in the task where the product stage loads, the
-  operands of its multipliers are equal as a fixed fact. Without the split,
-  the induction on that task ran past 10 minutes.
+  operands of its multipliers are equal as a fixed fact. The split needs
+  ``rst_ni`` as well, because the valid bit shows its reset value while
+  ``rst_ni`` is low. In reset the second bit of the case is ``in_valid_i``,
+  so that every case can occur. Split by ``mag_valid_q`` alone, and without
+  a split, the task that loads the products ran past 10 minutes.
 - The rules of mutant 49 are not proved on ``hx_rot``, as for mutants 23, 24
   and 34. ``bits_i`` and ``offset_i`` come from the rotation unit's column
   table, a register file, so a proof there would need every job to read
@@ -992,6 +995,11 @@ What each proof shows:
   equal in both copies, and those three may differ only where the side is
   big. With every field asserted equal, the induction fails with a
   counterexample.
+
+``run.sh 49 50`` ran ``test-ctx`` and ``test-lvl`` on the mutated copies,
+which both mutants survived, and then both proofs, which passed, in 4 min
+53 s of wall time on the shared machine. Run alone, the proof of row 49 took
+4 s and that of row 50 took 84 s, about a minute of it in the induction.
 
 The file of row 44 first named the read register that Yosys gives the table
 of ``u_diff_log``, and now asserts on ``diff_log`` instead. ``prove.sh``
