@@ -760,7 +760,10 @@ once the tests of the table have run.
   when the fault cannot make it differ, and kept apart, one per copy, when it
   can. Logic that does not read a register kept apart is then the same in
   both copies, and Yosys merges it, so only the fault's cone is left for the
-  solver.
+  solver. Every top that it writes begins with ```default_nettype none``, so
+  a name in a row's file that matches no signal stops the proof at the Yosys
+  front end. Without it such a name became an undriven wire, which the
+  solver reads as a free value, and Yosys only warned.
 - A row with registers kept apart has a file ``dv/mutants/equiv/rowID.sv``.
   It names those registers and asserts when they may differ, with any ghost
   registers the assertions need. The file names signals of the RTL only, by
@@ -1000,6 +1003,17 @@ What each proof shows:
 which both mutants survived, and then both proofs, which passed, in 4 min
 53 s of wall time on the shared machine. Run alone, the proof of row 49 took
 4 s and that of row 50 took 84 s, about a minute of it in the induction.
+
+With ```default_nettype none`` in the tops, ``prove.sh`` alone was run for
+every proved row (1, 4, 5, 6, 16, 23, 24, 34, 41, 44, 49 and 50) on a copy of
+the sources, one row at a time, under a load average of about 6, and every
+row proved. Rows 1 and 16 on ``hx_qr`` took 2 min 14 s and 4 min 22 s of wall
+time, row 5 with its rule on ``hx_cond`` 77 s, and every other row 90 s or
+less. No Yosys log of these runs warns of an implicit name. With a misspelled
+name in a copy of ``row6.sv``, the proof stopped at the front end with an
+error. The same file gave only a warning before, and its proof failed in the
+solver. No row but 50 has a read register that Yosys names after its memory,
+so the backslash that ``evert.py`` now drops changes no other proof.
 
 The file of row 44 first named the read register that Yosys gives the table
 of ``u_diff_log``, and now asserts on ``diff_log`` instead. ``prove.sh``

@@ -26,6 +26,12 @@ def constant(bits, keep):
     return f"{len(bits)}'b{text}"
 
 
+def write_top(path, text):
+    """Write a generated top with implicit nets turned off, so that a misspelled name fails."""
+    with open(path, "w") as handle:
+        handle.write("`default_nettype none\n" + text)
+
+
 def main():
     gold_json, gold_meta, gate_json, gate_meta, spec, out = sys.argv[1:7]
     ports = {
@@ -191,7 +197,7 @@ def main():
             lines.append(f"      assume (gold_{wire_name(name)}_state == gate_{wire_name(name)}_state);")
     lines += ["    end", "    if (!first) cover (rst_ni);", "  end"]
     lines += body + ["endmodule"]
-    open(out + "_inv.sv", "w").write("\n".join(lines).replace("module equiv_top", "module equiv_inv", 1) + "\n")
+    write_top(out + "_inv.sv", "\n".join(lines).replace("module equiv_top", "module equiv_inv", 1) + "\n")
 
     # INDUCTION TOP
     # One cycle from any state that meets the row's assertions, for one value of the case
@@ -212,7 +218,7 @@ def main():
         lines.append("endmodule")
         text = "\n".join(lines).replace(
             "module equiv_top (\n", f"module equiv_ind (\n    input wire [{width - 1}:0] case_value,\n", 1)
-        open(out + "_ind.sv", "w").write(text + "\n")
+        write_top(out + "_ind.sv", text + "\n")
         open(out + "_ind.count", "w").write(f"{count} {width}\n")
 
     # STEP TOP
@@ -248,10 +254,10 @@ def main():
         text = step(shared, apart, f"!rst_ni || {condition}")
         merged = step(sorted(shared + [n for n in apart if n in meta["gold"] and n in meta["gate"]]),
                       [], f"rst_ni && !({condition})")
-        open(out + "_merged.sv", "w").write(merged.replace("module equiv_top", "module equiv_merged", 1))
+        write_top(out + "_merged.sv", merged.replace("module equiv_top", "module equiv_merged", 1))
     else:
         text = step(shared, apart, "")
-    open(out + "_step.sv", "w").write(text.replace("module equiv_top", "module equiv_step", 1))
+    write_top(out + "_step.sv", text.replace("module equiv_top", "module equiv_step", 1))
     print(f"wrap: {len(shared)} registers shared, {len(apart)} kept apart")
 
 
