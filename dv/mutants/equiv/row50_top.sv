@@ -3,26 +3,26 @@ module row50_top
   import hx_pkg::*;
   import hx_lvl_pkg::*;
 (
-    input  logic                          clk,
-    input  logic                          rst_ni,
-    input  logic                          valid_i,
-    input  hx_res_t                       res_i,
-    input  hx_ped_t                       ped_i,
-    input  hx_lvl_slot_t                  param_i,
-    input  hx_res_t                       next_i,
-    input  hx_prior_lvl_t                 prior_i,
-    input  logic          [          1:0] load_i,
-    input  hx_sidx_t      [          1:0] load_slot_i,
-    input  logic          [          1:0] win_i,
-    input  logic          [          1:0] refill_i,
+    input  logic                               clk,
+    input  logic                               rst_ni,
+    input  logic                               valid_i,
+    input  hx_res_t                            res_i,
+    input  hx_ped_t                            ped_i,
+    input  hx_lvl_slot_t                       param_i,
+    input  hx_res_t                            next_i,
+    input  hx_prior_lvl_t                      prior_i,
+    input  logic          [1:0]                load_i,
+    input  hx_sidx_t      [1:0]                load_slot_i,
+    input  logic          [1:0]                win_i,
+    input  logic          [1:0]                refill_i,
     input  logic          [1:0][StepWidth-1:0] step_i,
-    input  hx_rr_t        [          1:0] rnext_i,
-    input  logic          [1:0][      5:0] pam_i,
-    input  hx_pen_t       [          1:0] penalty_i,
-    output hx_sidx_t      [          1:0] win_slot_o,
-    output hx_cand_t      [          1:0] win_cand_o,
-    output logic          [          1:0] win_more_o,
-    output hx_cnt_t       [          1:0] sic_count_o
+    input  hx_rr_t        [1:0]                rnext_i,
+    input  logic          [1:0][          5:0] pam_i,
+    input  hx_pen_t       [1:0]                penalty_i,
+    output hx_sidx_t      [1:0]                win_slot_o,
+    output hx_cand_t      [1:0]                win_cand_o,
+    output logic          [1:0]                win_more_o,
+    output hx_cnt_t       [1:0]                sic_count_o
 );
 
   // Bank 0 has the one slot of engine position 0 and bank 1 the full K of the others. Every
