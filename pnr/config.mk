@@ -106,9 +106,3 @@ endif
 ifeq ($(DESIGN_NAME),hx_llr)
 export HOLD_SLACK_MARGIN = 40
 endif
-
-# Engine 0 missed hold at BC by up to 25.2 ps on its register outputs (out_pri_o, out_rec_o)
-# with the margin of 20 ps, so that position is repaired with the margin of the context store.
-ifeq ($(DESIGN_NAME)-$(PNR_PARAMS),hx_lvl-Position=0)
-export HOLD_SLACK_MARGIN = 40
-endif
