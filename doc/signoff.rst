@@ -384,11 +384,12 @@ hx_regs      1        b400488  2,918    1,188    49.7/100.4   130.3     31.6    
 hx_ctx       1        b400488  7,499    6,180    111.9/230.2  32.6      89.2     189.6     7.1      0    pass         ``make pnr-hx_ctx``
 hx_out       1        b400488  10,647   5,936    71.8/139.4   144.7     41.0     266.6     8.2      0    pass         ``make pnr-hx_out``
 hx_lvl (0)   1        b400488  76,335   69,798   189.7/365.6  −2.7      64.9     155.6     −25.2    0    pass         ``make pnr-hx_lvl PNR_PARAMS=Position=0``
+hx_lvl (0)   2        b43b818  76,335   83,845   189.7/365.6                                                 not run      ``make pnr-hx_lvl PNR_PARAMS=Position=0``
 ===========  =======  =======  =======  =======  ===========  ========  =======  ========  =======  ===  ===========  ============================================
 
-The second attempt of ``hx_front`` stopped in the clock-tree step (see
-below), so its row gives the hold buffers inserted up to that point and no
-routed figures.
+The second attempts of ``hx_front`` and ``hx_lvl (0)`` stopped in the
+clock-tree step (see below), so their rows give the hold buffers inserted up
+to that point and no routed figures.
 
 Each unit at its best:
 
@@ -417,7 +418,7 @@ Each unit at its best:
   that ``out_free_i`` also drives, and that input's path to the output has
   11.5 ps of setup slack at ``WC``. Register outputs to ``out_rec_o`` miss
   hold by up to 23.8 ps.
-- ``hx_lvl (0)`` misses setup at ``WC`` by 2.7 ps, from ``in_res_i`` to the
+- ``hx_lvl (0)`` misses setup at ``WC`` by 2.7 ps (first attempt), from ``in_res_i`` to the
   bank register ``g_bank[0].u_bank.nxt_q``, and hold at ``BC`` by 25.2 ps
   on register outputs, from the prior store's output register
   ``u_prior.g_pass.out_q`` to ``out_pri_o`` and from ``out_ctl_q`` to
@@ -460,6 +461,11 @@ took the worst setup slack from −95.9 to −111.9 ps, and the second pass
 reached its limit of 60% of the instances after another 54,474 buffers.
 That limit stops the flow, so the run ended there. The front end's margin
 was taken back to 20 ps in bad843e, and its first attempt stays the unit's best.
+The second attempt of ``hx_lvl (0)`` took the same margin of 40 ps (b43b818)
+for its register outputs and ended in the same way: the first hold pass
+stopped at its limit after 18,237 buffers and the second reached the limit of
+60% of the instances after another 65,608. The margin was taken back in
+b1cc310, and the first attempt stays the best of position 0.
 
 Narrowing the spread of the level engine needs a shallower branch behind the
 prior store's clock gates at both positions, for example one gate for each

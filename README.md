@@ -127,7 +127,7 @@ from port activity only. Coverage and proof results are in `doc/coverage.rst` an
 | cell area after synthesis, macros included | | 447,683 µm²; version 1.1 374,217 µm² | `make synth` |
 | SRAM and register-file macros after synthesis | | 6 fakeram7_256x256, 179 fakeregfile_32x46 (8 of them the quality unit's R store, none in engine 0) and 19 fakeregfile_64x64 (10 of them the LLR generator's L_A FIFO); version 1.1 6, 179 and 9 | `make synth` |
 | worst setup slack at 2.5 ns, synthesis estimate of the layout | ≥ 0 | +0.2 ps, no endpoint below zero, with the a priori input; its first run missed by 86.5 ps on four endpoints of a level engine's penalty table, now summed in two steps; version 1.1 also +0.2 ps | `make synth` |
-| cells of the level engine at position 1 / of the rotation unit, synthesized for layout | | 128,916 / 62,990 with the a priori input; version 1.1 98,094 / 24,381 | `make pnr-hx_lvl PNR_PARAMS=Position=1`, `make pnr-hx_rot` |
+| cells of the level engine at position 1 / of the rotation unit, synthesized for layout | | 129,289 / 62,990 with the a priori input; version 1.1 98,094 / 24,381 | `make pnr-hx_lvl PNR_PARAMS=Position=1`, `make pnr-hx_rot` |
 | gate-level: the detector netlist through the top-level tests of `pnr/gls/suite.txt` | pass | 6 of 6 passed on the netlist of 9889eee (RTL of 87709c6): smoke seeds 1 and 2, kfixed seed 1, shapes seed 1, prior_alternate seed 7, prior_report seed 5, 23 min 12 s with the build | `make gls-top-test` |
 | gate-level: the detector netlist from X through reset and register reads | pass | pass (netlist of 9889eee) | `make pnr-gls-top` |
 | gate-level: the register block netlist from X through reset and APB accesses | pass | pass (9889eee) | `make pnr-gls` |
@@ -189,21 +189,23 @@ than that mean, because the two shapes overlap, so that pair bounds nothing.
 Each failing test is listed with its reason in `dv/tests/known_issues.txt`.
 None of these is a data corruption or a hang.
 
-- The a priori input is built, tested at the top level and synthesized, but
-  its sign-off is not complete:
-  - Of the units it changed, `hx_front`, `hx_rot`, `hx_llr` and `hx_lvl`
-    (position 1) were laid out once on its RTL, and each routes with no DRC
-    and a proved equivalence but misses (`doc/signoff.rst`): `hx_front`
-    setup at the slow corner by 58.2 ps (`sets_i` to `take_valid_o`) and
-    hold at the fast corner by 27.1 ps, `hx_rot` hold by 5.1 ps on
-    register outputs, `hx_llr` hold by 56.4 ps (`held_q` to
-    `leaf_room_o`), and `hx_lvl` setup by 21.5 ps (`in_rec_i` to the
-    slicer) and hold by 121.2 ps (`emitting_q` to `out_next_valid_o`).
-    `hx_cfg`, `hx_regs`, `hx_ctx` and `hx_out` were not laid out again.
-  - The CI run pinned to two cores was not made on its final commit.
-  - Two mutant rows over its files (49 and 50) survive their tests, and we
-    expect both to be equivalent, but no proof is written
-    (`dv/tests/known_issues.txt`).
+- Four units of the a priori input miss timing in their own layouts under
+  the port clock, after two attempts each (`doc/signoff.rst`, A priori
+  input). Every run routed with no DRC and a proved equivalence. The best
+  figures are:
+  - `hx_lvl` at position 1: setup at the slow corner by 19.0 ps (`in_rec_i`
+    to the slicer) and hold at the fast corner by 93.9 ps (`emitting_q` to
+    `out_next_valid_o`);
+  - `hx_lvl` at position 0: setup by 2.7 ps and hold by 25.2 ps on register
+    outputs;
+  - `hx_llr`: hold by 48.8 ps (`held_q` to `leaf_room_o`);
+  - `hx_front`: setup by 58.2 ps (`sets_i` to `take_valid_o`) and hold by
+    27.1 ps.
+
+  The spread of each unit's own clock tree sets these misses. In the level
+  engine it grew with the prior store, whose registers sit behind one clock
+  gate per bank. `hx_rot`, `hx_cfg`, `hx_regs`, `hx_ctx` and `hx_out` meet
+  both corners.
 - The rotation bench's `tail_switch` test (`make test-ctx-tail`) finds that a
   two-stream bundle that follows a one-row bundle of a one-stream job is
   offered 9 cycles after it, where rotation's budget gives 8 cycles for a
