@@ -61,22 +61,20 @@ run in parallel, so the times include waiting for a core. The proof of
 ``hx_out`` runs k-induction and PDR side by side and ends when the first
 engine passes, which was k-induction.
 
-======================  =====  ============  =========  =====  ======
-File                    Task   Engine        Depth      Time   Result
-======================  =====  ============  =========  =====  ======
-hx_fifo                 prove  abc pdr       unbounded  9 s    PASS
-hx_cfg                  prove  abc pdr       unbounded  67 s   PASS
-hx_front_rawbuf         prove  abc pdr       unbounded  16 s   PASS
-hx_front_rawbuf_order   bmc    abc bmc3      16         59 s   PASS
-hx_front_rawbuf         induct smtbmc        k = 1      43 s   PASS
-                               bitwuzla
-hx_front_rawbuf_order   induct smtbmc        k = 1      33 s   PASS
-                               bitwuzla
-hx_out                  prove  smtbmc yices  k = 3      4 s    PASS
-hx_ctx                  ring   smtbmc yices  k = 4      5 s    PASS
-hx_ctx                  slot   smtbmc yices  k = 4      25 s   PASS
-hx_ctx                  bmc    abc bmc3      64         42 s   PASS
-======================  =====  ============  =========  =====  ======
+======================  ======  ===============  =========  =====  ======
+File                    Task    Engine           Depth      Time   Result
+======================  ======  ===============  =========  =====  ======
+hx_fifo                 prove   abc pdr          unbounded  9 s    PASS
+hx_cfg                  prove   abc pdr          unbounded  67 s   PASS
+hx_front_rawbuf         prove   abc pdr          unbounded  16 s   PASS
+hx_front_rawbuf_order   bmc     abc bmc3         16         59 s   PASS
+hx_front_rawbuf         induct  smtbmc bitwuzla  k = 1      43 s   PASS
+hx_front_rawbuf_order   induct  smtbmc bitwuzla  k = 1      33 s   PASS
+hx_out                  prove   smtbmc yices     k = 3      4 s    PASS
+hx_ctx                  ring    smtbmc yices     k = 4      5 s    PASS
+hx_ctx                  slot    smtbmc yices     k = 4      25 s   PASS
+hx_ctx                  bmc     abc bmc3         64         42 s   PASS
+======================  ======  ===============  =========  =====  ======
 
 Every file but ``hx_front_rawbuf_order`` also has a cover task (smtbmc, 8 s to
 86 s) whose cover points reach a full FIFO, a refused commit, a watched item
