@@ -52,7 +52,9 @@ input (RTL of commit 3e92753), with the exclusions of the next section applied.
 Cover points: 149 of 149 hit. The coverage stage of ``.ci/run`` on a fresh
 clone of commit 47370d8, whose level engine sums its penalty table in two
 steps, gave 6,947 of 6,989 lines (99.4%) and 1,341 of 1,358 branches
-(98.7%), with 149 of 149 cover points. Before that input, the coverage stage of
+(98.7%), with 149 of 149 cover points. On a fresh clone of b89f296, with the
+same RTL and the ``prior_saturate`` test, it gave the same line and branch
+figures with 155 of 155 cover points. Before that input, the coverage stage of
 ``.ci/run`` on a fresh clone of commit a1662bc gave 6,387 of 6,417 lines and
 1,193 of 1,202 branches with 80 of 80 cover points. On commit 867d1cd, the
 quality reports as they landed, ``make coverage`` gave 6,172 of 6,202 lines

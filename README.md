@@ -120,8 +120,8 @@ from port activity only. Coverage and proof results are in `doc/coverage.rst` an
 | model vectors with a PED saturated by penalties, at the points of `make ber` with its priors and with priors of 127 with and against every bit | reported; the LLRs of such a vector are stated in `doc/tree.rst` | none at any point of `make ber`; against every bit, 53% of vectors 2 dB below them; both minima saturated gave at most 3 codes | `make prior-saturation` |
 | κ within a factor of two of the SVD value, model | 95% of 10,000 8x8 channels | 99.76% | `make kappa` |
 | κ within a factor of two of the SVD value, RTL | 95% of 10,000 8x8 channels | 99.79% | `make kappa-rtl` |
-| line / branch coverage of `rtl/` | ≥ 90% / ≥ 90% | 99.4% / 98.7% (6,947 of 6,989 lines, 1,341 of 1,358 branches, fresh clone of 47370d8); version 1.1 99.5% / 99.3% (a1662bc) | `make coverage` |
-| cover points of the test plan hit | all | 149 of 149, 69 of them for the a priori input (47370d8) | `make coverage` |
+| line / branch coverage of `rtl/` | ≥ 90% / ≥ 90% | 99.4% / 98.7% (6,947 of 6,989 lines, 1,341 of 1,358 branches, fresh clone of b89f296); version 1.1 99.5% / 99.3% (a1662bc) | `make coverage` |
+| cover points of the test plan hit | all | 155 of 155, 75 of them for the a priori input (b89f296) | `make coverage` |
 | mutants killed, proved equivalent, waived, listed | 30 rows, at most 2 waived | 48 rows (30 across the units, 8 over the quality unit, 10 over the files of the a priori input): 34 killed, 10 proved equivalent, 2 waived, 2 listed (fresh clone of 47370d8) | `make mutants` |
 | cells after synthesis, ASAP7 RVT slow corner | | 3,089,727 (599,745 registers) with the a priori input (87709c6); version 1.1 (f76707a) 2,577,789 (472,823 registers) | `make synth` |
 | cell area after synthesis, macros included | | 447,683 µm²; version 1.1 374,217 µm² | `make synth` |
