@@ -936,7 +936,8 @@ rotation, the level engine and the LLR generator. The fresh-clone run of
 the bound of the column's window pairs, ``&&`` to ``||``) and 50
 (``hx_lvl_fc.sv``, the first difference of a side head beyond the grid, zero
 to all ones) survived ``test-ctx`` and ``test-lvl`` and are proved
-equivalent.
+equivalent. The fresh-clone run of ``.ci/run`` on b89f296 ran both proofs
+and passed them, with 34 rows killed, 12 proved equivalent and 2 waived.
 
 What each proof shows:
 

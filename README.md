@@ -122,7 +122,7 @@ from port activity only. Coverage and proof results are in `doc/coverage.rst` an
 | κ within a factor of two of the SVD value, RTL | 95% of 10,000 8x8 channels | 99.79% | `make kappa-rtl` |
 | line / branch coverage of `rtl/` | ≥ 90% / ≥ 90% | 99.4% / 98.7% (6,947 of 6,989 lines, 1,341 of 1,358 branches, fresh clone of b89f296); version 1.1 99.5% / 99.3% (a1662bc) | `make coverage` |
 | cover points of the test plan hit | all | 155 of 155, 75 of them for the a priori input (b89f296) | `make coverage` |
-| mutants killed, proved equivalent, waived, listed | 30 rows, at most 2 waived | 48 rows (30 across the units, 8 over the quality unit, 10 over the files of the a priori input): 34 killed, 10 proved equivalent, 2 waived, 2 listed (fresh clone of 47370d8) | `make mutants` |
+| mutants killed, proved equivalent, waived, listed | 30 rows, at most 2 waived | 48 rows (30 across the units, 8 over the quality unit, 10 over the files of the a priori input): 34 killed, 12 proved equivalent, 2 waived, none listed (fresh clone of b89f296) | `make mutants` |
 | cells after synthesis, ASAP7 RVT slow corner | | 3,089,727 (599,745 registers) with the a priori input (87709c6); version 1.1 (f76707a) 2,577,789 (472,823 registers) | `make synth` |
 | cell area after synthesis, macros included | | 447,683 µm²; version 1.1 374,217 µm² | `make synth` |
 | SRAM and register-file macros after synthesis | | 6 fakeram7_256x256, 179 fakeregfile_32x46 (8 of them the quality unit's R store, none in engine 0) and 19 fakeregfile_64x64 (10 of them the LLR generator's L_A FIFO); version 1.1 6, 179 and 9 | `make synth` |
@@ -134,7 +134,7 @@ from port activity only. Coverage and proof results are in `doc/coverage.rst` an
 | raw vector buffer: items of a vector and up to three prior entries leave in order, whole, once, and within the stated waits | proved | proved unbounded by induction at RawDepth 4 and 8 (commit 65ca163) | `make formal` (hx_front_rawbuf, hx_front_rawbuf_order) |
 | every property of the proof harnesses as concurrent SVA in the simulator, 20,000 random cycles each | no failure | no failure in the four harnesses | `make formal` (formal-sim-4state) |
 | whole CI run from a fresh clone, 8 cores | about 30 min (aim), 120 min (limit) | 19 min 10 s, every stage passed (commit 47370d8, machine otherwise idle: lint 0.3, test 3.1, elab 0.0, coverage 3.2, formal 0.6, mutants 12.0 min); version 1.1 22 min 21 s (a1662bc) | `.ci/run` |
-| whole CI run from a fresh clone, pinned to 2 cores | under 100 min | not run on the a priori input; version 1.1 63 min 50 s on commit f76707a, every stage passed (lint 0.4, test 16.8, elab 0.0, coverage 10.2, formal 2.0, mutants 34.5 min); release 1.0 109 min 18 s (845eddf) | `taskset -c 0,1 .ci/run` |
+| whole CI run from a fresh clone, pinned to 2 cores | under 100 min | 60 min 51 s on commit b89f296, every stage passed (lint 0.3, test 13.2, elab 0.0, coverage 9.1, formal 2.5, mutants 35.8 min; the other six cores were idle); version 1.1 63 min 50 s on commit f76707a; release 1.0 109 min 18 s (845eddf) | `taskset -c 0,1 .ci/run` |
 
 The run pinned to two cores shared the machine with a layout, builds and
 tests on its other six cores. An earlier run of the same kind, on commit
@@ -191,8 +191,8 @@ None of these is a data corruption or a hang.
 
 - Four units of the a priori input miss timing in their own layouts under
   the port clock, after two attempts each (`doc/signoff.rst`, A priori
-  input). Every run routed with no DRC and a proved equivalence. The best
-  figures are:
+  input). Every run that finished routed with no DRC and a proved
+  equivalence. The best figures are:
   - `hx_lvl` at position 1: setup at the slow corner by 19.0 ps (`in_rec_i`
     to the slicer) and hold at the fast corner by 93.9 ps (`emitting_q` to
     `out_next_valid_o`);
