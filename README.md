@@ -133,7 +133,7 @@ from port activity only. Coverage and proof results are in `doc/coverage.rst` an
 | gate-level: the register block netlist from X through reset and APB accesses | pass | pass (9889eee) | `make pnr-gls` |
 | raw vector buffer: items of a vector and up to three prior entries leave in order, whole, once, and within the stated waits | proved | proved unbounded by induction at RawDepth 4 and 8 (commit 65ca163) | `make formal` (hx_front_rawbuf, hx_front_rawbuf_order) |
 | every property of the proof harnesses as concurrent SVA in the simulator, 20,000 random cycles each | no failure | no failure in the four harnesses | `make formal` (formal-sim-4state) |
-| whole CI run from a fresh clone, 8 cores | about 30 min (aim), 120 min (limit) | 19 min 10 s, every stage passed (commit 47370d8, machine otherwise idle: lint 0.3, test 3.1, elab 0.0, coverage 3.2, formal 0.6, mutants 12.0 min); version 1.1 22 min 21 s (a1662bc) | `.ci/run` |
+| whole CI run from a fresh clone, 8 cores | about 30 min (aim), 120 min (limit) | 18 min 7 s, every stage passed (commit 5f7b55a, machine otherwise idle: lint 0.2, test 3.4, elab 0.0, coverage 2.8, formal 0.7, mutants 11.1 min); version 1.1 22 min 21 s (a1662bc) | `.ci/run` |
 | whole CI run from a fresh clone, pinned to 2 cores | under 100 min | 60 min 51 s on commit b89f296, every stage passed (lint 0.3, test 13.2, elab 0.0, coverage 9.1, formal 2.5, mutants 35.8 min; the other six cores were idle); version 1.1 63 min 50 s on commit f76707a; release 1.0 109 min 18 s (845eddf) | `taskset -c 0,1 .ci/run` |
 
 The run pinned to two cores shared the machine with a layout, builds and
