@@ -196,8 +196,8 @@ None of these is a data corruption or a hang.
   - `hx_lvl` at position 1: setup at the slow corner by 19.0 ps (`in_rec_i`
     to the slicer) and hold at the fast corner by 93.9 ps (`emitting_q` to
     `out_next_valid_o`);
-  - `hx_lvl` at position 0: setup by 2.7 ps and hold by 25.2 ps on register
-    outputs;
+  - `hx_lvl` at position 0: setup by 2.7 ps (`in_res_i` to a bank register)
+    and hold by 25.2 ps on register outputs;
   - `hx_llr`: hold by 48.8 ps (`held_q` to `leaf_room_o`);
   - `hx_front`: setup by 58.2 ps (`sets_i` to `take_valid_o`) and hold by
     27.1 ps.
