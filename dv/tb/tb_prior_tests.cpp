@@ -678,7 +678,7 @@ void contradict_priors(Bench& bench, JobSpec& spec) {
 double energy_spread(const hx::Cfg& cfg) {
   double spread = 0.0;
   for (int stream = 0; stream < cfg.streams; ++stream) {
-    const double points = 2 << cfg.mod[stream];
+    const double points = hx::pam_size(cfg.mod[stream]);
     const double energy = 2.0 * (points * points - 1.0) / 3.0;
     spread += 2.0 * ((points - 1.0) * (points - 1.0) - 1.0) / energy;
   }
@@ -689,7 +689,7 @@ double energy_spread(const hx::Cfg& cfg) {
 int leaves(const hx::Cfg& cfg) {
   int count = 1;
   for (int stream = 0; stream < cfg.streams && count <= 16; ++stream) {
-    count *= (2 << cfg.mod[stream]) * (2 << cfg.mod[stream]);
+    count *= hx::pam_size(cfg.mod[stream]) * hx::pam_size(cfg.mod[stream]);
   }
   return count;
 }
