@@ -376,3 +376,10 @@ The reports are checked at the top level against the model (``make test``),
 beat for beat, with the tests listed in ``verification.rst``. The model's
 accuracy against double precision is measured by ``make qual-accuracy``
 outside the default test (README).
+
+``make test-rf`` runs the register-file wrapper at the shapes of the ŷ FIFO
+(64 x 337) and of both parts of the R store (8 x 368 and 24 x 368) in both
+builds, against a plain array. In the bench's netlist as Verilator elaborates
+it with the macro guard (``--json-only``), the ŷ FIFO takes six
+fakeregfile_64x64 tiles, the high part of the R store eight fakeregfile_32x46
+and the low part none.

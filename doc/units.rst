@@ -219,12 +219,12 @@ hx_qual                R store, columns 4 to 7   24 x 368      8 fakeregfile_32x
 
 How each unit keeps to the contract is in its own document. ``make test-rf``
 runs the wrapper against a plain array at the Q1^H table, the raw buffer's
-side bits and the L_A FIFO, the parent and passenger arrays at their full
+side bits, the L_A FIFO, the ŷ FIFO and both parts of the R store of hx_qual
+(64 x 337, 8 x 368 and 24 x 368), the parent and passenger arrays at their full
 widths of 425 and 280 bits, and at the parent array of position 15 (32 x 105
 with ForceMacro), in both builds, with random traffic that mixes idle
 cycles, back-to-back reads and reads of the word written one cycle before.
 It checks rdata only in the cycles where the contract defines it, and checks
-that a planted collision stops the run with the wrapper's assertion. The
-ŷ FIFO and the R store of hx_qual are not among its shapes. ``make test-macro``
+that a planted collision stops the run with the wrapper's assertion. ``make test-macro``
 builds the top-level testbench with the macro guard and the models of
 ``dv/macros`` and runs the tests of ``dv/tb/suite_macro.txt`` on it.

@@ -5,7 +5,7 @@ module tb_rf;
 
   localparam int unsigned Cycles = 20000;
   localparam int unsigned TimeoutCycles = 2 * Cycles;
-  localparam int unsigned Shapes = 6;
+  localparam int unsigned Shapes = 9;
 
   // SHAPES
   // level engine parent and passenger arrays, rotation's Q1^H table, and the raw vector
@@ -23,6 +23,15 @@ module tb_rf;
   // the LLR generator's L_A FIFO, ten macro tiles side by side
   localparam int unsigned PriorWords = 64;
   localparam int unsigned PriorWidth = $bits(hx_la_t);
+  // the quality unit's y FIFO (six 64x64 tiles) and the two parts of its R store, of which
+  // the low part stays in flops and the high part takes eight 32x46 tiles
+  localparam int unsigned YFifoWords = 64;
+  localparam int unsigned YFifoWidth =
+      MaxLevels * ResWidth + $bits(hx_slot_t) + $bits(hx_tag_t) + $bits(hx_vidx_t);
+  localparam int unsigned RqWidth = 23;  // rq = 32 t + 2 x - 15
+  localparam int unsigned RStoreWidth = 16 * RqWidth;
+  localparam int unsigned RStoreLowWords = NumSlots;
+  localparam int unsigned RStoreHighWords = 3 * NumSlots;
 
   // CLOCK
   logic clk = 1'b0;
@@ -103,6 +112,36 @@ module tb_rf;
   ) u_prior (
       .clk       (clk),
       .finished_o(finished[5])
+  );
+
+  tb_rf_port #(
+      .Name  ("y_fifo"),
+      .Words (YFifoWords),
+      .Width (YFifoWidth),
+      .Cycles(Cycles)
+  ) u_y_fifo (
+      .clk       (clk),
+      .finished_o(finished[6])
+  );
+
+  tb_rf_port #(
+      .Name  ("r_store_low"),
+      .Words (RStoreLowWords),
+      .Width (RStoreWidth),
+      .Cycles(Cycles)
+  ) u_r_store_low (
+      .clk       (clk),
+      .finished_o(finished[7])
+  );
+
+  tb_rf_port #(
+      .Name  ("r_store_high"),
+      .Words (RStoreHighWords),
+      .Width (RStoreWidth),
+      .Cycles(Cycles)
+  ) u_r_store_high (
+      .clk       (clk),
+      .finished_o(finished[8])
   );
 
 endmodule
