@@ -147,10 +147,13 @@ uses read data outside that cycle shows up as a mismatch with the model.
 The selection is smoke, shapes, joblen, errors, reconfig, reset_mid, random,
 case_backlog, case_backlog_full and idle_gaps on the seeds of the main
 suite, test_mode on seeds 1 and 2, qual_stall on seed 1, whose ŷ FIFO
-and R store of the quality unit sit behind the RAM wrappers, and
+and R store of the quality unit sit behind the RAM wrappers,
 prior_shapes, prior_tlast and prior_full_buffer on seed 1, whose a priori
-LLRs pass through the front end with their vectors. ``make test`` runs it as one of its
-unit targets, beside the normal build, with logs in ``build/tb-macro/``.
+LLRs pass through the front end with their vectors, and prior_saturate on
+seed 1, whose saturated partial distances pass through the parent arrays of
+the level engines. On the macro build, prior_saturate seed 1 ran 12,253
+cycles in 1.3 s. ``make test`` runs the selection as one of its unit
+targets, beside the normal build, with logs in ``build/tb-macro/``.
 
 Tests
 -----
