@@ -197,6 +197,11 @@ reconfig             8x8 1024-QAM and 1x2 QPSK alternating between adjacent
                      beat after a vector of a later 1x2 QPSK job was taken in
 commit_race          commits to a set while its jobs are in flight, taken or
                      refused as the model decides
+commit_header        a commit that changes one set meets a header on that set
+                     or on another set, taken from three cycles before the
+                     commit's access phase to four cycles after it, with jobs
+                     of the old shape in flight on two other sets (see
+                     Commits meeting headers below)
 sigma_zero           noise codes 0, 1, 15, 16 and 17 and the clamp flag
 low_snr              SNR from −10 to 0 dB at 8x8 1024-QAM, 4x4 256-QAM and 2x2
                      64-QAM with large K, so that partial distances saturate
@@ -387,6 +392,54 @@ under ``+full``, every phase reached the corner, every LLR matched the model,
 and the largest such LLR was 2 codes (3 under ``+full``) against a bound of
 46 at 8x8 1024-QAM.
 
+Commits meeting headers
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A header is accepted in the cycle after its beat is taken, so the offset of
+the header beat from the COMMIT write's access phase decides which version
+of the set the job meets. ``commit_header`` offers the header beat with no
+gap at a planned offset from −3 to +4 and fails if s_axis does not take it
+in that cycle. From the offset alone it derives the outcome that the
+interface gives under Configuration sets:
+
+- at −2 and earlier the header is accepted before the commit, and at −1 in
+  the commit's cycle, where the header wins. In both cases an accepted
+  header holds the set and the commit is refused, while a rejected header
+  holds nothing and the commit is taken. The job meets the old version;
+- from 0 on the job meets the new version, unless the commit was refused;
+- a job on the set that is still in flight refuses the commit at every
+  offset, unless that job was rejected;
+- a header on another set meets that set as it stands, and the commit is
+  taken.
+
+Every round checks pslverr of the commit, the version that the header met
+in the bench's own reading, and the REFUSED and SET_LOCK bits of the set
+after the race, and compares every output beat with the model. Jobs on two
+other sets, one of them on a valid version of the old shape, are held in
+flight by an output burst across the race.
+
+The set changes from 8x8 to 2x4 with the report option, from 1x2 QPSK to
+8x8 1024-QAM with priors, and from a 4x4 extrinsic set under γ K with SIC
+to 3x5 with reports. Five more changes move the set between valid and
+invalid for a header: to five streams on four antennas, to disabled, from
+disabled to 7x8, from a modulation code above 4 to 3x6, and to a K field
+of 0. One racing header in five also carries a reserved bit, a count above
+64, an early TLAST or extra vectors, so that the status code ranks the
+header's own fault against the set's. Every change runs at every offset on
+the committed set. The header on another set runs at every offset for two
+changes chosen by the seed, and a job on the committed set is in flight at
+one offset from −1 to +1 per change. Under ``+full`` every change runs at
+every offset in all three ways.
+
+On the RTL of version 1.2, seeds 1 to 4 ran 88 rounds each (about 71,000
+cycles, 6 to 8 s) and seed 5 under ``+full`` ran 192 rounds (158,044
+cycles, 13 s), and all passed. We also built the testbench once with a copy
+of the model that checks a header accepted in the cycle after a commit
+against the set's previous version, the hazard of a check registered per
+set. Seed 1 then failed in the first round whose commit changes the set's
+validity at offset 0 (to five streams on four antennas), where SET_LOCK
+differed from that model.
+
 Target measurements
 -------------------
 
@@ -520,6 +573,22 @@ the suite into ``build/tb/test/cover.txt`` and names every point of
 - ``k_fixed_1`` to ``k_fixed_16``, and ``k_policy_P_sic_S`` for the four
   policies with SIC off and on;
 - ``commit_taken`` and ``commit_refused``;
+- ``commit_header_offset_m3`` to ``commit_header_offset_p4`` and
+  ``commit_header_other_offset_m3`` to ``commit_header_other_offset_p4``: a
+  header on the committed set, or on another set, taken 3 cycles before to
+  4 cycles after the commit's access phase (``m`` before, ``p`` after);
+- ``commit_header_refused_by_header`` and ``commit_header_beside_rejected``:
+  a commit that meets the acceptance of an accepted header on its set and is
+  refused, or of a rejected one and is taken;
+- ``commit_header_refused_in_flight``: a commit refused by a job in flight on
+  its set, with the next header on the set at or after the access phase;
+- ``commit_header_new_rejected``, ``commit_header_new_accepted`` and
+  ``commit_header_new_shape``: a header taken in the commit's access phase
+  that the new version rejects where the old one accepted it, that the new
+  version accepts where the old one rejected it, and that both accept with
+  different stream counts;
+- ``commit_header_jobs_in_flight``: a race run with jobs of other sets in
+  flight;
 - ``apb_pslverr``, ``apb_first_cycle_after_reset`` and ``apb_read_meets_input``
   (a STATUS or SET_LOCK read in a header's acceptance cycle that shows the
   value before the header);
@@ -705,7 +774,8 @@ raw vector buffer feeding 1x2 bundles              perf_t4_switch (1x2), reconfi
 context layout                                     joblen, random (ring wrap)
 MMSE bias in max-log LLRs                          case_bias, noise_free, every model
                                                    comparison
-half-written set captured by a header              commit_race, regs, regs_traffic
+half-written set captured by a header              commit_race, commit_header, regs,
+                                                   regs_traffic
 pass-through bundle behind an 8x8 bundle           case_pass_through, shapes, random
 zero column looks well conditioned                 case_zero_column, zero_column
 preprocessing at 4x4 with a new channel each job   perf_t1_4x4

@@ -826,6 +826,7 @@ const std::map<std::string, TestFunction>& tests() {
       {"malformed_mid", test_malformed_mid},
       {"reconfig", test_reconfig},
       {"commit_race", test_commit_race},
+      {"commit_header", test_commit_header},
       {"sigma_zero", test_sigma_zero},
       {"low_snr", test_low_snr},
       {"clip_input", test_clip_input},
