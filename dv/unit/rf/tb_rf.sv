@@ -26,8 +26,8 @@ module tb_rf;
   // the quality unit's y FIFO (six 64x64 tiles) and the two parts of its R store, of which
   // the low part stays in flops and the high part takes eight 32x46 tiles
   localparam int unsigned YFifoWords = 64;
-  localparam int unsigned YFifoWidth =
-      MaxLevels * ResWidth + $bits(hx_slot_t) + $bits(hx_tag_t) + $bits(hx_vidx_t);
+  localparam int unsigned YFifoSideWidth = $bits(hx_slot_t) + $bits(hx_tag_t) + $bits(hx_vidx_t);
+  localparam int unsigned YFifoWidth = MaxLevels * ResWidth + YFifoSideWidth;
   localparam int unsigned RqWidth = 23;  // rq = 32 t + 2 x - 15
   localparam int unsigned RStoreWidth = 16 * RqWidth;
   localparam int unsigned RStoreLowWords = NumSlots;
