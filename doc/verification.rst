@@ -433,7 +433,8 @@ every offset in all three ways.
 
 On the RTL of version 1.2, seeds 1 to 4 ran 88 rounds each (about 71,000
 cycles, 6 to 8 s) and seed 5 under ``+full`` ran 192 rounds (158,044
-cycles, 13 s), and all passed. We also built the testbench once with a copy
+cycles, 13 s), and all passed. Seed 1 also passed on the testbench built
+with the simulator (the build of ``make test-sim``), in 19 s. We also built the testbench once with a copy
 of the model that checks a header accepted in the cycle after a commit
 against the set's previous version, the hazard of a check registered per
 set. Seed 1 then failed in the first round whose commit changes the set's
