@@ -31,8 +31,9 @@ cycle and registered beside them. Four pipeline stages follow:
 The minima registers are indexed by output position, 80 of them, so the
 permutation is undone on single label bits in stage 1 and never on LLR bytes.
 Stage 3 starts a new list on a bundle's first record, so bundles can follow
-each other with no gap. An emitter reads the bundle buffers in order and
-offers one vector a cycle. Beside stage 3, hx_llr_hard keeps the path of every
+each other with no gap. The bundle buffers, the emitter that reads them in
+order and offers one vector a cycle, and the room offered to the last engine
+are kept in hx_llr_emit. Beside stage 3, hx_llr_hard keeps the path of every
 member's best candidate so far and hands the bundle's hard decisions on when
 the final record has passed. The a priori LLRs of prior bundles wait in the
 L_A FIFO (hx_llr_prior) from the root handshake until stage 4 uses them.

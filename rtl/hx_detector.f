@@ -20,10 +20,11 @@ rtl/hx_front.sv
 rtl/hx_front_rawbuf.sv
 rtl/hx_kctl.sv
 rtl/hx_llr.sv
-rtl/hx_llr_hard.sv
-rtl/hx_llr_slot.sv
-rtl/hx_llr_prior.sv
+rtl/hx_llr_emit.sv
 rtl/hx_llr_extrinsic.sv
+rtl/hx_llr_hard.sv
+rtl/hx_llr_prior.sv
+rtl/hx_llr_slot.sv
 rtl/hx_lvl.sv
 rtl/hx_lvl_bank.sv
 rtl/hx_lvl_fc.sv

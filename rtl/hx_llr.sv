@@ -41,7 +41,6 @@ module hx_llr
   localparam int unsigned MetricMax = (1 << 20) - 1;
   localparam int unsigned RoundShift = 4;
   localparam int unsigned LlrMax = 127;
-  localparam int unsigned Buffers = 2;
 
   typedef logic signed [MetricWidth-1:0] metric_t;
   typedef logic [Positions-1:0] plane_t;
@@ -116,16 +115,6 @@ module hx_llr
     endcase
     return label;
   endfunction
-
-  logic active_q;
-
-  always_ff @(posedge clk or negedge rst_ni) begin
-    if (!rst_ni) begin
-      active_q <= 1'b0;
-    end else begin
-      active_q <= 1'b1;
-    end
-  end
 
   // INPUT REGISTER
   // The leaf record is registered before any logic because the last engine
@@ -548,104 +537,32 @@ module hx_llr
       .replace_o    (hard_replace)
   );
 
-  // BUNDLE BUFFERS
-  hx_llr_t [Buffers-1:0][Positions-1:0] buffer_llr_q;
-  meta_t [Buffers-1:0] buffer_meta_q;
-  logic [Buffers-1:0] buffer_full_q;
-  logic write_ptr_q;
-  logic read_ptr_q;
-  logic [2:0] emit_member_q;
-  logic [BytesWidth-1:0] emit_offset_q;
-  logic emit_take;
-  logic emit_release;
-  // verilator lint_off UNUSEDSIGNAL
-  // the clip value is used by stage 4 only
-  meta_t emit_meta;
-  // verilator lint_on UNUSEDSIGNAL
-
-  assign emit_meta = buffer_meta_q[read_ptr_q];
-  assign emit_take = llr_valid_o && llr_ready_i;
-  assign emit_release = emit_take && ({1'b0, emit_member_q} + 4'd1 == emit_meta.members);
-
-  always_ff @(posedge clk or negedge rst_ni) begin
-    if (!rst_ni) begin
-      buffer_full_q <= '0;
-      write_ptr_q <= 1'b0;
-      read_ptr_q <= 1'b0;
-      emit_member_q <= '0;
-      emit_offset_q <= '0;
-    end else begin
-      if (s3_done_q) begin
-        buffer_full_q[write_ptr_q] <= 1'b1;
-        write_ptr_q <= !write_ptr_q;
-      end
-      if (emit_release) begin
-        buffer_full_q[read_ptr_q] <= 1'b0;
-        read_ptr_q <= !read_ptr_q;
-        emit_member_q <= '0;
-        emit_offset_q <= '0;
-      end else if (emit_take) begin
-        emit_member_q <= emit_member_q + 3'd1;
-        emit_offset_q <= emit_offset_q + emit_meta.vec_bytes;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (s3_done_q) begin
-      buffer_llr_q[write_ptr_q]  <= llr_d;
-      buffer_meta_q[write_ptr_q] <= s3_meta_q;
-    end
-  end
-
-  // EMITTER
-  always_comb begin
-    logic [Positions*LlrWidth-1:0] shifted;
-    shifted = buffer_llr_q[read_ptr_q] >> {emit_offset_q, 3'b000};
-    llr_o.tag = emit_meta.tag;
-    llr_o.index = emit_meta.first_index + hx_vidx_t'(emit_member_q);
-    llr_o.job_end = emit_meta.job_end && ({1'b0, emit_member_q} + 4'd1 == emit_meta.members);
-    llr_o.bytes = emit_meta.vec_bytes;
-    for (int unsigned position = 0; position < Positions; position++) begin
-      if (position < 32'(emit_meta.vec_bytes)) begin
-        llr_o.llr[position] = shifted[position*LlrWidth+:LlrWidth];
-      end else begin
-        llr_o.llr[position] = '0;
-      end
-    end
-  end
-
-  assign llr_valid_o = buffer_full_q[read_ptr_q];
-
-  // ROOM
-  // A bundle holds a buffer from its first record to its last vector. The
-  // first record at the input is counted too, because the last engine
-  // decides a start one cycle before the record arrives. A buffer whose last
-  // vector is taken in this cycle is offered at once, which is safe because
-  // a new bundle writes its buffer no earlier than five cycles after its
-  // first record. The quality unit's room joins the gate, so a report
-  // bundle also finds an entry for its decisions.
-  logic [1:0] held_q;
+  // BUNDLE BUFFERS AND EMITTER
   logic starting;
 
   assign starting = leaf_valid_i && leaf_first_i;
 
-  always_ff @(posedge clk or negedge rst_ni) begin
-    if (!rst_ni) begin
-      held_q <= '0;
-    end else begin
-      held_q <= held_q + 2'(starting) - 2'(emit_release);
-    end
-  end
-
-  assign leaf_room_o = active_q && out_room_i && qual_room_i &&
-      ({1'b0, held_q} + 3'(starting) < 3'(Buffers) + 3'(emit_release));
+  hx_llr_emit #(
+      .meta_t(meta_t)
+  ) u_emit (
+      .clk        (clk),
+      .rst_ni     (rst_ni),
+      .start_i    (starting),
+      .write_i    (s3_done_q),
+      .llr_i      (llr_d),
+      .meta_i     (s3_meta_q),
+      .out_room_i (out_room_i),
+      .qual_room_i(qual_room_i),
+      .leaf_room_o(leaf_room_o),
+      .llr_valid_o(llr_valid_o),
+      .llr_ready_i(llr_ready_i),
+      .llr_o      (llr_o)
+  );
 
   // ASSERTIONS
   // The assertions sample rst_ni to disable themselves, which is not a second reset style.
   // verilator lint_off SYNCASYNCNET
   logic   in_bundle_q;
-  logic   room_q;
 
   // label of every position in its member's hard decision so far, for the sign check
   plane_t decision_label_q;
@@ -670,18 +587,10 @@ module hx_llr
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
       in_bundle_q <= 1'b0;
-      room_q <= 1'b0;
-    end else begin
-      room_q <= leaf_room_o;
-      if (leaf_valid_i) begin
-        in_bundle_q <= !leaf_last_i;
-      end
+    end else if (leaf_valid_i) begin
+      in_bundle_q <= !leaf_last_i;
     end
   end
-
-  a_start_with_room :
-  assert property (@(posedge clk) disable iff (!rst_ni) leaf_valid_i && leaf_first_i |-> room_q)
-  else $error("hx_llr: bundle started without room");
 
   a_records_consecutive :
   assert property (@(posedge clk) disable iff (!rst_ni) in_bundle_q |-> leaf_valid_i && !leaf_first_i)
@@ -723,14 +632,6 @@ module hx_llr
   assert property (@(posedge clk) disable iff (!rst_ni) hard_valid_o |-> s3_done_q)
   else $error("hx_llr: hard decisions without a finished bundle");
 
-  a_held_bound :
-  assert property (@(posedge clk) disable iff (!rst_ni) held_q <= 2'(Buffers))
-  else $error("hx_llr: more bundles held than buffers");
-
-  a_buffer_free :
-  assert property (@(posedge clk) disable iff (!rst_ni) s3_done_q |-> !buffer_full_q[write_ptr_q])
-  else $error("hx_llr: bundle buffer overwritten");
-
   a_prior_sideband :
   assert property (@(posedge clk) disable iff (!rst_ni) in_valid_q |-> in_bnd_q.prior == slot_prior)
   else $error("hx_llr: bundle prior bit differs from its slot's");
@@ -739,13 +640,6 @@ module hx_llr
   assert property (@(posedge clk) disable iff (!rst_ni)
       s3_done_q |-> (app_negative & ~decision_label_q) == '0 && (app_positive & decision_label_q) == '0)
   else $error("hx_llr: a posteriori LLR of the sign opposite to the hard decision");
-
-  a_llr_stable :
-  assert property (@(posedge clk) disable iff (!rst_ni)
-      llr_valid_o && !llr_ready_i |=> llr_valid_o && $stable(
-      llr_o
-  ))
-  else $error("hx_llr: vector changed before it was taken");
 
   // verilator lint_on SYNCASYNCNET
 

@@ -1,7 +1,7 @@
 LLR_UNIT_DIR := dv/unit/llr
 LLR_UNIT_BUILD := build/unit/llr
 LLR_UNIT_RTL := rtl/hx_pkg.sv rtl/hx_lib/hx_fifo.sv rtl/hx_lib/hx_rf_1r1w.sv rtl/hx_llr_slot.sv rtl/hx_llr_hard.sv \
-  rtl/hx_llr_prior.sv rtl/hx_llr_extrinsic.sv rtl/hx_llr.sv \
+  rtl/hx_llr_prior.sv rtl/hx_llr_extrinsic.sv rtl/hx_llr_emit.sv rtl/hx_llr.sv \
   rtl/hx_out.sv $(LLR_UNIT_DIR)/tb_llr_top.sv
 LLR_UNIT_CPP := $(LLR_UNIT_DIR)/tb_llr.cpp $(sort $(wildcard dv/model/hx_*.cpp))
 LLR_UNIT_CFLAGS := -std=c++17 -I$(CURDIR)/dv/model -I$(CURDIR)/dv/tb
