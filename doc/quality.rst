@@ -42,17 +42,19 @@ which shows at the ports only while the ring or the descriptor queue is full
 Structure
 ---------
 
-============  ================================================================
-module        content
-============  ================================================================
-hx_qual       slot table and R store, ŷ FIFO, decision room and queue, job
-              sums and member count, report queue
-hx_qual_err   error datapath: one member a cycle, the power of every complex
-              row of e
-hx_qual_code  SNR and the EVM offset per slot at load, EVM and the report at
-              job end
-hx_qual_log2  pipelined base-2 logarithm (leading-one position and a table)
-============  ================================================================
+==============  ==============================================================
+module          content
+==============  ==============================================================
+hx_qual         slot table and R store, ŷ FIFO, decision room and queue,
+                member alignment
+hx_qual_err     error datapath: one member a cycle, the power of every complex
+                row of e
+hx_qual_report  job sums and member count, the report places promised to
+                closing members, report queue, and hx_qual_code
+hx_qual_code    SNR and the EVM offset per slot at load, EVM and the report at
+                job end
+hx_qual_log2    pipelined base-2 logarithm (leading-one position and a table)
+==============  ==============================================================
 
 Ports
 -----

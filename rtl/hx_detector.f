@@ -53,6 +53,7 @@ rtl/hx_qual.sv
 rtl/hx_qual_code.sv
 rtl/hx_qual_err.sv
 rtl/hx_qual_log2.sv
+rtl/hx_qual_report.sv
 rtl/hx_regs.sv
 rtl/hx_rot.sv
 rtl/hx_rot_prior.sv

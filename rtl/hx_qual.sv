@@ -39,20 +39,15 @@ module hx_qual
   localparam int unsigned FractionWidth = RqEntries * RFracExtra;
   localparam int unsigned FractionHeldWidth = (HighParts - 1) * LowEntries * RFracExtra;
   localparam int unsigned PowerWidth = 40;
-  localparam int unsigned SumWidth = 46;
   localparam int unsigned DescBits = $bits(hx_slot_desc_t);
   localparam int unsigned YDepth = 64;
   localparam int unsigned YPtrWidth = $clog2(YDepth);
   localparam int unsigned DecDepth = 2;
-  localparam int unsigned ReportDepth = 4;
-  localparam int unsigned ErrLatency = 5;
-  localparam int unsigned CodeLatency = 3;
   localparam int unsigned Pairs = MaxStreams;  // I and Q positions of one detection column
   localparam int unsigned SymbolWidth = 6;  // odd symbol, -31 to 31
 
   typedef logic [RqEntries-1:0][RqWidth-1:0] rword_t;
   typedef logic [LowEntries-1:0][RqWidth-1:0] rpart_t;
-  typedef logic [MaxStreams-1:0][SumWidth-1:0] sums_t;
   typedef logic [MaxStreams-1:0][PowerWidth-1:0] powers_t;
   typedef logic signed [SymbolWidth-1:0] symbol_t;
   typedef hx_sym_t [Pairs-1:0][1:0] index_pairs_t;  // [pair][1] is the I position
@@ -336,7 +331,7 @@ module hx_qual
   dec_entry_t [DecDepth-1:0] dec_q;
   sym_pairs_t [DecDepth-1:0] dec_sym_q;
   dec_entry_t head;
-  logic [2:0] owed_q;  // reports promised to the report queue and not yet popped
+  logic report_place;  // a place in the report queue can be promised
 
   assign head = dec_q[head_ptr_q];
   assign start = leaf_valid_i && leaf_first_i && slot_report_q[leaf_bnd_i.slot];
@@ -347,8 +342,7 @@ module hx_qual
   // The last member of a job enters only with a place in the report queue promised, so the
   // EVM launch never waits and the sums never hold. A full report queue therefore stops the
   // datapath at its input, then the decision entries, then the room.
-  assign issue = filled_q[head_ptr_q] && (!closing || owed_q < 3'(ReportDepth))
-      && (!head_wide || head_hit);
+  assign issue = filled_q[head_ptr_q] && (!closing || report_place) && (!head_wide || head_hit);
   assign release_entry = issue && head_last;
 
   always_ff @(posedge clk or negedge rst_ni) begin
@@ -556,67 +550,12 @@ module hx_qual
       .w_o      (err_w)
   );
 
-  logic [ErrLatency-1:0] pipe_close_q;
-  hx_slot_t [ErrLatency-1:0] pipe_slot_q;
-  hx_tag_t [ErrLatency-1:0] pipe_tag_q;
-
-  always_ff @(posedge clk or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pipe_close_q <= '0;
-    end else begin
-      pipe_close_q <= {pipe_close_q[ErrLatency-2:0], issue && closing};
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    pipe_slot_q <= {pipe_slot_q[ErrLatency-2:0], head.slot};
-    pipe_tag_q  <= {pipe_tag_q[ErrLatency-2:0], head.tag};
-  end
-
-  // JOB SUMS
-  // The sums of a closed job are offered to the code unit for one cycle, and the next
-  // job's first w is added onto zero in that same cycle.
-  logic close_q;
-  sums_t sum_q;
-  hx_count_t count_q;
-  hx_slot_t end_slot_q;
-  hx_tag_t end_tag_q;
-  logic close_in;
-
-  assign close_in = err_valid && pipe_close_q[ErrLatency-1];
-
-  always_ff @(posedge clk or negedge rst_ni) begin
-    if (!rst_ni) begin
-      close_q <= 1'b0;
-      sum_q   <= '0;
-      count_q <= '0;
-    end else begin
-      close_q <= close_in;
-      if (err_valid) begin
-        for (int unsigned row = 0; row < MaxStreams; row++) begin
-          sum_q[row] <= (close_q ? '0 : sum_q[row]) + SumWidth'(err_w[row]);
-        end
-        count_q <= (close_q ? '0 : count_q) + 1'b1;
-      end else if (close_q) begin
-        sum_q   <= '0;
-        count_q <= '0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (close_in) begin
-      end_slot_q <= pipe_slot_q[ErrLatency-1];
-      end_tag_q  <= pipe_tag_q[ErrLatency-1];
-    end
-  end
-
-  // SNR, EVM AND THE REPORT
+  // JOB SUMS, SNR, EVM AND THE REPORT
   logic [NumSlots-1:0] slot_ready;
-  logic code_valid;
-  hx_report_t code_report;
+  logic end_valid;
+  hx_slot_t end_slot;
 
-  hx_qual_code u_code (
+  hx_qual_report u_report (
       .clk           (clk),
       .rst_ni        (rst_ni),
       .load_valid_i  (load_valid_q),
@@ -627,71 +566,25 @@ module hx_qual
       .load_sigma2_i (slot_sigma2_q[load_slot_q]),
       .load_diag_i   (load_diag_q),
       .slot_ready_o  (slot_ready),
-      .end_valid_i   (close_q),
-      .end_slot_i    (end_slot_q),
-      .end_tag_i     (end_tag_q),
-      .end_count_i   (count_q),
-      .end_sum_i     (sum_q),
-      .report_valid_o(code_valid),
-      .report_o      (code_report)
+      .close_i       (issue && closing),
+      .slot_i        (head.slot),
+      .tag_i         (head.tag),
+      .place_o       (report_place),
+      .err_valid_i   (err_valid),
+      .err_w_i       (err_w),
+      .end_valid_o   (end_valid),
+      .end_slot_o    (end_slot),
+      .report_valid_o(report_valid_o),
+      .report_ready_i(report_ready_i),
+      .report_o      (report_o)
   );
-
-  // REPORT QUEUE
-  // A report that finds the queue empty is offered in the cycle it leaves the code unit,
-  // and enters the queue only if it is not taken in that cycle.
-  logic report_full;
-  logic report_empty;
-  logic report_push;
-  logic report_pop;
-  logic report_take;
-  hx_report_t report_head;
-  logic [$clog2(ReportDepth+1)-1:0] report_count;
-
-  hx_fifo #(
-      .T    (hx_report_t),
-      .Depth(ReportDepth)
-  ) u_reports (
-      .clk   (clk),
-      .rst_ni(rst_ni),
-      .push  (report_push),
-      .wdata (code_report),
-      .full  (report_full),
-      .pop   (report_pop),
-      .rdata (report_head),
-      .empty (report_empty),
-      .count (report_count)
-  );
-
-  assign report_valid_o = !report_empty || code_valid;
-  assign report_o = report_empty ? code_report : report_head;
-  assign report_take = report_valid_o && report_ready_i;
-  assign report_pop = report_take && !report_empty;
-  assign report_push = code_valid && !(report_take && report_empty);
-
-  always_ff @(posedge clk or negedge rst_ni) begin
-    if (!rst_ni) begin
-      owed_q <= '0;
-    end else begin
-      owed_q <= owed_q + 3'(issue && closing) - 3'(report_take);
-    end
-  end
 
   // ASSERTIONS
   // The assertions sample rst_ni to disable themselves, which is not a second reset style.
   // verilator lint_off SYNCASYNCNET
   logic room_q;
   logic [NumSlots-1:0] slot_busy_q;  // a report job on the slot has not launched its EVM
-  logic [CodeLatency-1:0] launch_q;
-  logic [2:0] in_code_q;
   hx_tag_t [NumSlots-1:0] slot_tag_q;
-  logic [4:0] reports_ahead;  // closing members, launch, code stage and queue
-
-  always_comb begin
-    reports_ahead = 5'(close_q) + 5'(in_code_q) + 5'(report_count);
-    for (int unsigned stage = 0; stage < ErrLatency; stage++) begin
-      reports_ahead = reports_ahead + 5'(pipe_close_q[stage]);
-    end
-  end
 
   always_ff @(posedge clk) begin
     if (desc_write) begin
@@ -703,16 +596,12 @@ module hx_qual
     if (!rst_ni) begin
       room_q <= 1'b0;
       slot_busy_q <= '0;
-      launch_q <= '0;
-      in_code_q <= '0;
     end else begin
       room_q <= room_o;
-      launch_q <= {launch_q[CodeLatency-2:0], close_q};
-      in_code_q <= in_code_q + 3'(close_q) - 3'(code_valid);
       for (int unsigned slot = 0; slot < NumSlots; slot++) begin
         if (y_push && (32'(root_bnd_i.slot) == slot)) begin
           slot_busy_q[slot] <= 1'b1;
-        end else if (close_q && (32'(end_slot_q) == slot)) begin
+        end else if (end_valid && (32'(end_slot) == slot)) begin
           slot_busy_q[slot] <= 1'b0;
         end
       end
@@ -803,39 +692,6 @@ module hx_qual
       && 32'(leaf_bnd_i.members) * 32'(leaf_bnd_i.levels) <= MaxLevels
       && leaf_bnd_i.levels != 5'd0 && !leaf_bnd_i.levels[0])
   else $error("hx_qual: report bundle shape out of range");
-
-  a_code_latency :
-  assert property (@(posedge clk) disable iff (!rst_ni) code_valid == launch_q[CodeLatency-1])
-  else $error("hx_qual: report not %0d cycles after its launch", CodeLatency);
-
-  a_launch_room :
-  assert property (@(posedge clk) disable iff (!rst_ni)
-      close_q |-> 32'(report_count) + 32'(in_code_q) < ReportDepth)
-  else $error("hx_qual: EVM launched without room in the report queue");
-
-  a_report_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_ni) code_valid |-> !report_full)
-  else $error("hx_qual: report queue overflow");
-
-  a_owed_bound :
-  assert property (@(posedge clk) disable iff (!rst_ni) owed_q <= 3'(ReportDepth))
-  else $error("hx_qual: more reports promised than the queue holds");
-
-  a_owed_count :
-  assert property (@(posedge clk) disable iff (!rst_ni) 5'(owed_q) == reports_ahead)
-  else $error("hx_qual: promised report places differ from the reports on their way");
-
-  a_report_stable :
-  assert property (@(posedge clk) disable iff (!rst_ni)
-      report_valid_o && !report_ready_i |=> report_valid_o && $stable(
-      report_o
-  ))
-  else $error("hx_qual: report withdrawn or changed while offered");
-
-  a_count_range :
-  assert property (@(posedge clk) disable iff (!rst_ni)
-      close_q |-> count_q >= 7'd1 && count_q <= 7'(MaxVectors))
-  else $error("hx_qual: job member count out of range");
 
   // verilator lint_on SYNCASYNCNET
 

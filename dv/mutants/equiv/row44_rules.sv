@@ -1,4 +1,4 @@
-  // unit: hx_qual 1 rtl/hx_pkg.sv rtl/hx_qual_tables_pkg.sv rtl/hx_lib/hx_fifo.sv rtl/hx_lib/hx_rf_1r1w.sv rtl/hx_qr_mul.sv rtl/hx_qual_log2.sv rtl/hx_qual_err.sv rtl/hx_qual_code.sv rtl/hx_qual.sv
+  // unit: hx_qual 1 rtl/hx_pkg.sv rtl/hx_qual_tables_pkg.sv rtl/hx_lib/hx_fifo.sv rtl/hx_lib/hx_rf_1r1w.sv rtl/hx_qr_mul.sv rtl/hx_qual_log2.sv rtl/hx_qual_err.sv rtl/hx_qual_code.sv rtl/hx_qual_report.sv rtl/hx_qual.sv
 
   // INPUT RULE OF THE CODE UNIT
   // row44.sv assumes this rule on the inputs of hx_qual_code. Its load is load_valid_q and its
