@@ -33,19 +33,19 @@ export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.60
 
 # CLOCK TREE
-# The ports take the earliest and latest clock arrival of the unit's own tree as the
-# latency of their clock. Without a skew limit the tree left the macro clocks at depth 3
-# and the registers at depth 6 to 13, 150 to 350 ps apart at WC, and every port path paid
-# that spread. The tree is therefore built to a skew limit.
+# The ports are referenced to the earliest and latest clock pins of the unit's own tree.
+# Without a skew limit the tree left the macro clocks at depth 3 and the registers at depth
+# 6 to 13, 150 to 350 ps apart at WC, and every port path paid that spread. The tree is
+# therefore built to a skew limit.
 export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -max_skew 60
 
 # TIMING REPAIR
 # Hold is repaired with a margin, because routing moves the figures of placement.
 export HOLD_SLACK_MARGIN = 20
 
-# The ports are timed from a virtual clock whose latency is read from the clock tree after
-# CTS. The flow's own repair after CTS would run before that, so it is skipped and the hook
-# sets the latency and then runs the same repair.
+# The ports are referenced to the clock tree after CTS. The flow's own repair after CTS
+# would run before that, so it is skipped and the hook moves the ports and then runs the
+# same repair.
 export SKIP_CTS_REPAIR_TIMING = 1
 export POST_CTS_TCL = $(PNR_DIR)hold_repair.tcl
 

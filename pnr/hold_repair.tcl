@@ -1,10 +1,10 @@
-# Timing repair after the clock tree, once the port clock has the tree's latency.
+# Timing repair after the clock tree, once the ports are referenced to the tree.
 
 # The flow's own repair after CTS is turned off (SKIP_CTS_REPAIR_TIMING), because it would
-# run before this hook and pad every input for a port clock without latency. It runs here
-# instead, once the latency is set.
+# run before this hook and pad every input for ports still on the ideal edge. It runs here
+# instead, once the ports have moved to the tree.
 source [file join [file dirname [info script]] io_latency.tcl]
-set_io_latency
+set_port_reference
 
 repair_timing_helper
 detailed_placement

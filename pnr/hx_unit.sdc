@@ -1,22 +1,22 @@
 # Clock and port constraints for one unit of hx_detector laid out alone; time unit ps.
 
 set clk_period 2500
+# The port delays are the budgets of the top level, because the logic and wire on the far
+# side of a port are not in this layout.
 set io_max     [expr {0.4 * $clk_period}]
 set io_min     50
 
 create_clock -name clk -period $clk_period [get_ports clk]
 
 # PORT CLOCK
-# Ports are timed from a virtual clock that stands for the clock tree of the neighbouring
-# unit. Its latency is zero while clocks are ideal, and pnr/io_latency.tcl sets its early
-# and late source latency to the smallest and largest insertion delay of this unit's own
-# tree after CTS, so that a port path is timed against a tree like its own, at the
-# pessimistic end for each check.
+# A port faces a register of another unit on the same clock tree. Until the tree is built the
+# ports are timed from a virtual clock without latency, which is the ideal edge. After CTS,
+# pnr/io_latency.tcl moves every port delay to clk, referenced to the earliest and latest
+# register clock pins of this unit's tree at each corner, and removes clk_io.
 create_clock -name clk_io -period $clk_period
 
-# The port delays keep the budgets of the top level (40% of the period and 50 ps) and both
-# clocks keep its 50 ps of uncertainty, because the logic and wire on the far side of a port
-# and the jitter between two units are not in this layout.
+# Both clocks keep the 50 ps of uncertainty of the top level, because the jitter between two
+# units is not in this layout.
 set_clock_uncertainty 50 [get_clocks {clk clk_io}]
 
 # INPUTS

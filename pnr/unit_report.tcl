@@ -36,29 +36,78 @@ foreach inst [$block getInsts] {
 }
 puts $signoff "hold_buffers $hold_buffers"
 
-# PORT CLOCK LATENCY
-# The latency that the timer uses is read back from the constraints as they stand here.
-# The range of the routed tree is given beside it, to show how far it moved after CTS.
+# PORT REFERENCE
+# The port delays are read back from the constraints as they stand here, with the clock pins
+# that they are referenced to. The latency of a corner is the earliest arrival of the early
+# pins and the latest of the late pins there, as the timer takes them. The range of the routed
+# tree is given beside it, to show how far it moved after CTS.
+source [file join [file dirname [info script]] io_latency.tcl]
 set constraints_file $::env(REPORTS_DIR)/signoff.sdc
 write_sdc -no_timestamp $constraints_file
-set io_latency(early) missing
-set io_latency(late) missing
 set constraints [open $constraints_file r]
+set reference(early) {}
+set reference(late) {}
+set referenced [dict create]
 foreach line [split [read $constraints] "\n"] {
-  if {[regexp {^set_clock_latency -source (-(early|late) )?([0-9.eE+-]+) .*clk_io} $line \
-    -> option edge value]} {
-    foreach side [expr {$edge eq "" ? {early late} : $edge}] {
-      set io_latency($side) [format %.1f $value]
-    }
+  if {![regexp {^set_(input|output)_delay } $line]} {
+    continue
   }
+  if {![regexp {^set_(input|output)_delay [0-9.]+ -clock \[get_clocks \{clk\}\] -(max|min) -add_delay -reference_pin \[get_pins \{(.+)\}\] \[get_ports \{(.+)\}\]$} \
+    $line -> direction edge pin port]} {
+    close $constraints
+    error "unit_report: port delay without a reference pin: $line"
+  }
+  # An input's maximum and an output's minimum delay count from the late pins.
+  set side [expr {($direction eq "input") == ($edge eq "max") ? "late" : "early"}]
+  lappend reference($side) $pin
+  dict set referenced "$direction $port" $edge 1
 }
 close $constraints
-puts $signoff "io_latency_early $io_latency(early)"
-puts $signoff "io_latency_late $io_latency(late)"
-source [file join [file dirname [info script]] io_latency.tcl]
-lassign [insertion_range] clock_pins tree_early tree_early_pin tree_late tree_late_pin
-puts $signoff "tree_latency_early $tree_early"
-puts $signoff "tree_latency_late $tree_late"
+
+# Every port but the clock must have both delays referenced to the tree.
+set unreferenced 0
+foreach port [concat [all_inputs -no_clocks] [all_outputs]] {
+  set direction [expr {[get_property $port direction] eq "input" ? "input" : "output"}]
+  set key "$direction [get_full_name $port]"
+  if {![dict exists $referenced $key max] || ![dict exists $referenced $key min]} {
+    incr unreferenced
+  }
+}
+puts $signoff "unreferenced_ports $unreferenced"
+
+set corner_names {}
+foreach corner [sta::corners] {
+  lappend corner_names [$corner name]
+}
+foreach side {early late} {
+  foreach pin [lsort -unique $reference($side)] {
+    set line "io_reference_$side $pin"
+    foreach name $corner_names {
+      lassign [pin_arrival [get_pins $pin] $name] pin_early pin_late
+      append line " $name [format %.1f $pin_early]/[format %.1f $pin_late]"
+      if {$side eq "early"} {
+        if {![info exists latency($name,early)] || $pin_early < $latency($name,early)} {
+          set latency($name,early) $pin_early
+        }
+      } elseif {![info exists latency($name,late)] || $pin_late > $latency($name,late)} {
+        set latency($name,late) $pin_late
+      }
+    }
+    puts $signoff $line
+  }
+}
+set tree [tree_range]
+foreach name $corner_names {
+  if {$unreferenced == 0 && [info exists latency($name,early)] && [info exists latency($name,late)]} {
+    puts $signoff "io_latency_$name [format %.1f $latency($name,early)]/[format %.1f $latency($name,late)]"
+  } else {
+    puts $signoff "io_latency_$name missing"
+  }
+  lassign [dict get $tree $name] early_pin early late_pin late
+  puts $signoff "tree_latency_$name [format %.1f $early]/[format %.1f $late]"
+  puts $signoff "tree_spread_$name [format %.1f [expr {$late - $early}]]"
+  puts $signoff "tree_pins_$name $early_pin $late_pin"
+}
 
 # SLACK AT EACH CORNER
 foreach corner [sta::corners] {
