@@ -221,7 +221,8 @@ signoff_and_equivalence() {
   [[ -z $params ]] || line+=" params=${params// /,}"
   line+=" cells=$cells routed_insts=${figure[instances]} unrouted=${figure[unrouted_nets]} drc=$drc"
   line+=" hold_buffers=${figure[hold_buffers]:-missing}"
-  line+=" io_latency=${figure[io_latency_early]:-missing}/${figure[io_latency_late]:-missing}"
+  line+=" io_latency_WC=${figure[io_latency_WC]:-missing} io_latency_BC=${figure[io_latency_BC]:-missing}"
+  line+=" tree_spread_WC=${figure[tree_spread_WC]:-missing} tree_spread_BC=${figure[tree_spread_BC]:-missing}"
   line+=" setup_WC=${figure[setup_slack_WC]} hold_WC=${figure[hold_slack_WC]}"
   line+=" setup_BC=${figure[setup_slack_BC]} hold_BC=${figure[hold_slack_BC]}"
   if [[ -n $modules ]]; then
@@ -241,8 +242,9 @@ if fields["drc"] != "0":
 for key in ("setup_WC", "hold_WC", "setup_BC", "hold_BC"):
     if float(fields[key]) < 0:
         misses.append(f"negative {key} slack")
-if "missing" in fields["io_latency"] or "missing" in fields["hold_buffers"]:
-    misses.append("port clock latency or hold buffer count missing from the sign-off report")
+reported = ("io_latency_WC", "io_latency_BC", "tree_spread_WC", "tree_spread_BC", "hold_buffers")
+if any("missing" in fields[key] for key in reported):
+    misses.append("port reference latency, tree spread or hold buffer count missing from the sign-off report")
 if fields["equivalence"] != "pass":
     misses.append("routed netlist not proved equal to the RTL")
 for key, value in fields.items():
