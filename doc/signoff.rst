@@ -474,6 +474,53 @@ Neither was tried here. The outputs that an input also reaches
 (``take_valid_o``, ``leaf_room_o``, ``out_next_valid_o``) keep the conflict
 described in Port clock.
 
+Per-corner port clock
+~~~~~~~~~~~~~~~~~~~~~
+
+Under the per-corner port clock the ports of a unit are referenced to the
+earliest and latest register clock pins of its own tree at each corner, so
+a check at ``WC`` or ``BC`` sees only the spread of that corner's tree. We
+laid out ``hx_llr`` and ``hx_qual`` on commit 31b80a1, whose RTL has the
+bundle buffers, emitter and leaf room of the LLR generator in
+``hx_llr_emit`` and the job sums and report queue of the quality unit in
+``hx_qual_report``. The synthesis step of the layout, run by hand on the
+sources of f6fe64b before the split, gives the same cells type for type
+(97,836 and 116,629). The settings are those of
+``pnr/config.mk`` at that commit. Latency is the early and late arrival at
+the referenced clock pins of each corner, cells are after synthesis and
+slack is in ps.
+
+=========  =======  =======  =======  =======  ===========  ===========  ========  =======  ========  =======  ===  ===========  ==================================
+unit       attempt  commit   cells    hold     latency WC   latency BC   setup WC  hold WC  setup BC  hold BC  DRC  equivalence  make target
+                                      buffers
+=========  =======  =======  =======  =======  ===========  ===========  ========  =======  ========  =======  ===  ===========  ==================================
+hx_llr     1        31b80a1  97,836   29,852   226.5/289.9  122.8/173.5  159.0     93.7     292.0     32.0     0    pass         ``make pnr-hx_llr PNR_CORES=2``
+hx_qual    1        31b80a1  116,629  31,737   202.4/270.6  124.3/166.1  64.7      57.6     254.3     14.6     0    pass         ``make pnr-hx_qual PNR_CORES=2``
+=========  =======  =======  =======  =======  ===========  ===========  ========  =======  ========  =======  ===  ===========  ==================================
+
+Both units meet both corners at their first attempt, with every net routed
+and the routed netlist proved equal to the RTL. The spread that a port path
+pays fell from the span of both corners to that of one:
+
+- ``hx_llr``: 163.2 ps before (148.9/312.1, second attempt above), 63.4 ps
+  at ``WC`` and 50.7 ps at ``BC`` now. The routed tree spans 74.6 and
+  54.8 ps.
+- ``hx_qual``: 154.8 ps before (153.1/307.9, commit e98ec10), 68.2 ps at
+  ``WC`` and 41.8 ps at ``BC`` now. The routed tree spans 68.3 and 41.8 ps.
+
+The hold misses at ``BC`` of the earlier runs, from ``held_q`` (now
+``u_emit.held_q``) to ``leaf_room_o`` and from ``active_q`` to ``room_o``,
+are gone. The paths from an input to these outputs now have 159.0 and
+64.7 ps of setup slack at ``WC``, against 6.8 and 7.6 ps before. The
+tightest paths are:
+
+- ``hx_llr``: setup from ``llr_ready_i`` to ``leaf_room_o`` (159.0 ps at
+  ``WC``), and hold between the stage registers ``s1_labels_q`` and
+  ``s2_labels_q`` (32.0 ps at ``BC``).
+- ``hx_qual``: setup from ``leaf_bnd_i`` to ``room_o`` (64.7 ps at ``WC``),
+  and hold on the enable loops of the registers ``u_err.s1_term_q`` and
+  ``u_report.u_code.e_offset_q`` (14.6 and 14.7 ps at ``BC``).
+
 K controller
 ~~~~~~~~~~~~
 

@@ -939,6 +939,14 @@ to all ones) survived ``test-ctx`` and ``test-lvl`` and are proved
 equivalent. The fresh-clone run of ``.ci/run`` on b89f296 ran both proofs
 and passed them, with 34 rows killed, 12 proved equivalent and 2 waived.
 
+The bundle buffers, emitter and leaf room of ``hx_llr`` then moved into
+``hx_llr_emit``, and the job sums and report queue of ``hx_qual`` into
+``hx_qual_report``. No row's line was among the moved logic, so rows 31, 34,
+37, 42 and 46 keep their text at new line numbers, and the proof of row 34
+and the input rule of row 44 name the new files. ``run.sh 31 34 37 42 46``
+on commit 31b80a1 killed rows 31, 37, 42 and 46, and row 34 survived
+``test-llr`` and was proved equivalent again.
+
 What each proof shows:
 
 - Mutant 1. ``mult_valid_q`` differs only during reset and in the first
