@@ -20,10 +20,11 @@ rtl/hx_front.sv
 rtl/hx_front_rawbuf.sv
 rtl/hx_kctl.sv
 rtl/hx_llr.sv
-rtl/hx_llr_hard.sv
-rtl/hx_llr_slot.sv
-rtl/hx_llr_prior.sv
+rtl/hx_llr_emit.sv
 rtl/hx_llr_extrinsic.sv
+rtl/hx_llr_hard.sv
+rtl/hx_llr_prior.sv
+rtl/hx_llr_slot.sv
 rtl/hx_lvl.sv
 rtl/hx_lvl_bank.sv
 rtl/hx_lvl_fc.sv
@@ -52,6 +53,7 @@ rtl/hx_qual.sv
 rtl/hx_qual_code.sv
 rtl/hx_qual_err.sv
 rtl/hx_qual_log2.sv
+rtl/hx_qual_report.sv
 rtl/hx_regs.sv
 rtl/hx_rot.sv
 rtl/hx_rot_prior.sv
