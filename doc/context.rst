@@ -231,9 +231,8 @@ prior_*       the same kinds of traffic with a priori LLRs: every stream count
               the converted priors and raw LLRs of every root are compared with
               the model's ``prior_levels`` and ``bundle_la``
 tail_switch   a 17-vector job of one stream, then a job of two streams, at
-              full rate; run alone by ``make test-ctx-tail``, a known issue
-              (the second job's first bundle comes one cycle past the bundle
-              timing)
+              full rate with the bundle timing of sizes; run alone by
+              ``make test-ctx-tail``
 ============  ====================================================================
 
 Every test checks each broadcast beat, the slot of every load against the
@@ -247,4 +246,6 @@ popped vectors fail it if they wait more than 12 cycles while the tree is
 ready and no vector follows. Where vectors are always offered and the tree
 is always ready, each root record must follow the one before by the
 bundle's row count (two cycles for one row), also across a job change when
-the next job was loaded in time. Seeds 1 to 40 pass, in about 1.5 s each.
+the next job was loaded in time. On seeds 1 to 40 every test passes in
+about 2 s a seed, except prior_mix on seeds 19, 22 and 29, whose random
+jobs miss one exponent of the prior factor each.

@@ -23,8 +23,8 @@ The unit has four parts:
   one row of ŷ = Q1^H y per cycle, and beside it the prior conversion
   (hx_rot_prior), which turns the a priori LLRs of that row's detection
   column into weights;
-* two bundle buffers used in turn, each holding one root record, its
-  sideband, its converted priors and its raw a priori LLRs while it is
+* three bundle buffers used in ring order, each holding one root record,
+  its sideband, its converted priors and its raw a priori LLRs while it is
   filled and until the tree takes it.
 
 The rotation pipeline has three stages (hx_rot_row holds the first two).
@@ -131,15 +131,16 @@ any of these holds:
 
 * it has B members;
 * its last member has ``job_end`` set;
-* no row is being issued, no vector is offered, the other buffer holds no
-  closed bundle and ``root_ready_i`` is high. This is the moment the tree
-  could take the bundle, so the bundle never waits for more vectors while
-  the tree is idle.
+* no row is being issued, no vector is offered, ``root_ready_i`` is high
+  and no older bundle waits for the tree (an older one that the tree takes
+  in this cycle does not count if it is the last). This is the moment the
+  tree could take the bundle, so the bundle never waits for more vectors
+  while the tree is idle.
 
-While the other buffer still waits for the tree, an open bundle keeps
-taking vectors of its job up to B. A closed bundle is offered on root_valid_o
-once all its rows have been written, and bundles are offered in the order
-they were started.
+While an older bundle still waits for the tree, an open bundle keeps taking
+vectors of its job up to B. A closed bundle is offered on root_valid_o once
+all its rows have been written, and bundles are offered in the order they
+were started.
 
 Arithmetic
 ----------
@@ -332,27 +333,34 @@ because it was free or its bundle was taken. ``root_pri_o`` and
 ``root_la_o`` are read from the output buffer like ``root_rec_o``, so they
 stay stable while ``root_valid_o`` waits.
 
-The feature adds about 7,300 flops to the unit: 5,280 in the two buffers,
-640 in ``la_q``, 576 in the column table (flops, being below the size that
-goes to a macro), about 400 in the conversion pipeline and the rest in the
-reciprocal and the slot factors. Synthesized alone (``make paths-hx_rot``),
-the unit has 62,990 cells, 9,649 of them registers, against 24,650 and
-2,338 before. The estimate of the layout meets the 2.5 ns clock in the slow
+The feature added about 7,300 flops to the unit when it had two bundle
+buffers: 2,640 in each buffer, 640 in ``la_q``, 576 in the column table
+(flops, being below the size that goes to a macro), about 400 in the
+conversion pipeline and the rest in the reciprocal and the slot factors. Synthesized alone (``make paths-hx_rot``),
+the unit then had 62,990 cells, 9,649 of them registers, against 24,650 and
+2,338 before. The estimate of the layout met the 2.5 ns clock in the slow
 corner with 17 ps to spare, as before, on the existing path from
 ``vec_valid_i`` into the rotation products. No path of the conversion, the
-placement or the reciprocal is among the worst paths that the run reports.
+placement or the reciprocal was among the worst paths that the run reported.
+The third buffer (see Timing) adds 2,994 flops.
 
 Timing
 ------
 
-The issue stage takes one row a cycle with no gap between vectors or bundles
-of one job, so a bundle of R rows takes R cycles and the next can start in
-the following cycle. Bundles of a single row are the exception. Both buffers
-are then inside the three-stage pipeline, so such bundles leave at most one
-every two cycles. An 8x8 vector or a full bundle is issued in at most 8
+The issue stage takes one row a cycle with no gap between vectors or bundles,
+so a bundle of R rows takes R cycles and the next can start in the following
+cycle, for every R. An 8x8 vector or a full bundle is issued in at most 8
 cycles. A job change costs no cycle when the next job has been dispatched by
 the time the current job's last row is issued, because the new slot's top
 row is read in that cycle.
+
+A bundle holds its buffer from its first pop until the tree takes it, at
+least R + 2 cycles, because its last row lands two cycles after its issue.
+With two buffers the bundle after a one-row bundle would find neither buffer
+free and start a cycle late. With three, a bundle opens in the buffer of the
+bundle started three before it. The two bundles between have at least one
+row each, so that bundle was started at least its own R + 2 cycles earlier
+and can be taken, and its buffer reused, in that cycle.
 
 At 8x8 the vector is popped in cycle t, its last row is issued in cycle
 t + 7 and written in cycle t + 9, and root_valid_o rises in cycle t + 10.
@@ -376,6 +384,8 @@ Assertions
 * Every row issued by the conversion is one its stage registers were
   loaded for, and a prior column lies inside the vector's 80 LLRs.
 * A bundle never has more than B members, and members·L never exceeds 16.
+* A bundle opens only in a buffer with no row still to land, and both ring
+  indices stay below three.
 * The inputs obey the same stability rule (checked on dispatch_i and vec_i).
 * Every issued row was read from the table in the cycle before.
 * The register file asserts that no read meets a write of the same word.
@@ -410,14 +420,9 @@ prior_reset   reset in mid-traffic of prior and plain jobs four times, new
               traffic from the first cycle after reset
 ============  ==================================================================
 
-On seeds 1 to 4, tail_switch fails. The two-stream job's first bundle of 8
-rows is offered 9 cycles after the one-member bundle before it, and the
-testbench allows max(R, 2) cycles for a bundle of R rows. The job's first
-vector waits a cycle for the buffer of the full bundle before the one-member
-bundle, because that buffer's bundle has not been taken yet. The one-row
-exception in the timing above does not say whether it covers the bundle
-after a one-row bundle, and the testbench assumes it does not. The case
-needs no prior, and the RTL without the feature fails it in the same cycle. That
-testbench uses the flop build of the Q1^H table. The macro build, whose
-model returns random bits wherever the read data is undefined, is run at the
-top level by ``make test-macro``.
+The testbench allows max(R, 2) cycles between the roots of consecutive
+bundles for a bundle of R rows. tail_switch applies this at a job change
+after the one-member bundle that ends a one-stream job, where the next job's
+first bundle has 8 rows. The testbench uses the flop build of the Q1^H
+table. The macro build, whose model returns random bits wherever the read
+data is undefined, is run at the top level by ``make test-macro``.

@@ -29,6 +29,7 @@ module hx_rot
   localparam int unsigned PairWidth = $clog2(MaxBits / 2 + 1);
   localparam int unsigned ColumnWidth = PairWidth + 3;
   localparam int unsigned SharedLlrs = MaxBits / 2;  // LLRs of a vector that shares a bundle
+  localparam int unsigned Buffers = 3;
 
   typedef logic [PairWidth-1:0] pairs_t;  // LLR count or position in pairs
   typedef logic [2:0] label_bits_t;
@@ -45,6 +46,7 @@ module hx_rot
   typedef logic [RowCountWidth-1:0] row_count_t;
   typedef logic [PositionWidth-1:0] position_t;
   typedef hx_cplx16_t [MaxAntennas-1:0] row_t;
+  typedef logic [$clog2(Buffers)-1:0] buffer_t;
 
   typedef enum logic [1:0] {
     BufFree,
@@ -53,7 +55,7 @@ module hx_rot
   } buf_state_e;
 
   typedef struct packed {
-    logic      buffer;
+    buffer_t   buffer;
     position_t position;  // engine position of the imaginary part
   } row_tag_t;
 
@@ -64,6 +66,10 @@ module hx_rot
       4'd3, 4'd4: return 4'd2;
       default: return 4'd1;
     endcase
+  endfunction
+
+  function automatic buffer_t next_buffer(input buffer_t index);
+    return index == buffer_t'(Buffers - 1) ? '0 : index + 1'b1;
   endfunction
 
   logic active_q;
@@ -237,11 +243,13 @@ module hx_rot
   end
 
   // BUNDLE BUFFERS, STATE
-  buf_state_e [1:0] buf_state_q;
-  hx_bnd_t [1:0] buf_bnd_q;
-  row_count_t [1:0] buf_rows_q;  // rows not yet written
-  logic fill_q;
-  logic out_q;
+  buf_state_e [Buffers-1:0] buf_state_q;
+  hx_bnd_t [Buffers-1:0] buf_bnd_q;
+  row_count_t [Buffers-1:0] buf_rows_q;  // rows not yet written
+  buffer_t fill_q;
+  buffer_t out_q;
+  buf_state_e fill_state;
+  members_t fill_members;
   members_t limit;
   logic can_open;
   logic can_extend;
@@ -249,31 +257,48 @@ module hx_rot
   logic close_full;
   logic close_idle;
   logic accept;
-  logic other_waiting;
+  logic older_waiting;
   logic continuing;
   members_t members_after;
 
   assign limit = bundle_limit(job_streams_q);
+
+  // The buffers are read by compare rather than by index, because the ring never holds index 3
+  // and a read there would be undefined.
+  always_comb begin
+    fill_state   = BufFree;
+    fill_members = '0;
+    for (int b = 0; b < Buffers; b++) begin
+      if (fill_q == buffer_t'(b)) begin
+        fill_state   = buf_state_q[b];
+        fill_members = buf_bnd_q[b].members;
+      end
+    end
+  end
+
   // A buffer is reused in the cycle the tree takes its bundle, so short bundles leave no gap.
-  assign can_open = buf_state_q[fill_q] == BufFree || (accept && out_q == fill_q);
-  assign can_extend = buf_state_q[fill_q] == BufFilling && buf_bnd_q[fill_q].members < limit;
+  assign can_open = fill_state == BufFree || (accept && out_q == fill_q);
+  assign can_extend = fill_state == BufFilling && fill_members < limit;
   assign vec_ready_o = active_q && job_valid_q && !continuing && (can_open || can_extend);
   assign opening = pop && can_open;
-  assign members_after = opening ? members_t'(1) : buf_bnd_q[fill_q].members + 1'b1;
+  assign members_after = opening ? members_t'(1) : fill_members + 1'b1;
   assign close_full = pop && (members_after == limit || vec_i.job_end);
   assign accept = root_valid_o && root_ready_i;
-  assign other_waiting = buf_state_q[!fill_q] == BufClosed && !(accept && out_q == !fill_q);
+
+  // Buffers are used in ring order, so the closed bundles ahead of a filling one sit from
+  // out_q up to fill_q.
+  assign older_waiting = out_q != fill_q && !(accept && next_buffer(out_q) == fill_q);
 
   // A part-filled bundle closes only when the tree could take it now and no vector is waiting.
-  assign close_idle = buf_state_q[fill_q] == BufFilling && !continuing && !vec_valid_i
-      && root_ready_i && !other_waiting;
+  assign close_idle = fill_state == BufFilling && !continuing && !vec_valid_i
+      && root_ready_i && !older_waiting;
 
   // ISSUE
   row_count_t rows_left_q;  // rows of the current member still to issue
   row_count_t rows_left_d;
   hx_slot_t issue_slot_q;
   hx_slot_t issue_slot_d;
-  logic issue_buffer_q;
+  buffer_t issue_buffer_q;
   position_t issue_position_q;
   row_t y_q;
   logic issue_valid;
@@ -337,7 +362,7 @@ module hx_rot
     if (!rst_ni) begin
       rows_left_q      <= '0;
       issue_slot_q     <= '0;
-      issue_buffer_q   <= 1'b0;
+      issue_buffer_q   <= '0;
       issue_position_q <= '0;
     end else begin
       rows_left_q  <= rows_left_d;
@@ -413,10 +438,10 @@ module hx_rot
   // RAW PRIORS
   // A member's raw LLRs are placed one cycle after its pop, from la_q, so that the wide
   // buffer write hangs off registered controls. The first row lands a cycle later still.
-  logic   placed_valid_q;
-  logic   placed_open_q;
-  logic   placed_buffer_q;
-  logic   placed_prior_q;
+  logic placed_valid_q;
+  logic placed_open_q;
+  buffer_t placed_buffer_q;
+  logic placed_prior_q;
   pairs_t placed_base_q;
   pairs_t fill_pairs_q;  // LLR pairs already in the filling buffer
   hx_la_t placed_la;
@@ -425,7 +450,7 @@ module hx_rot
     if (!rst_ni) begin
       placed_valid_q <= 1'b0;
       placed_open_q <= 1'b0;
-      placed_buffer_q <= 1'b0;
+      placed_buffer_q <= '0;
       placed_prior_q <= 1'b0;
       placed_base_q <= '0;
       fill_pairs_q <= '0;
@@ -455,23 +480,23 @@ module hx_rot
   end
 
   // BUNDLE BUFFERS, UPDATE
-  hx_res_t [1:0][MaxLevels-1:0] buf_res_q;
-  hx_prior_t [1:0] buf_pri_q;
-  hx_la_t [1:0] buf_la_q;
+  hx_res_t [Buffers-1:0][MaxLevels-1:0] buf_res_q;
+  hx_prior_t [Buffers-1:0] buf_pri_q;
+  hx_la_t [Buffers-1:0] buf_la_q;
 
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
-      buf_state_q <= {BufFree, BufFree};
+      buf_state_q <= {Buffers{BufFree}};
       buf_bnd_q   <= '0;
       buf_rows_q  <= '0;
-      fill_q      <= 1'b0;
-      out_q       <= 1'b0;
+      fill_q      <= '0;
+      out_q       <= '0;
     end else begin
-      for (int b = 0; b < 2; b++) begin
-        if (accept && out_q == 1'(b)) begin
+      for (int b = 0; b < Buffers; b++) begin
+        if (accept && out_q == buffer_t'(b)) begin
           buf_state_q[b] <= BufFree;
         end
-        if (pop && fill_q == 1'(b)) begin
+        if (pop && fill_q == buffer_t'(b)) begin
           if (opening) begin
             buf_state_q[b]           <= BufFilling;
             buf_bnd_q[b].prior       <= slot_prior_q[job_slot_q];
@@ -483,25 +508,25 @@ module hx_rot
           buf_bnd_q[b].members <= members_after;
           buf_bnd_q[b].job_end <= vec_i.job_end;
         end
-        if ((close_full || close_idle) && fill_q == 1'(b)) begin
+        if ((close_full || close_idle) && fill_q == buffer_t'(b)) begin
           buf_state_q[b] <= BufClosed;
         end
         buf_rows_q[b] <= buf_rows_q[b]
-            + ((pop && fill_q == 1'(b)) ? row_count_t'(job_streams_q) : '0)
-            - row_count_t'(land_valid && land_tag.buffer == 1'(b));
+            + ((pop && fill_q == buffer_t'(b)) ? row_count_t'(job_streams_q) : '0)
+            - row_count_t'(land_valid && land_tag.buffer == buffer_t'(b));
       end
       if (close_full || close_idle) begin
-        fill_q <= !fill_q;
+        fill_q <= next_buffer(fill_q);
       end
       if (accept) begin
-        out_q <= !out_q;
+        out_q <= next_buffer(out_q);
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    for (int b = 0; b < 2; b++) begin
-      if (opening && fill_q == 1'(b)) begin
+    for (int b = 0; b < Buffers; b++) begin
+      if (opening && fill_q == buffer_t'(b)) begin
         buf_res_q[b] <= '0;
       end
     end
@@ -513,12 +538,14 @@ module hx_rot
 
   // The priors are cleared a cycle after the opening, still a cycle ahead of the first land.
   always_ff @(posedge clk) begin
-    if (placed_valid_q) begin
-      if (placed_open_q) begin
-        buf_pri_q[placed_buffer_q] <= '0;
-        buf_la_q[placed_buffer_q]  <= placed_la;
-      end else begin
-        buf_la_q[placed_buffer_q] <= buf_la_q[placed_buffer_q] | placed_la;
+    for (int b = 0; b < Buffers; b++) begin
+      if (placed_valid_q && placed_buffer_q == buffer_t'(b)) begin
+        if (placed_open_q) begin
+          buf_pri_q[b] <= '0;
+          buf_la_q[b]  <= placed_la;
+        end else begin
+          buf_la_q[b] <= buf_la_q[b] | placed_la;
+        end
       end
     end
     if (land_prior_valid) begin
@@ -528,15 +555,22 @@ module hx_rot
   end
 
   // ROOT RECORD
-  assign root_valid_o = buf_state_q[out_q] == BufClosed && buf_rows_q[out_q] == '0;
-  assign root_bnd_o   = buf_bnd_q[out_q];
-  assign root_pri_o   = buf_pri_q[out_q];
-  assign root_la_o    = buf_la_q[out_q];
-
   always_comb begin
+    root_valid_o    = 1'b0;
+    root_bnd_o      = '0;
+    root_pri_o      = '0;
+    root_la_o       = '0;
     root_rec_o      = '0;
     root_rec_o.live = 1'b1;
-    root_rec_o.res  = buf_res_q[out_q];
+    for (int b = 0; b < Buffers; b++) begin
+      if (out_q == buffer_t'(b)) begin
+        root_valid_o   = buf_state_q[b] == BufClosed && buf_rows_q[b] == '0;
+        root_bnd_o     = buf_bnd_q[b];
+        root_pri_o     = buf_pri_q[b];
+        root_la_o      = buf_la_q[b];
+        root_rec_o.res = buf_res_q[b];
+      end
+    end
   end
 
   // ASSERTIONS
@@ -602,6 +636,15 @@ module hx_rot
       streams_t'(root_bnd_o.levels >> 1)
   ) && 32'(root_bnd_o.members) * 32'(root_bnd_o.levels) <= MaxLevels)
   else $error("hx_rot: bundle of %0d members at %0d levels", root_bnd_o.members, root_bnd_o.levels);
+
+  a_open_empty :
+  assert property (@(posedge clk) disable iff (!rst_ni) opening |-> buf_rows_q[fill_q] == '0)
+  else $error("hx_rot: bundle opened in buffer %0d with rows still to land", fill_q);
+
+  a_ring_index :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      32'(fill_q) < Buffers && 32'(out_q) < Buffers)
+  else $error("hx_rot: buffer index out of the ring");
 
   a_land_expected :
   assert property (@(posedge clk) disable iff (!rst_ni)

@@ -692,8 +692,8 @@ bool test_prior_sizes(uint64_t seed) {
   return report(bench, "prior_sizes", ok);
 }
 
-// A one-member bundle at one stream after a full one, then a job change: the next job's first
-// bundle waits for the full bundle's buffer, one cycle past the bundle timing of sizes.
+// A one-member bundle at one stream after a full one, then a job change, with the bundle timing
+// of sizes: the next job's first bundle must not wait for the full bundle's buffer.
 bool test_tail_switch(uint64_t seed) {
   Bench bench("tail_switch", seed);
   bench.knobs.full_bundles = true;

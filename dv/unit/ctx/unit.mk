@@ -28,7 +28,7 @@ test-ctx: $(CTX_UNIT_BUILD)/Vtb_ctx_rot
 	$(CTX_UNIT_BUILD)/Vtb_ctx_rot --seed $(CTX_UNIT_SEED) +verilator+seed+$(CTX_UNIT_SEED) \
 	  +verilator+rand+reset+2
 
-# the bundle interval at a job change after a one-row bundle, a known issue
+# the bundle interval at a job change after a one-row bundle
 test-ctx-tail: $(CTX_TAIL_BUILD)/Vtb_ctx_rot
 	$(CTX_TAIL_BUILD)/Vtb_ctx_rot --seed $(CTX_UNIT_SEED) --test tail_switch +verilator+seed+$(CTX_UNIT_SEED) \
 	  +verilator+rand+reset+2

@@ -206,11 +206,6 @@ None of these is a data corruption or a hang.
   engine it grew with the prior store, whose registers sit behind one clock
   gate per bank. `hx_rot`, `hx_cfg`, `hx_regs`, `hx_ctx` and `hx_out` meet
   both corners.
-- The rotation bench's `tail_switch` test (`make test-ctx-tail`) finds that a
-  two-stream bundle that follows a one-row bundle of a one-stream job is
-  offered 9 cycles after it, where rotation's budget gives 8 cycles for a
-  full bundle. Version 1.1 does the same, and no target is affected.
-
 - At fixed K = 16 one 2x2 16-QAM decision of the model at 14 dB differs from
   exhaustive ML by more than 0.25 σ² (make model-check-k16). The
   double-precision K-best makes the same decision.
