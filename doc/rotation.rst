@@ -342,7 +342,8 @@ the unit then had 62,990 cells, 9,649 of them registers, against 24,650 and
 corner with 17 ps to spare, as before, on the existing path from
 ``vec_valid_i`` into the rotation products. No path of the conversion, the
 placement or the reciprocal was among the worst paths that the run reported.
-The third buffer (see Timing) adds 2,994 flops.
+The third buffer (see Timing) adds 2,994 flops. The synthesis of
+``make pnr-hx_rot`` gives the unit 72,244 cells on 4129b6f.
 
 Timing
 ------

@@ -474,6 +474,38 @@ Neither was tried here. The outputs that an input also reaches
 (``take_valid_o``, ``leaf_room_o``, ``out_next_valid_o``) keep the conflict
 described in Port clock.
 
+Per-corner port clock
+~~~~~~~~~~~~~~~~~~~~~
+
+After the clock tree the port delays are referenced to the earliest and
+latest register clock pins of the unit's own tree at each corner
+(``pnr/io_latency.tcl``), in place of the one latency of Port clock, whose
+early value came from ``BC`` and late one from ``WC``. The port latency
+below is the early and late latency of that reference at each corner, read
+back from the final constraints, and the spread is the late less the early
+clock arrival of the routed tree at that corner. Slack is in ps.
+
+========  =======  =======  ======  =======  =============  ============  ========  =======  ========  =======  ===  ===========  =====================================
+unit      attempt  commit   cells   hold     port latency   tree spread   setup WC  hold WC  setup BC  hold BC  DRC  equivalence  make target
+                                    buffers  WC / BC        WC / BC
+========  =======  =======  ======  =======  =============  ============  ========  =======  ========  =======  ===  ===========  =====================================
+hx_rot    1        c4fb21c  72,244  42,534   173.1/235.7 /  67.0 / 39.3   63.3      73.6     263.9     34.2     0    pass         ``make pnr-hx_rot PNR_CORES=2``
+                                             111.0/149.1
+========  =======  =======  ======  =======  =============  ============  ========  =======  ========  =======  ===  ===========  =====================================
+
+``hx_rot`` was laid out on the RTL of 4129b6f, which gives rotation a third
+bundle buffer, with the settings of ``pnr/config.mk`` at c4fb21c (a hold
+margin of 40 ps for the unit). It meets both corners at its first attempt.
+
+- The spread of its tree is 67.0 ps at ``WC`` and 39.3 ps at ``BC``. The
+  one latency of its A priori input rows (129.3/272.5 ps) spanned 143.2 ps.
+- The latest setup path runs from ``root_ready_i`` to ``u_row.prod_q``
+  (63.3 ps at ``WC``), where the second attempt of A priori input had
+  5.0 ps. The tightest hold path runs from ``bcast_i`` to ``load_perm_q``
+  (34.2 ps at ``BC``).
+- Synthesis gave 72,244 cells against 62,990 with two bundle buffers, and
+  the routed design has 224,881 instances.
+
 K controller
 ~~~~~~~~~~~~
 

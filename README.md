@@ -127,7 +127,7 @@ from port activity only. Coverage and proof results are in `doc/coverage.rst` an
 | cell area after synthesis, macros included | | 447,683 µm²; version 1.1 374,217 µm² | `make synth` |
 | SRAM and register-file macros after synthesis | | 6 fakeram7_256x256, 179 fakeregfile_32x46 (8 of them the quality unit's R store, none in engine 0) and 19 fakeregfile_64x64 (10 of them the LLR generator's L_A FIFO); version 1.1 6, 179 and 9 | `make synth` |
 | worst setup slack at 2.5 ns, synthesis estimate of the layout | ≥ 0 | +0.2 ps, no endpoint below zero, with the a priori input; its first run missed by 86.5 ps on four endpoints of a level engine's penalty table, now summed in two steps; version 1.1 also +0.2 ps | `make synth` |
-| cells of the level engine at position 1 / of the rotation unit, synthesized for layout | | 129,289 / 62,990 with the a priori input; version 1.1 98,094 / 24,381 | `make pnr-hx_lvl PNR_PARAMS=Position=1`, `make pnr-hx_rot` |
+| cells of the level engine at position 1 / of the rotation unit, synthesized for layout | | 129,289 / 72,244 with the a priori input and three bundle buffers (4129b6f); version 1.1 98,094 / 24,381 | `make pnr-hx_lvl PNR_PARAMS=Position=1`, `make pnr-hx_rot` |
 | gate-level: the detector netlist through the top-level tests of `pnr/gls/suite.txt` | pass | 6 of 6 passed on the netlist of 9889eee (RTL of 87709c6): smoke seeds 1 and 2, kfixed seed 1, shapes seed 1, prior_alternate seed 7, prior_report seed 5, 23 min 12 s with the build | `make gls-top-test` |
 | gate-level: the detector netlist from X through reset and register reads | pass | pass (netlist of 9889eee) | `make pnr-gls-top` |
 | gate-level: the register block netlist from X through reset and APB accesses | pass | pass (9889eee) | `make pnr-gls` |
