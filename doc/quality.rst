@@ -341,9 +341,10 @@ leaves at most eight idle cycles after the last vector packet, and fewer
 for wider vectors. Without the report it would follow at once.
 
 The datapath takes one member a cycle. The tree delivers bundles of R rows
-(R = M·n) no faster than rotation issues them, one row a cycle and single-row
-bundles at most one every two cycles, so M cycles a bundle keep up at every
-shape with a margin. The datapath is wider than the rate needs (an 8x8
+(R = M·n) no faster than rotation issues them, one row a cycle, so M cycles a
+bundle keep up at every shape. Single-row bundles can come one a cycle, for
+example from a run of one-vector jobs of one stream, and the datapath then
+takes each in the cycle it arrives, with no margin. The datapath is wider than the rate needs (an 8x8
 vector takes all 36 complex products in one cycle, where the steady rate of
 one vector per eight cycles needs 4.5) because the report must be ready
 within the eight idle cycles above. A burst from the last engine after
