@@ -250,10 +250,21 @@ GLS_TEST_DIR := $(BUILD)/pnr/gls_test
 GLS_TEST_OBJ := $(GLS_TEST_DIR)/obj
 GLS_TEST_SUITE := pnr/gls/suite.txt
 # A run of the netlist holds 8 to 11 GB, so the runs go one at a time; three side by side
-# ran the machine out of memory. The build itself peaked at 23.3 GB on the netlist of version
-# 1.2 and needs that much memory and swap together (poppy's gate step was killed twice on a
-# 23 GB machine without swap).
+# ran the machine out of memory.
 GLS_TEST_JOBS ?= 1
+# The build does not fit a 23.5 GiB machine without swap, and no build option changes that.
+# Its peak is in the poppy verilate process itself, which writes the netlist's machine code
+# without a C++ compile, so --output-split and OPT_* do not reach it. On the detector netlist
+# of f6fe64b its elaboration and planning, which come before any code is made, held 13.8 GiB
+# after 65 s, and the build was stopped at 17.4 GiB when the machine ran short. Unit netlists
+# peaked at 1.7 to 1.9 times their planned size, so the whole build needs about 24 to 26 GiB.
+# -j, --verilate-jobs, --output-split, -O2, -O3 and every -fno- option moved the unit peaks
+# by under 5%, and -O1 raised them by a quarter. -O0, and the slower program that poppy builds
+# when its memory estimate exceeds what it sees available, plan the same way and lowered the
+# unit peaks by 7% to 22%, but ran hx_cond 15 times slower. The harness and model compiles
+# start when elaboration ends and take up to 216 MiB each, so they run two at a time to stay
+# small beside the heavy steps.
+GLS_TEST_BUILD_JOBS ?= 2
 # A test on the netlist runs far slower than on the RTL, so it gets its own wall-clock limit.
 # shapes seed 1 took 595 s on the netlist of 6640b23 and ran past 600 s twice on 046d021, each
 # on a machine shared with other runs, so the limit is twice what it took.
@@ -270,9 +281,11 @@ gls-top-test:
 	  { echo "gls-top-test: $(GLS_TOP_NETLIST) is older than $$stale (run make synth)"; exit 1; }
 	@rm -rf $(GLS_TEST_DIR)
 	@mkdir -p $(GLS_TEST_DIR)
-	$(POPPY) verilate $(GLS_TEST_VFLAGS) --Mdir $(GLS_TEST_OBJ) -j $(JOBS) \
+	$(POPPY) verilate $(GLS_TEST_VFLAGS) --Mdir $(GLS_TEST_OBJ) -j $(GLS_TEST_BUILD_JOBS) \
 	  $(abspath $(GLS_TOP_NETLIST)) $(GLS_MODELS) $(GLS_MACRO_MODELS) \
 	  $(addprefix $(CURDIR)/,$(TB_SRCS) $(MODEL_SRCS)) > $(GLS_TEST_DIR)/build.log 2>&1 \
 	  || { tail -n 60 $(GLS_TEST_DIR)/build.log; exit 1; }
+	@! grep -m 1 'stepped down' $(GLS_TEST_DIR)/build.log || \
+	  echo "gls-top-test: the build is the slower program, which ran hx_cond 15 times slower"
 	$(PYTHON) dv/tb/run_tests.py --jobs $(GLS_TEST_JOBS) --out $(GLS_TEST_DIR)/run \
 	  --bin $(GLS_TEST_OBJ)/V$(TOP) --suite $(GLS_TEST_SUITE) --test-timeout $(GLS_TEST_TIMEOUT)
