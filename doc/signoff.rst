@@ -860,6 +860,57 @@ been run on the netlist.
 Gate-level results
 ~~~~~~~~~~~~~~~~~~
 
+On commit f6fe64b, ``make synth`` took 2 min 35 s on eight threads with a
+peak of 8.6 GiB and gave the figures of 87709c6 again (3,089,727 cells). The
+simulator's build of ``make gls-top-test`` on this netlist does not fit the
+machine's 23.5 GiB without swap, and we found no build option that makes it
+fit. We ran the build command of the target by hand and measured each build
+with ``/usr/bin/time -v`` (maximum resident set size) and by sampling the
+resident memory of the build's whole process group every 2 s, under a watchdog
+that stopped the build when the machine's available memory fell below 3 GB.
+
+- The peak is in the simulator's own process. It elaborates the netlist,
+  plans it and writes its machine code directly, so no C++ of the netlist is
+  compiled. The C++ compiles are those of the testbench and the model, at
+  most 216 MiB each, and they start once elaboration ends.
+- On the detector netlist the elaboration held 6.7 GiB after 36 s and the
+  planning 13.8 GiB after 65 s. The build was stopped at 17.4 GiB after 73 s,
+  when the machine ran short beside other work, so no test was run.
+- Unit netlists, built in the same way without the testbench, peaked at 1.7
+  to 1.9 times their size after planning. That puts the detector build at
+  about 24 to 26 GiB, in line with the 23.3 GB seen with swap on version 1.2.
+
+The unit netlists were synthesized as ``make pnr-UNIT`` synthesizes them, on
+f6fe64b. The table gives the peaks of the default build, of the build without
+optimization and of the slower program that the simulator builds when its
+memory estimate exceeds what it sees available.
+
+======================  =========  ========  ===============  ==============
+netlist                 cells      default   no optimization  slower program
+======================  =========  ========  ===============  ==============
+``hx_lvl`` position 1   129,289    1.33 GiB  1.06 GiB         1.03 GiB
+``hx_cond``             207,997    2.05 GiB  1.69 GiB         1.75 GiB
+``hx_qr``               888,346    8.32 GiB  7.77 GiB         not run
+======================  =========  ========  ===============  ==============
+
+The number of compile jobs (1, 2 and 8), the number of front-end jobs, the
+output split sizes from 100 to 100,000, optimization levels 2 and 3 and each
+of the 24 single optimizations turned off all moved the peak of ``hx_lvl`` by
+under 5%. On ``hx_cond`` we tried the compile and front-end jobs, the split
+sizes, four of the optimizations and a limit of two cores, with the same
+result. Optimization level 1 raised the peak by a quarter on both. The two
+smaller builds held about as much as the default one at the end of planning
+(``hx_cond``), so they save only in the later steps, and they run far slower.
+A small C++ driver that clocks ``hx_cond`` with random inputs ran 2,870 cycles
+a second on the default build, 187 without optimization and 192 on the slower
+program.
+
+The target now compiles the testbench and the model two files at a time, and
+it prints a note when the simulator has built its slower program. The runs of
+version 1.2 below went at 13 to 15 cycles a second (``shapes`` seed 1 ran 4,407
+cycles in 331 s). Their build log was not kept, so we cannot tell which program
+they ran on.
+
 On commit 9889eee (the RTL of 87709c6, version 1.2), ``make synth``, ``make
 pnr-gls``, ``make pnr-gls-top`` and ``make gls-top-test`` passed, with the two
 prior tests added to ``pnr/gls/suite.txt``. The synthesis took 2 min 59 s and
