@@ -26,61 +26,101 @@ Constraints
 
 Every unit gets the budgets of the top level (``syn/hx_detector.sdc``) at its
 own ports. In the detector a port of a unit faces a register of another unit
-on the same clock tree, so the ports are timed from a virtual clock
-``clk_io`` of the same period (the port clock), which stands for that tree,
-and not from the ideal clock at the port. Time is in ps.
+on the same clock tree, so once the tree is built the ports are timed from
+the clock pins of the unit's own tree, and not from the ideal clock at the
+port. Time is in ps.
 
 =====================  ===========  ================================================
 constraint             value        applies to
 =====================  ===========  ================================================
-clock period           2500         ``clk`` and the virtual clock ``clk_io``
+clock period           2500         ``clk``, and the virtual clock ``clk_io``
+                                    before the clock tree
 clock uncertainty      50           setup and hold, on both clocks
-``clk_io`` latency     see below    early and late source latency
 input delay, maximum   1000         every input but ``clk``, ``rst_ni`` included,
-                                    from ``clk_io``
-input delay, minimum   50           every input but ``clk``, from ``clk_io``
-output delay, maximum  1000         every output, to ``clk_io``
-output delay, minimum  50           every output, to ``clk_io``
+                                    from the latest clock pin of each corner
+input delay, minimum   50           every input but ``clk``, from the earliest
+                                    clock pin of each corner
+output delay, maximum  1000         every output, to the earliest clock pin of
+                                    each corner
+output delay, minimum  50           every output, to the latest clock pin of
+                                    each corner
 driving cell           BUFx2        every input but ``clk``
 output load            2 fF         every output
 =====================  ===========  ================================================
 
-While the clocks are ideal, ``clk_io`` has no latency. After the clock tree
-is built, ``pnr/io_latency.tcl`` reads the clock arrival at every register
-and macro clock pin of ``clk`` at both corners and gives ``clk_io`` the
-earliest as its early source latency and the latest as its late one. An SDC
-latency holds for every corner, so the early value comes from ``BC`` and the
-late one from ``WC``. Every check at a port therefore takes the pessimistic
-end of the unit's own tree:
+While the clocks are ideal, the port delays are given on ``clk_io``, which
+has no latency, so the ports see the ideal edge. After the clock tree is
+built, ``pnr/hold_repair.tcl`` calls ``pnr/io_latency.tcl``, which reads the
+arrival of ``clk`` at every register and macro clock pin at each corner and
+finds each corner's earliest and latest pin. It then moves every port delay
+to ``clk`` with ``-reference_pin``, keeping its value, and removes
+``clk_io``. A delay referenced to a pin counts from the arrival of the clock
+at that pin, which the timer takes at the corner of the check, so each corner
+is timed against its own tree:
 
-- an input is launched late for setup and early for hold;
-- an output is captured early for setup and late for hold.
+- an input is launched from the latest pin for setup and from the earliest
+  for hold;
+- an output is captured at the earliest pin for setup and at the latest for
+  hold.
+
+The extremes of the two corners need not be the same pins. Each delay is
+therefore given once for each corner's pin, with ``-add_delay``, and at each
+corner the worse of them holds, which is that corner's own extreme. Where
+both corners share the pin it is given once.
 
 The port delays keep the 40% and 50 ps of the top level and both clocks keep
 its 50 ps of uncertainty, because the logic and wire on the far side of a
 port and the jitter between two units are not in the unit's layout. A path
 from an input straight to an output of a unit has 450 ps less the spread of
-the tree (late less early latency) for setup, and needs at least that spread
-less 50 ps for hold. There are no timing exceptions.
+the tree at that corner (latest less earliest arrival) for setup, and needs
+at least that spread less 50 ps for hold. There are no timing exceptions.
+A port path shares the tree with its reference pin, so the timer takes off
+the pessimism of their common clock path as it does between two registers.
+On ``hx_regs`` that was 1.2 ps at most in the paths read.
 
-The latency is set with ``-source``, because the latency of a virtual clock
-set without it is dropped once the clocks are propagated. The flow writes
-the constraints after the clock tree into ``4_cts.sdc``, which global routing
-reads and writes on, and detailed routing and the final report read what
-global routing wrote, so the latency reaches every later stage. The flow's
-own timing repair after the clock tree runs before the hook of that step, so
-``SKIP_CTS_REPAIR_TIMING`` turns it off and ``pnr/hold_repair.tcl`` sets the
-latency and then runs the same repair.
+The flow writes the constraints after the clock tree into ``4_cts.sdc``,
+which global routing reads and writes on, and detailed routing and the final
+report read what global routing wrote. The reference pins are register clock
+pins named by instance, and sizing keeps the instance name, so the delays
+reach every later stage. With ``clk_io`` gone the flow's reference SDC step
+after global routing (one clock only) defines ``clk`` anew twice and puts it
+back. On ``hx_regs`` the constraints written by global routing, detailed
+routing and the final report were the same as ``4_cts.sdc`` line for line.
+The flow's own timing repair after the clock tree runs before the hook of
+that step, so ``SKIP_CTS_REPAIR_TIMING`` turns it off and
+``pnr/hold_repair.tcl`` moves the ports and then runs the same repair.
 
-``pnr/unit_report.tcl`` writes into the unit's ``signoff.txt`` the latency
-that the final timing used (``io_latency_early`` and ``io_latency_late``,
-read back from the constraints as they stand at the final report), the
-latency range of the routed tree beside it (``tree_latency_early`` and
-``tree_latency_late``) and the count of hold buffers (``hold_buffers``).
+The pins are chosen on the tree after CTS, as the parasitics of placement
+give it. After routing the arrivals move by a few ps, and the extremes can
+move to other pins. The sign-off keeps the pins chosen after CTS, and the
+report gives both.
+
+``pnr/unit_report.tcl`` writes into the unit's ``signoff.txt``:
+
+- every reference pin, read back from the constraints as they stand at the
+  final report, with its early and late arrival at each corner
+  (``io_reference_early`` and ``io_reference_late``);
+- the latency that these give each corner, the earliest arrival of the early
+  pins and the latest of the late ones (``io_latency_WC`` and
+  ``io_latency_BC``, early/late);
+- the range of the routed tree at each corner, its spread and its extreme
+  pins (``tree_latency_*``, ``tree_spread_*`` and ``tree_pins_*``);
+- the count of ports without both delays on a reference pin
+  (``unreferenced_ports``), which must be 0 for the latency to be given;
+- the count of hold buffers (``hold_buffers``).
+
 The hold buffers are counted by name. ``repair_timing`` names every buffer
 that it puts in for hold ``hold<N>`` and sizing keeps the name, so the count
 is that of the routed instances with such a name, from every hold repair of
 the run.
+
+Until commit 762a3be the ports were timed from ``clk_io`` with a source
+latency taken from the tree after CTS, the earliest arrival over both
+corners as the early latency and the latest as the late one. One SDC latency
+holds for every corner, so the early value came from ``BC`` and the late one
+from ``WC``, and every port check paired a launch at one corner with a
+capture at the other. The results of Port clock and A priori input below
+were measured under that model.
 
 Flow settings
 ~~~~~~~~~~~~~
@@ -95,10 +135,11 @@ Flow settings
 - The clock tree is built to a skew limit of 60 ps. Without one the tree
   left the macro clocks at depth 3 and the registers at depth 6 to 13, 150
   to 350 ps apart at ``WC``, and every port path paid that spread through
-  the latency of ``clk_io``.
+  the latency of ``clk_io``, as the ports were then timed.
 - Hold is repaired with a margin of 20 ps (``HOLD_SLACK_MARGIN``), 40 ps for
-  ``hx_ctx`` (see Port clock). After the clock tree, ``pnr/hold_repair.tcl``
-  sets the latency of ``clk_io``, runs the flow's repair of setup and hold
+  ``hx_ctx``, ``hx_rot`` and ``hx_llr`` (see Port clock and A priori input).
+  After the clock tree, ``pnr/hold_repair.tcl`` moves the ports to the
+  tree's clock pins, runs the flow's repair of setup and hold
   and then a second hold repair that may add buffers up to 60% of the
   instances, because the flow's pass stops at its buffer limit on the units
   with many inputs.
@@ -473,6 +514,47 @@ level of stored priors, or copies of the gate placed among its registers.
 Neither was tried here. The outputs that an input also reaches
 (``take_valid_o``, ``leaf_room_o``, ``out_next_valid_o``) keep the conflict
 described in Port clock.
+
+Per-corner port clock
+~~~~~~~~~~~~~~~~~~~~~
+
+From commit 762a3be the ports are referenced to the clock pins of the unit's
+own tree at each corner (see Constraints). No check in the detector launches
+at one corner and captures at the other, so the spread that a port path pays
+is now that of one corner's tree, and no longer the late arrival at ``WC``
+less the early one at ``BC``. The hold buffers of the inputs and the room
+left on an output that an input also reaches both follow that spread.
+
+The table gives one row per run. A run's commit is the one that its summary
+names, and its settings are those of ``pnr/config.mk`` at that commit.
+Cells are after synthesis and slack is in ps. The latency is the early and
+late arrival of the reference pins at each corner in the routed design, as
+the final timing takes them. The spread before is that of the port clock in
+the unit's last row under the earlier model (late less early latency), and
+the spread at ``WC`` and ``BC`` is that of the routed tree at that corner.
+
+=========  =======  =======  =======  =======  ==========  ==========  ======  ======  ======  ========  =======  ========  =======  ===  ===========  =============================
+unit       attempt  commit   cells    hold     latency WC  latency BC  spread  spread  spread  setup WC  hold WC  setup BC  hold BC  DRC  equivalence  make target
+                                      buffers                          before  WC      BC
+=========  =======  =======  =======  =======  ==========  ==========  ======  ======  ======  ========  =======  ========  =======  ===  ===========  =============================
+hx_regs    1        670989b  2,918    1,154    85.6/95.3   47.1/52.9   50.7    11.2    6.9     124.4     39.0     318.6     18.8     0    pass         ``make pnr-hx_regs``
+=========  =======  =======  =======  =======  ==========  ==========  ======  ======  ======  ========  =======  ========  =======  ===  ===========  =============================
+
+``hx_regs`` was laid out first, on the same RTL, once with the earlier
+constraints (commit f6fe64b, which gave the figures of its row in A priori
+input again: 1,188 hold buffers, 49.7/100.4 ps of latency, 130.3 and
+31.6 ps at ``WC``, 268.7 and 16.8 ps at ``BC``) and once with the new ones.
+After CTS the earliest pin of both corners was ``errors_q[5]`` and the
+latest ``access_wdata_q[6]``, at 90.5 and 100.4 ps at ``WC`` and 49.7 and
+55.8 ps at ``BC``. The final path report shows the launch of an input at
+``WC`` for setup at 95.26 ps on ``access_wdata_q[6]`` and for hold at
+85.56 ps on ``errors_q[5]``, and at ``BC`` for setup at 52.94 ps, each
+that corner's own arrival at the pin. Setup slack at ``WC`` is 5.9 ps
+lower, on the path from ``paddr[8]`` to ``ksum_q[63]``, and hold slack is
+7.4 ps higher at ``WC`` and 2.0 ps higher at ``BC``, with 34 fewer hold
+buffers. In the routed tree the latest pin at
+both corners is ``nodes_q[23]``, 1.4 ps (``WC``) and 1.0 ps (``BC``) after
+the reference pin.
 
 K controller
 ~~~~~~~~~~~~
