@@ -533,12 +533,15 @@ the final timing takes them. The spread before is that of the port clock in
 the unit's last row under the earlier model (late less early latency), and
 the spread at ``WC`` and ``BC`` is that of the routed tree at that corner.
 
-=========  =======  =======  =======  =======  ==========  ==========  ======  ======  ======  ========  =======  ========  =======  ===  ===========  =============================
-unit       attempt  commit   cells    hold     latency WC  latency BC  spread  spread  spread  setup WC  hold WC  setup BC  hold BC  DRC  equivalence  make target
-                                      buffers                          before  WC      BC
-=========  =======  =======  =======  =======  ==========  ==========  ======  ======  ======  ========  =======  ========  =======  ===  ===========  =============================
-hx_regs    1        670989b  2,918    1,154    85.6/95.3   47.1/52.9   50.7    11.2    6.9     124.4     39.0     318.6     18.8     0    pass         ``make pnr-hx_regs``
-=========  =======  =======  =======  =======  ==========  ==========  ======  ======  ======  ========  =======  ========  =======  ===  ===========  =============================
+=========  =======  =======  =======  =======  ===========  ===========  ======  ======  ======  ========  =======  ========  =======  ===  ===========  =============================
+unit       attempt  commit   cells    hold     latency WC   latency BC   spread  spread  spread  setup WC  hold WC  setup BC  hold BC  DRC  equivalence  make target
+                                      buffers                            before  WC      BC
+=========  =======  =======  =======  =======  ===========  ===========  ======  ======  ======  ========  =======  ========  =======  ===  ===========  =============================
+hx_regs    1        670989b  2,918    1,154    85.6/95.3    47.1/52.9    50.7    11.2    6.9     124.4     39.0     318.6     18.8     0    pass         ``make pnr-hx_regs``
+hx_cfg     1        670989b  5,097    2,019    85.8/102.0   52.8/64.2    51.1    17.7    12.5    44.0      48.4     237.3     17.7     0    pass         ``make pnr-hx_cfg``
+hx_out     1        670989b  10,647   5,628    105.7/126.2  63.8/80.2    67.6    23.5    18.4    216.3     62.0     328.9     18.5     0    pass         ``make pnr-hx_out``
+hx_ctx     1        5176347  7,499    3,462    156.2/215.6  99.5/136.1   118.3   59.4    36.5    160.5     78.1     300.1     27.2     0    pass         ``make pnr-hx_ctx``
+=========  =======  =======  =======  =======  ===========  ===========  ======  ======  ======  ========  =======  ========  =======  ===  ===========  =============================
 
 ``hx_regs`` was laid out first, on the same RTL, once with the earlier
 constraints (commit f6fe64b, which gave the figures of its row in A priori
