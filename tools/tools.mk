@@ -152,9 +152,9 @@ pnr-hx_kctl: PNR_SYNTH_FLAGS := --goal speed --effort 3
 # synthesized netlists as one design. --block keeps the registers that synthesis would join
 # (the two triangles of the Hermitian matrix hold equal words), so that every register of the
 # RTL has its partner. The proofs of the parts run on one thread each, so each gets an hour.
-pnr-hx_cond pnr-equiv-hx_cond: PNR_MODULES := hx_cond_power hx_cond_chol hx_cond_kappa
-pnr-hx_cond pnr-equiv-hx_cond: PNR_EQUIV_BUDGET := 3600
-pnr-hx_cond: PNR_SYNTH_FLAGS := --block
+pnr-hx_cond pnr-layout-hx_cond pnr-equiv-hx_cond: PNR_MODULES := hx_cond_power hx_cond_chol hx_cond_kappa
+pnr-hx_cond pnr-layout-hx_cond pnr-equiv-hx_cond: PNR_EQUIV_BUDGET := 3600
+pnr-hx_cond pnr-layout-hx_cond: PNR_SYNTH_FLAGS := --block
 
 # The routed netlist of the QR unit, flat, gave no answer within the budget either, so it is
 # proved in parts in the same way. The parts are the Gram stage, the ordering engine and its
