@@ -76,7 +76,8 @@ the tree at that corner (latest less earliest arrival) for setup, and needs
 at least that spread less 50 ps for hold. There are no timing exceptions.
 A port path shares the tree with its reference pin, so the timer takes off
 the pessimism of their common clock path as it does between two registers.
-On ``hx_regs`` that was 1.2 ps at most in the paths read.
+In the final path reports of the runs below it is 0 on every port path, and
+on ``hx_regs`` after CTS it was 1.2 ps on the hold check of ``pready``.
 
 The flow writes the constraints after the clock tree into ``4_cts.sdc``,
 which global routing reads and writes on, and detailed routing and the final
@@ -168,8 +169,8 @@ Each row was measured by ``make pnr-UNIT`` for its unit (``hx_qr`` by
 ``make pnr-layout-hx_qr`` and ``make pnr-equiv-hx_qr``, see QR unit), and
 ``make pnr`` runs them all. These rows were measured with the ports timed
 from the ideal clock at the port, before the port clock above. The units
-laid out again since have their figures in Port clock below, which replace
-their rows here. Cells are after synthesis, instances after layout
+laid out again since have their figures in Port clock, A priori input and
+Per-corner port clock below, which replace their rows here. Cells are after synthesis, instances after layout
 (buffers, clock tree, tap and fill cells included). Slack is in ps, the worst
 over all path groups, asynchronous recovery and removal included.
 
@@ -533,15 +534,24 @@ the final timing takes them. The spread before is that of the port clock in
 the unit's last row under the earlier model (late less early latency), and
 the spread at ``WC`` and ``BC`` is that of the routed tree at that corner.
 
-=========  =======  =======  =======  =======  ===========  ===========  ======  ======  ======  ========  =======  ========  =======  ===  ===========  =============================
+=========  =======  =======  =======  =======  ===========  ===========  ======  ======  ======  ========  =======  ========  =======  ===  ===========  ===================================================
 unit       attempt  commit   cells    hold     latency WC   latency BC   spread  spread  spread  setup WC  hold WC  setup BC  hold BC  DRC  equivalence  make target
                                       buffers                            before  WC      BC
-=========  =======  =======  =======  =======  ===========  ===========  ======  ======  ======  ========  =======  ========  =======  ===  ===========  =============================
+=========  =======  =======  =======  =======  ===========  ===========  ======  ======  ======  ========  =======  ========  =======  ===  ===========  ===================================================
 hx_regs    1        670989b  2,918    1,154    85.6/95.3    47.1/52.9    50.7    11.2    6.9     124.4     39.0     318.6     18.8     0    pass         ``make pnr-hx_regs``
 hx_cfg     1        670989b  5,097    2,019    85.8/102.0   52.8/64.2    51.1    17.7    12.5    44.0      48.4     237.3     17.7     0    pass         ``make pnr-hx_cfg``
 hx_out     1        670989b  10,647   5,628    105.7/126.2  63.8/80.2    67.6    23.5    18.4    216.3     62.0     328.9     18.5     0    pass         ``make pnr-hx_out``
 hx_ctx     1        5176347  7,499    3,462    156.2/215.6  99.5/136.1   118.3   59.4    36.5    160.5     78.1     300.1     27.2     0    pass         ``make pnr-hx_ctx``
-=========  =======  =======  =======  =======  ===========  ===========  ======  ======  ======  ========  =======  ========  =======  ===  ===========  =============================
+hx_cond    1        5176347  207,997  44,451   366.9/398.8  216.0/242.4  202.0   44.4    30.0    167.7     38.8     341.5     13.7     0    not proved   ``make pnr-layout-hx_cond``
+hx_cond    2        492c19d  220,364  46,682   305.2/342.8  175.2/211.4  202.0   54.0    45.0    85.3      56.4     338.2     14.6     0    pass         ``make pnr-hx_cond``
+hx_qr      1        670989b  934,792  154,078  667.8/713.9  378.9/429.8  n/a     108.7   60.4    89.2      37.0     825.9     3.6      0    pass         ``make pnr-layout-hx_qr``, ``make pnr-equiv-hx_qr``
+=========  =======  =======  =======  =======  ===========  ===========  ======  ======  ======  ========  =======  ========  =======  ===  ===========  ===================================================
+
+Every unit in the table meets both corners with no DRC and, but for the first
+attempt of ``hx_cond``, a proved equivalence. The spread at one corner is a
+seventh to a half of the spread that the earlier port clock carried, and the
+hold buffers fell on every unit that had a row before (``hx_ctx`` from 6,180
+to 3,462, ``hx_cond`` from 107,121 to 46,682).
 
 ``hx_regs`` was laid out first, on the same RTL, once with the earlier
 constraints (commit f6fe64b, which gave the figures of its row in A priori
@@ -555,9 +565,103 @@ latest ``access_wdata_q[6]``, at 90.5 and 100.4 ps at ``WC`` and 49.7 and
 that corner's own arrival at the pin. Setup slack at ``WC`` is 5.9 ps
 lower, on the path from ``paddr[8]`` to ``ksum_q[63]``, and hold slack is
 7.4 ps higher at ``WC`` and 2.0 ps higher at ``BC``, with 34 fewer hold
-buffers. In the routed tree the latest pin at
-both corners is ``nodes_q[23]``, 1.4 ps (``WC``) and 1.0 ps (``BC``) after
-the reference pin.
+buffers.
+
+On ``hx_cfg`` the extremes differ between the corners. After CTS the
+earliest pin was ``sets_q[443]`` at ``WC`` and ``sets_q[86]`` at ``BC``,
+and the latest ``sets_q[1129]`` and ``sets_q[194]``, so each delay was
+given for two pins. In the final report the hold check of an input at
+``BC`` launches from ``sets_q[86]`` at 52.84 ps and the setup check at
+``WC`` from ``sets_q[1129]`` at 102.03 ps. The APB path from ``cfg_req_i``
+to ``cfg_rsp_o``, which had 11.4 ps of setup slack at ``WC`` under the
+earlier model, now has 44.0 ps.
+
+The worst hold paths at ``BC`` are now between registers on every unit
+(on ``hx_out`` from the output FIFO into the ``m_axis_tdata`` register,
+18.5 ps), and the handshake outputs that an input also reaches meet: on
+``hx_cond`` the path from ``order_valid_i`` to ``res_ready_o``, which missed
+hold at ``BC`` by 90.6 ps under the earlier model, is the worst setup path
+at ``BC`` with 338.2 ps, and its hold check meets.
+
+Pins after routing
+^^^^^^^^^^^^^^^^^^
+
+The pins are chosen after CTS, on the parasitics of placement, and keep
+their place through routing, so the routed tree can reach past them. We
+timed the routed designs once more by hand (not part of ``make pnr``), with
+the ports moved to the extremes of the routed tree at each corner, and
+compare the worst port path with that of the flow's constraints:
+
+==========  ===============================  ===============================
+unit        routed extremes past the pins    worst port slack, flow / routed
+            (early, late; WC and BC)         (setup WC, hold BC)
+==========  ===============================  ===============================
+hx_regs     0.0, 1.4; 0.0, 1.0               124.4 / 123.0, 19.8 / 19.8
+hx_cfg      0.3, 1.2; 0.3, 0.7               44.0 / 42.5, 20.1 / 19.7
+hx_out      1.1, 1.9; 1.0, 1.0               216.3 / 213.3, 23.7 / 22.8
+hx_ctx      0.0, 0.0; 0.0, 0.0               160.5 / 160.5, 34.8 / 34.8
+hx_cond     9.8, 6.6; 1.3, 7.6               257.0 / 240.6, 16.1 / 14.9
+hx_qr       15.8, 46.8; 0.2, 9.4             228.2 / 181.4, 16.0 / 15.9
+==========  ===============================  ===============================
+
+Every port path still meets. The largest move is at the slow corner of
+``hx_qr``, whose routed tree is 108.7 ps wide against 36.3 ps after CTS.
+There the output hold at ``WC`` falls from 85.3 to 38.5 ps. A final report
+that moves the ports to the routed extremes before it times would close this
+gap. It is not in the flow, so the table above gives the figures of the
+pins chosen after CTS.
+
+Condition-number estimator
+^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The first attempt of ``hx_cond`` ran as ``make pnr-layout-hx_cond`` and
+then ``make pnr-equiv-hx_cond``. The layout-only target did not give the
+unit its kept modules and synthesis options, so the unit was synthesized
+and laid out flat (207,997 cells). Its timing is in the table, but the
+equivalence run of the parts found no netlists to prove, and the flat
+routed netlist was not proved. Commit 492c19d gives that target the same
+modules and options as ``make pnr-hx_cond``. The second attempt ran as
+``make pnr-hx_cond`` and proved every part after synthesis (``hx_cond_power``
+85 s, ``hx_cond_chol`` 124 s, ``hx_cond_kappa`` 11 s, the rest 27 s, one
+thread each) and the layout against the four netlists (7 s on two threads).
+Its worst setup path at ``WC`` is between registers of the estimate unit
+(``u_kappa.ty2_q`` to ``u_kappa.ny3_q``, 85.3 ps) and its worst hold path
+at ``BC`` is in the Cholesky unit (``u_chol.square_q`` to ``u_chol.qy_o``,
+14.6 ps).
+
+QR unit
+^^^^^^^
+
+``hx_qr`` was laid out whole once more with ``make pnr-layout-hx_qr
+PNR_CORES=3`` on commit 670989b, whose QR sources are those of f76707a.
+Its seven parts synthesized to 934,792 cells (935,499 on f76707a, with four
+threads of synthesis against three here). The clock-tree step took 5.4
+minutes, where the run under the earlier port clock was stopped after
+about 100. Its hold repair found 96,569 endpoints with hold violations and
+put in 137,876 hold buffers, and the second hold pass found none. The
+layout stages took 34 minutes in all, global placement 13.6 of them, and
+detailed routing peaked at 13.1 GB. Detailed routing ended with no
+violation after five iterations.
+
+The flow then stopped in the fill stage, because the machine's disk filled
+while it copied the routed database. The routed database was complete. We
+removed the databases of the stages before routing and ran the stages from
+fill onwards again from it, with the flow's own ``do-finish`` and
+``do-gds`` targets under the same config and netlists. ``make
+pnr-equiv-hx_qr`` then took the results of the first step, which
+``tools/pnr_equiv.sh`` had proved beside the layout (``hx_qr_grot`` 602 s
+on two threads, ``hx_qr_gparam`` 567 s, ``hx_qr_schur`` 237 s,
+``hx_qr_gram`` 132 s, ``hx_qr_factor`` 122 s, the rest 57 s and
+``hx_qr_givens`` 35 s, one thread each), proved the routed netlist against
+the seven netlists and wrote the summary of the row.
+
+The worst paths of the row are between registers: setup at ``WC`` in the
+Gram stage (``sum_im_q[0]`` to ``sum_im_q[35]`` of
+``g_row[3].g_col[5].g_upper``, 89.2 ps), hold at ``WC`` in the rotation unit
+(``leaf_p_q[3][50]`` to ``node_p_q[3][53]``, 37.0 ps) and hold at ``BC`` in
+the Gram stage (``h_q[1606]`` to ``h_q[1574]``, 3.6 ps). The worst port
+paths are the reset at ``WC`` for setup (228.2 ps) and ``chan_i`` into the
+port register at ``BC`` for hold (16.0 ps).
 
 K controller
 ~~~~~~~~~~~~
