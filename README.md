@@ -216,13 +216,16 @@ None of these is a data corruption or a hang.
   double-precision K-best makes the same decision.
 - Place and route (`make pnr`, outside CI) was run unit by unit, each unit
   whole, as `doc/signoff.rst` records. `hx_kctl` is signed off inside the
-  `hx_lvl` layout. The ports of a unit are timed from a virtual clock that
-  takes the earliest and latest clock arrival of the unit's own tree as its
-  latency, the early value from the fast corner and the late one from the
-  slow corner. Under it `hx_regs`, `hx_cfg`, `hx_out`, `hx_ctx`, `hx_rot`
-  and `hx_llr` route with no DRC, no negative slack at either corner and a
-  proved equivalence. Four units route with no DRC and a proved
-  equivalence but miss:
+  `hx_lvl` layout. After the clock tree the ports of a unit are timed from
+  the earliest and latest register clock pins of the unit's own tree at
+  each corner. Under this model `hx_regs`, `hx_cfg`, `hx_out`, `hx_ctx`,
+  `hx_cond` and `hx_qr` (laid out whole) route with no DRC, no negative
+  slack at either corner and a proved equivalence (`doc/signoff.rst`,
+  Per-corner port clock). The other units were last laid out under the
+  earlier model, a virtual clock whose early latency came from the fast
+  corner's tree and late latency from the slow corner's. Under it `hx_rot`
+  and `hx_llr` passed, and four units routed with no DRC and a proved
+  equivalence but missed:
   - `hx_front` setup at the slow corner by 87.2 ps, from `sets_i` through
     the shape check to `take_valid_o`, a path from input to output for
     which the port clock leaves 291 ps, and hold at the fast corner by
@@ -236,14 +239,8 @@ None of these is a data corruption or a hang.
 
   Each miss is on an output that a path from an input also reaches, or on a
   register output, and comes from the spread between the fast and the slow
-  tree that the one latency carries. Registering those handshake outputs,
-  or a latency for each corner, would remove it. `hx_qr`, whose RTL changed
-  for the full-size timing, was laid out once under the port clock and did
-  not finish: its seven synthesized parts passed equivalence, and the flow
-  was stopped in clock-tree synthesis, where the hold repair could not
-  place its buffers (worst hold slack −158 ps at that step). Its last
-  finished layout (ideal port clock, earlier RTL) passed. `hx_tree` and the
-  whole detector are not laid out.
+  tree that the one latency carries. `hx_cond` meets both corners under the
+  per-corner model. `hx_tree` and the whole detector are not laid out.
 - With no set using the report option the output is that of release 1.0 bit
   for bit, and the cycles are those of release 1.0 except that the context
   store's writer can take one cycle more for a context when it meets the
