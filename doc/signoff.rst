@@ -26,61 +26,102 @@ Constraints
 
 Every unit gets the budgets of the top level (``syn/hx_detector.sdc``) at its
 own ports. In the detector a port of a unit faces a register of another unit
-on the same clock tree, so the ports are timed from a virtual clock
-``clk_io`` of the same period (the port clock), which stands for that tree,
-and not from the ideal clock at the port. Time is in ps.
+on the same clock tree, so once the tree is built the ports are timed from
+the clock pins of the unit's own tree, and not from the ideal clock at the
+port. Time is in ps.
 
 =====================  ===========  ================================================
 constraint             value        applies to
 =====================  ===========  ================================================
-clock period           2500         ``clk`` and the virtual clock ``clk_io``
+clock period           2500         ``clk``, and the virtual clock ``clk_io``
+                                    before the clock tree
 clock uncertainty      50           setup and hold, on both clocks
-``clk_io`` latency     see below    early and late source latency
 input delay, maximum   1000         every input but ``clk``, ``rst_ni`` included,
-                                    from ``clk_io``
-input delay, minimum   50           every input but ``clk``, from ``clk_io``
-output delay, maximum  1000         every output, to ``clk_io``
-output delay, minimum  50           every output, to ``clk_io``
+                                    from the latest clock pin of each corner
+input delay, minimum   50           every input but ``clk``, from the earliest
+                                    clock pin of each corner
+output delay, maximum  1000         every output, to the earliest clock pin of
+                                    each corner
+output delay, minimum  50           every output, to the latest clock pin of
+                                    each corner
 driving cell           BUFx2        every input but ``clk``
 output load            2 fF         every output
 =====================  ===========  ================================================
 
-While the clocks are ideal, ``clk_io`` has no latency. After the clock tree
-is built, ``pnr/io_latency.tcl`` reads the clock arrival at every register
-and macro clock pin of ``clk`` at both corners and gives ``clk_io`` the
-earliest as its early source latency and the latest as its late one. An SDC
-latency holds for every corner, so the early value comes from ``BC`` and the
-late one from ``WC``. Every check at a port therefore takes the pessimistic
-end of the unit's own tree:
+While the clocks are ideal, the port delays are given on ``clk_io``, which
+has no latency, so the ports see the ideal edge. After the clock tree is
+built, ``pnr/hold_repair.tcl`` calls ``pnr/io_latency.tcl``, which reads the
+arrival of ``clk`` at every register and macro clock pin at each corner and
+finds each corner's earliest and latest pin. It then moves every port delay
+to ``clk`` with ``-reference_pin``, keeping its value, and removes
+``clk_io``. A delay referenced to a pin counts from the arrival of the clock
+at that pin, which the timer takes at the corner of the check, so each corner
+is timed against its own tree:
 
-- an input is launched late for setup and early for hold;
-- an output is captured early for setup and late for hold.
+- an input is launched from the latest pin for setup and from the earliest
+  for hold;
+- an output is captured at the earliest pin for setup and at the latest for
+  hold.
+
+The extremes of the two corners need not be the same pins. Each delay is
+therefore given once for each corner's pin, with ``-add_delay``, and at each
+corner the worse of them holds, which is that corner's own extreme. Where
+both corners share the pin it is given once.
 
 The port delays keep the 40% and 50 ps of the top level and both clocks keep
 its 50 ps of uncertainty, because the logic and wire on the far side of a
 port and the jitter between two units are not in the unit's layout. A path
 from an input straight to an output of a unit has 450 ps less the spread of
-the tree (late less early latency) for setup, and needs at least that spread
-less 50 ps for hold. There are no timing exceptions.
+the tree at that corner (latest less earliest arrival) for setup, and needs
+at least that spread less 50 ps for hold. There are no timing exceptions.
+A port path shares the tree with its reference pin, so the timer takes off
+the pessimism of their common clock path as it does between two registers.
+In the final path reports of the runs below it is 0 on every port path, and
+on ``hx_regs`` after CTS it was 1.2 ps on the hold check of ``pready``.
 
-The latency is set with ``-source``, because the latency of a virtual clock
-set without it is dropped once the clocks are propagated. The flow writes
-the constraints after the clock tree into ``4_cts.sdc``, which global routing
-reads and writes on, and detailed routing and the final report read what
-global routing wrote, so the latency reaches every later stage. The flow's
-own timing repair after the clock tree runs before the hook of that step, so
-``SKIP_CTS_REPAIR_TIMING`` turns it off and ``pnr/hold_repair.tcl`` sets the
-latency and then runs the same repair.
+The flow writes the constraints after the clock tree into ``4_cts.sdc``,
+which global routing reads and writes on, and detailed routing and the final
+report read what global routing wrote. The reference pins are register clock
+pins named by instance, and sizing keeps the instance name, so the delays
+reach every later stage. With ``clk_io`` gone the flow's reference SDC step
+after global routing (one clock only) defines ``clk`` anew twice and puts it
+back. On ``hx_regs`` the constraints written by global routing, detailed
+routing and the final report were the same as ``4_cts.sdc`` line for line.
+The flow's own timing repair after the clock tree runs before the hook of
+that step, so ``SKIP_CTS_REPAIR_TIMING`` turns it off and
+``pnr/hold_repair.tcl`` moves the ports and then runs the same repair.
 
-``pnr/unit_report.tcl`` writes into the unit's ``signoff.txt`` the latency
-that the final timing used (``io_latency_early`` and ``io_latency_late``,
-read back from the constraints as they stand at the final report), the
-latency range of the routed tree beside it (``tree_latency_early`` and
-``tree_latency_late``) and the count of hold buffers (``hold_buffers``).
+The pins are chosen on the tree after CTS, as the parasitics of placement
+give it. After routing the arrivals move by a few ps, and the extremes can
+move to other pins. The sign-off keeps the pins chosen after CTS, and the
+report gives both.
+
+``pnr/unit_report.tcl`` writes into the unit's ``signoff.txt``:
+
+- every reference pin, read back from the constraints as they stand at the
+  final report, with its early and late arrival at each corner
+  (``io_reference_early`` and ``io_reference_late``);
+- the latency that these give each corner, the earliest arrival of the early
+  pins and the latest of the late ones (``io_latency_WC`` and
+  ``io_latency_BC``, early/late);
+- the range of the routed tree at each corner, its spread and its extreme
+  pins (``tree_latency_*``, ``tree_spread_*`` and ``tree_pins_*``);
+- the count of ports without both delays on a reference pin
+  (``unreferenced_ports``), which must be 0 for the latency to be given;
+- the count of hold buffers (``hold_buffers``).
+
 The hold buffers are counted by name. ``repair_timing`` names every buffer
 that it puts in for hold ``hold<N>`` and sizing keeps the name, so the count
 is that of the routed instances with such a name, from every hold repair of
 the run.
+
+Until commit 762a3be the ports were timed from ``clk_io`` with a source
+latency taken from the tree after CTS, the earliest arrival over both
+corners as the early latency and the latest as the late one. One SDC latency
+holds for every corner, so the early value came from ``BC`` and the late one
+from ``WC``, and every port check paired a launch at one corner with a
+capture at the other. The results of Port clock and A priori input below
+were measured under that model.
 
 Flow settings
 ~~~~~~~~~~~~~
@@ -95,10 +136,11 @@ Flow settings
 - The clock tree is built to a skew limit of 60 ps. Without one the tree
   left the macro clocks at depth 3 and the registers at depth 6 to 13, 150
   to 350 ps apart at ``WC``, and every port path paid that spread through
-  the latency of ``clk_io``.
+  the latency of ``clk_io``, as the ports were then timed.
 - Hold is repaired with a margin of 20 ps (``HOLD_SLACK_MARGIN``), 40 ps for
-  ``hx_ctx`` (see Port clock). After the clock tree, ``pnr/hold_repair.tcl``
-  sets the latency of ``clk_io``, runs the flow's repair of setup and hold
+  ``hx_ctx``, ``hx_rot`` and ``hx_llr`` (see Port clock and A priori input).
+  After the clock tree, ``pnr/hold_repair.tcl`` moves the ports to the
+  tree's clock pins, runs the flow's repair of setup and hold
   and then a second hold repair that may add buffers up to 60% of the
   instances, because the flow's pass stops at its buffer limit on the units
   with many inputs.
@@ -127,8 +169,8 @@ Each row was measured by ``make pnr-UNIT`` for its unit (``hx_qr`` by
 ``make pnr-layout-hx_qr`` and ``make pnr-equiv-hx_qr``, see QR unit), and
 ``make pnr`` runs them all. These rows were measured with the ports timed
 from the ideal clock at the port, before the port clock above. The units
-laid out again since have their figures in Port clock below, which replace
-their rows here. Cells are after synthesis, instances after layout
+laid out again since have their figures in Port clock, A priori input and
+Per-corner port clock below, which replace their rows here. Cells are after synthesis, instances after layout
 (buffers, clock tree, tap and fill cells included). Slack is in ps, the worst
 over all path groups, asynchronous recovery and removal included.
 
@@ -477,26 +519,162 @@ described in Port clock.
 Per-corner port clock
 ~~~~~~~~~~~~~~~~~~~~~
 
-Under the per-corner port clock the ports of a unit are referenced to the
-earliest and latest register clock pins of its own tree at each corner, so
-a check at ``WC`` or ``BC`` sees only the spread of that corner's tree. We
-laid out ``hx_llr`` and ``hx_qual`` on commit 31b80a1, whose RTL has the
+From commit 762a3be the ports are referenced to the clock pins of the unit's
+own tree at each corner (see Constraints). No check in the detector launches
+at one corner and captures at the other, so the spread that a port path pays
+is now that of one corner's tree, and no longer the late arrival at ``WC``
+less the early one at ``BC``. The hold buffers of the inputs and the room
+left on an output that an input also reaches both follow that spread.
+
+The table gives one row per run. A run's commit is the one that its summary
+names, and its settings are those of ``pnr/config.mk`` at that commit.
+Cells are after synthesis and slack is in ps. The latency is the early and
+late arrival of the reference pins at each corner in the routed design, as
+the final timing takes them. The spread before is that of the port clock in
+the unit's last row under the earlier model (late less early latency), and
+the spread at ``WC`` and ``BC`` is that of the routed tree at that corner.
+
+=========  =======  =======  =======  =======  ===========  ===========  ======  ======  ======  ========  =======  ========  =======  ===  ===========  ===================================================
+unit       attempt  commit   cells    hold     latency WC   latency BC   spread  spread  spread  setup WC  hold WC  setup BC  hold BC  DRC  equivalence  make target
+                                      buffers                            before  WC      BC
+=========  =======  =======  =======  =======  ===========  ===========  ======  ======  ======  ========  =======  ========  =======  ===  ===========  ===================================================
+hx_regs    1        670989b  2,918    1,154    85.6/95.3    47.1/52.9    50.7    11.2    6.9     124.4     39.0     318.6     18.8     0    pass         ``make pnr-hx_regs``
+hx_cfg     1        670989b  5,097    2,019    85.8/102.0   52.8/64.2    51.1    17.7    12.5    44.0      48.4     237.3     17.7     0    pass         ``make pnr-hx_cfg``
+hx_out     1        670989b  10,647   5,628    105.7/126.2  63.8/80.2    67.6    23.5    18.4    216.3     62.0     328.9     18.5     0    pass         ``make pnr-hx_out``
+hx_ctx     1        5176347  7,499    3,462    156.2/215.6  99.5/136.1   118.3   59.4    36.5    160.5     78.1     300.1     27.2     0    pass         ``make pnr-hx_ctx``
+hx_cond    1        5176347  207,997  44,451   366.9/398.8  216.0/242.4  202.0   44.4    30.0    167.7     38.8     341.5     13.7     0    not proved   ``make pnr-layout-hx_cond``
+hx_cond    2        492c19d  220,364  46,682   305.2/342.8  175.2/211.4  202.0   54.0    45.0    85.3      56.4     338.2     14.6     0    pass         ``make pnr-hx_cond``
+hx_qr      1        670989b  934,792  154,078  667.8/713.9  378.9/429.8  n/a     108.7   60.4    89.2      37.0     825.9     3.6      0    pass         ``make pnr-layout-hx_qr``, ``make pnr-equiv-hx_qr``
+hx_rot     1        c4fb21c  72,244   42,534   173.1/235.7  111.0/149.1  143.2   67.0    39.3    63.3      73.6     263.9     34.2     0    pass         ``make pnr-hx_rot``
+hx_llr     1        31b80a1  97,836   29,852   226.5/289.9  122.8/173.5  163.2   74.6    54.8    159.0     93.7     292.0     32.0     0    pass         ``make pnr-hx_llr``
+hx_qual    1        31b80a1  116,629  31,737   202.4/270.6  124.3/166.1  154.8   68.3    41.8    64.7      57.6     254.3     14.6     0    pass         ``make pnr-hx_qual``
+=========  =======  =======  =======  =======  ===========  ===========  ======  ======  ======  ========  =======  ========  =======  ===  ===========  ===================================================
+
+Every unit in the table meets both corners with no DRC and, but for the first
+attempt of ``hx_cond``, a proved equivalence. The spread at one corner is a
+seventh to a half of the spread that the earlier port clock carried, and the
+hold buffers fell on every unit that had a row before (``hx_ctx`` from 6,180
+to 3,462, ``hx_cond`` from 107,121 to 46,682).
+
+``hx_regs`` was laid out first, on the same RTL, once with the earlier
+constraints (commit f6fe64b, which gave the figures of its row in A priori
+input again: 1,188 hold buffers, 49.7/100.4 ps of latency, 130.3 and
+31.6 ps at ``WC``, 268.7 and 16.8 ps at ``BC``) and once with the new ones.
+After CTS the earliest pin of both corners was ``errors_q[5]`` and the
+latest ``access_wdata_q[6]``, at 90.5 and 100.4 ps at ``WC`` and 49.7 and
+55.8 ps at ``BC``. The final path report shows the launch of an input at
+``WC`` for setup at 95.26 ps on ``access_wdata_q[6]`` and for hold at
+85.56 ps on ``errors_q[5]``, and at ``BC`` for setup at 52.94 ps, each
+that corner's own arrival at the pin. Setup slack at ``WC`` is 5.9 ps
+lower, on the path from ``paddr[8]`` to ``ksum_q[63]``, and hold slack is
+7.4 ps higher at ``WC`` and 2.0 ps higher at ``BC``, with 34 fewer hold
+buffers.
+
+On ``hx_cfg`` the extremes differ between the corners. After CTS the
+earliest pin was ``sets_q[443]`` at ``WC`` and ``sets_q[86]`` at ``BC``,
+and the latest ``sets_q[1129]`` and ``sets_q[194]``, so each delay was
+given for two pins. In the final report the hold check of an input at
+``BC`` launches from ``sets_q[86]`` at 52.84 ps and the setup check at
+``WC`` from ``sets_q[1129]`` at 102.03 ps. The APB path from ``cfg_req_i``
+to ``cfg_rsp_o``, which had 11.4 ps of setup slack at ``WC`` under the
+earlier model, now has 44.0 ps.
+
+The worst hold paths at ``BC`` are now between registers on every unit
+(on ``hx_out`` from the output FIFO into the ``m_axis_tdata`` register,
+18.5 ps), and the handshake outputs that an input also reaches meet: on
+``hx_cond`` the path from ``order_valid_i`` to ``res_ready_o``, which missed
+hold at ``BC`` by 90.6 ps under the earlier model, is the worst setup path
+at ``BC`` with 338.2 ps, and its hold check meets.
+
+Pins after routing
+^^^^^^^^^^^^^^^^^^
+
+The pins are chosen after CTS, on the parasitics of placement, and keep
+their place through routing, so the routed tree can reach past them. We
+timed the routed designs once more by hand (not part of ``make pnr``), with
+the ports moved to the extremes of the routed tree at each corner, and
+compare the worst port path with that of the flow's constraints:
+
+==========  ===============================  ===============================
+unit        routed extremes past the pins    worst port slack, flow / routed
+            (early, late; WC and BC)         (setup WC, hold BC)
+==========  ===============================  ===============================
+hx_regs     0.0, 1.4; 0.0, 1.0               124.4 / 123.0, 19.8 / 19.8
+hx_cfg      0.3, 1.2; 0.3, 0.7               44.0 / 42.5, 20.1 / 19.7
+hx_out      1.1, 1.9; 1.0, 1.0               216.3 / 213.3, 23.7 / 22.8
+hx_ctx      0.0, 0.0; 0.0, 0.0               160.5 / 160.5, 34.8 / 34.8
+hx_cond     9.8, 6.6; 1.3, 7.6               257.0 / 240.6, 16.1 / 14.9
+hx_qr       15.8, 46.8; 0.2, 9.4             228.2 / 181.4, 16.0 / 15.9
+==========  ===============================  ===============================
+
+Every port path still meets. The largest move is at the slow corner of
+``hx_qr``, whose routed tree is 108.7 ps wide against 36.3 ps after CTS.
+There the output hold at ``WC`` falls from 85.3 to 38.5 ps. A final report
+that moves the ports to the routed extremes before it times would close this
+gap. It is not in the flow, so the table above gives the figures of the
+pins chosen after CTS.
+
+Condition-number estimator
+^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The first attempt of ``hx_cond`` ran as ``make pnr-layout-hx_cond`` and
+then ``make pnr-equiv-hx_cond``. The layout-only target did not give the
+unit its kept modules and synthesis options, so the unit was synthesized
+and laid out flat (207,997 cells). Its timing is in the table, but the
+equivalence run of the parts found no netlists to prove, and the flat
+routed netlist was not proved. Commit 492c19d gives that target the same
+modules and options as ``make pnr-hx_cond``. The second attempt ran as
+``make pnr-hx_cond`` and proved every part after synthesis (``hx_cond_power``
+85 s, ``hx_cond_chol`` 124 s, ``hx_cond_kappa`` 11 s, the rest 27 s, one
+thread each) and the layout against the four netlists (7 s on two threads).
+Its worst setup path at ``WC`` is between registers of the estimate unit
+(``u_kappa.ty2_q`` to ``u_kappa.ny3_q``, 85.3 ps) and its worst hold path
+at ``BC`` is in the Cholesky unit (``u_chol.square_q`` to ``u_chol.qy_o``,
+14.6 ps).
+
+QR unit
+^^^^^^^
+
+``hx_qr`` was laid out whole once more with ``make pnr-layout-hx_qr
+PNR_CORES=3`` on commit 670989b, whose QR sources are those of f76707a.
+Its seven parts synthesized to 934,792 cells (935,499 on f76707a, with four
+threads of synthesis against three here). The clock-tree step took 5.4
+minutes, where the run under the earlier port clock was stopped after
+about 100. Its hold repair found 96,569 endpoints with hold violations and
+put in 137,876 hold buffers, and the second hold pass found none. The
+layout stages took 34 minutes in all, global placement 13.6 of them, and
+detailed routing peaked at 13.1 GB. Detailed routing ended with no
+violation after five iterations.
+
+The flow then stopped in the fill stage, because the machine's disk filled
+while it copied the routed database. The routed database was complete. We
+removed the databases of the stages before routing and ran the stages from
+fill onwards again from it, with the flow's own ``do-finish`` and
+``do-gds`` targets under the same config and netlists. ``make
+pnr-equiv-hx_qr`` then took the results of the first step, which
+``tools/pnr_equiv.sh`` had proved beside the layout (``hx_qr_grot`` 602 s
+on two threads, ``hx_qr_gparam`` 567 s, ``hx_qr_schur`` 237 s,
+``hx_qr_gram`` 132 s, ``hx_qr_factor`` 122 s, the rest 57 s and
+``hx_qr_givens`` 35 s, one thread each), proved the routed netlist against
+the seven netlists and wrote the summary of the row.
+
+The worst paths of the row are between registers: setup at ``WC`` in the
+Gram stage (``sum_im_q[0]`` to ``sum_im_q[35]`` of
+``g_row[3].g_col[5].g_upper``, 89.2 ps), hold at ``WC`` in the rotation unit
+(``leaf_p_q[3][50]`` to ``node_p_q[3][53]``, 37.0 ps) and hold at ``BC`` in
+the Gram stage (``h_q[1606]`` to ``h_q[1574]``, 3.6 ps). The worst port
+paths are the reset at ``WC`` for setup (228.2 ps) and ``chan_i`` into the
+port register at ``BC`` for hold (16.0 ps).
+
+LLR generator, quality unit and rotation
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+``hx_llr`` and ``hx_qual`` were laid out on commit 31b80a1, whose RTL has the
 bundle buffers, emitter and leaf room of the LLR generator in
 ``hx_llr_emit`` and the job sums and report queue of the quality unit in
 ``hx_qual_report``. The synthesis step of the layout, run by hand on the
 sources of f6fe64b before the split, gives the same cells type for type
-(97,836 and 116,629). The settings are those of
-``pnr/config.mk`` at that commit. Latency is the early and late arrival at
-the referenced clock pins of each corner, cells are after synthesis and
-slack is in ps.
-
-=========  =======  =======  =======  =======  ===========  ===========  ========  =======  ========  =======  ===  ===========  ==================================
-unit       attempt  commit   cells    hold     latency WC   latency BC   setup WC  hold WC  setup BC  hold BC  DRC  equivalence  make target
-                                      buffers
-=========  =======  =======  =======  =======  ===========  ===========  ========  =======  ========  =======  ===  ===========  ==================================
-hx_llr     1        31b80a1  97,836   29,852   226.5/289.9  122.8/173.5  159.0     93.7     292.0     32.0     0    pass         ``make pnr-hx_llr PNR_CORES=2``
-hx_qual    1        31b80a1  116,629  31,737   202.4/270.6  124.3/166.1  64.7      57.6     254.3     14.6     0    pass         ``make pnr-hx_qual PNR_CORES=2``
-=========  =======  =======  =======  =======  ===========  ===========  ========  =======  ========  =======  ===  ===========  ==================================
+(97,836 and 116,629).
 
 Both units meet both corners at their first attempt, with every net routed
 and the routed netlist proved equal to the RTL. The spread that a port path
@@ -520,22 +698,6 @@ tightest paths are:
 - ``hx_qual``: setup from ``leaf_bnd_i`` to ``room_o`` (64.7 ps at ``WC``),
   and hold on the enable loops of the registers ``u_err.s1_term_q`` and
   ``u_report.u_code.e_offset_q`` (14.6 and 14.7 ps at ``BC``).
-
-After the clock tree the port delays are referenced to the earliest and
-latest register clock pins of the unit's own tree at each corner
-(``pnr/io_latency.tcl``), in place of the one latency of Port clock, whose
-early value came from ``BC`` and late one from ``WC``. The port latency
-below is the early and late latency of that reference at each corner, read
-back from the final constraints, and the spread is the late less the early
-clock arrival of the routed tree at that corner. Slack is in ps.
-
-========  =======  =======  ======  =======  =============  ============  ========  =======  ========  =======  ===  ===========  =====================================
-unit      attempt  commit   cells   hold     port latency   tree spread   setup WC  hold WC  setup BC  hold BC  DRC  equivalence  make target
-                                    buffers  WC / BC        WC / BC
-========  =======  =======  ======  =======  =============  ============  ========  =======  ========  =======  ===  ===========  =====================================
-hx_rot    1        c4fb21c  72,244  42,534   173.1/235.7 /  67.0 / 39.3   63.3      73.6     263.9     34.2     0    pass         ``make pnr-hx_rot PNR_CORES=2``
-                                             111.0/149.1
-========  =======  =======  ======  =======  =============  ============  ========  =======  ========  =======  ===  ===========  =====================================
 
 ``hx_rot`` was laid out on the RTL of 4129b6f, which gives rotation a third
 bundle buffer, with the settings of ``pnr/config.mk`` at c4fb21c (a hold
