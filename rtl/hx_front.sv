@@ -106,22 +106,33 @@ module hx_front
   // HEADER CAPTURE
   header_t header_q;
   logic header_pending_q;
+  logic [NumSets-1:0] take_arm_q;  // named set of a pending header that passes its own rules
   logic header_beat;
+  logic beat_reserved;
+  logic beat_plain_ok;
 
   assign header_beat = beat && (state_q == PkHeader);
+  assign beat_reserved = (|beat_header.reserved_low) || beat_header.reserved_15
+      || (|beat_header.reserved_high);
+  assign beat_plain_ok = (beat_header.count != '0) && (beat_header.count <= hx_count_t'(MaxVectors))
+      && !beat_reserved && !s_axis_tlast;
 
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
       header_q <= '0;
       header_pending_q <= 1'b0;
+      take_arm_q <= '0;
     end else begin
       header_pending_q <= header_beat;
+      take_arm_q <= '0;
+      if (header_beat && beat_plain_ok) begin
+        take_arm_q[beat_header.set] <= 1'b1;
+      end
       if (header_beat) begin
         header_q.set <= beat_header.set;
         header_q.count <= beat_header.count;
         header_q.group <= beat_header.group;
-        header_q.reserved <= (|beat_header.reserved_low) || beat_header.reserved_15
-            || (|beat_header.reserved_high);
+        header_q.reserved <= beat_reserved;
         header_q.last <= s_axis_tlast;
       end
     end
@@ -158,14 +169,17 @@ module hx_front
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 
-  // Every set is checked in parallel and the result is selected by the
-  // header, because the take pulse reaches the commit refusal and pslverr in
-  // the same cycle.
+  // Every set is checked in parallel, because the take pulse reaches the
+  // commit refusal and pslverr in the same cycle. The check must see a commit
+  // of the header beat's cycle, so it reads sets_i as it stands, and only an
+  // AND-OR with take_arm_q follows it on the way to take_valid_o.
   logic [NumSets-1:0] set_shape_bad;
+  logic [NumSets-1:0] set_ok;
 
   always_comb begin
     for (int set = 0; set < NumSets; set++) begin
       set_shape_bad[set] = cfg_shape_bad(sets_i[set]);
+      set_ok[set] = sets_i[set].enable && !set_shape_bad[set];
     end
   end
 
@@ -197,7 +211,7 @@ module hx_front
     header_job.cfg = named;
   end
 
-  assign take_valid_o = header_pending_q && (header_status == StOk);
+  assign take_valid_o = |(take_arm_q & set_ok);
   assign take_set_o = header_q.set;
   assign hdr_evt_o = header_pending_q;
 
@@ -640,5 +654,15 @@ module hx_front
   a_take_once :
   assert property (@(posedge clk) disable iff (!rst_ni) take_valid_o |-> hdr_evt_o)
   else $error("hx_front: reference taken without a header");
+
+  a_take_arm_onehot :
+  assert property (@(posedge clk) disable iff (!rst_ni) take_arm_q != '0 |-> header_pending_q && $onehot(
+      take_arm_q
+  ))
+  else $error("hx_front: take armed for more than one set or without a header");
+
+  a_take_status :
+  assert property (@(posedge clk) disable iff (!rst_ni) take_valid_o == (header_pending_q && (header_status == StOk)))
+  else $error("hx_front: take pulse and header status disagree");
 
 endmodule

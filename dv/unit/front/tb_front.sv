@@ -1322,6 +1322,93 @@ module tb_front;
     $display("commit, refusal and same-cycle meetings checked");
   endtask
 
+  // COMMIT NEXT TO A HEADER
+  // A commit that completes in the cycle a header beat is taken, or in the
+  // cycle before, lands first, so the header is checked against the new set.
+  // The cases flip the set between accepted and rejected both ways.
+  task automatic commit_by_header(input int set, input set_model_t first, input set_model_t second,
+                                  input int lead);
+    bit want_take;
+
+    commit_set(set, first);
+    drain();
+    for (int w = 0; w < 8; w++) apb_write(12'(12'h020 + 4 * w), set_word(second, w));
+    shadow[set] = second;
+    want_take   = second.enable && shape_ok(second);
+    source_on   = 1'b0;
+    send_job(good_job(set, 1));
+
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = 1'b1;
+    paddr = RegCommit;
+    pwdata = 32'(set);
+    pstrb = 4'hF;
+    tick();
+    penable = 1'b1;
+    if (lead == 0) begin
+      s_axis_tvalid = 1'b1;
+      s_axis_tdata  = beats[0].data;
+      s_axis_tlast  = beats[0].last;
+    end
+    @(negedge clk);
+    check(pready && !pslverr, "commit next to a header completes");
+    if (lead == 0) check(s_axis_tready, "header beat taken with the commit");
+    tick();
+    psel = 1'b0;
+    penable = 1'b0;
+    if (lead == 1) begin
+      s_axis_tvalid = 1'b1;
+      s_axis_tdata  = beats[0].data;
+      s_axis_tlast  = beats[0].last;
+      @(negedge clk);
+      check(s_axis_tready, "header beat taken after the commit");
+      tick();
+    end
+    void'(beats.pop_front());
+    beats_sent++;
+    s_axis_tvalid = 1'b0;
+    @(negedge clk);
+    check(hdr_evt, "header accepted in the cycle after its beat");
+    check(take_valid == want_take && take_set == hx_set_t'(set), $sformatf(
+          "take %0b on set %0d after a commit %0d cycles ahead of the header, want %0b",
+          take_valid,
+          take_set,
+          lead,
+          want_take
+          ));
+    tick();
+    source_on = 1'b1;
+    drain();
+    read_expect(RegSetLock, 32'h0);
+  endtask
+
+  task automatic test_commit_by_header();
+    set_model_t good;
+    set_model_t other;
+    set_model_t disabled;
+    set_model_t bad_shape;
+
+    good = shadow[2];
+    other = good;
+    other.clip = 'h23;
+    other.antennas = 3;
+    disabled = good;
+    disabled.enable = 0;
+    bad_shape = good;
+    bad_shape.streams = 3;
+    for (int lead = 0; lead < 2; lead++) begin
+      commit_by_header(2, good, other, lead);
+      commit_by_header(2, disabled, good, lead);
+      commit_by_header(2, good, disabled, lead);
+      commit_by_header(2, good, bad_shape, lead);
+      commit_by_header(2, bad_shape, good, lead);
+    end
+    commit_set(2, good);
+    drain();
+    $display("commits in and before the header cycle checked");
+  endtask
+
   // ERROR LOG
   // Status beats are played back from end-of-job records of real jobs, so
   // the in-flight count stays consistent.
@@ -1915,6 +2002,7 @@ module tb_front;
     test_channel_banks();
     test_raw_buffer();
     test_commit();
+    test_commit_by_header();
     test_error_log();
     test_input_enable();
     test_report_status();
