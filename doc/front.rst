@@ -32,6 +32,22 @@ and the reference is taken in the same cycle the fields are copied, which is
 what the commit rules need. A beat that arrives in the acceptance cycle is
 the first channel beat, or is dropped if the header has just been rejected.
 
+The rules that read only the header (count, reserved bits and TLAST) are
+evaluated on the header beat itself. A header that passes them leaves a
+one-hot flag for its set (``take_arm_q``), and in the acceptance cycle
+``take_valid_o`` is the AND-OR of that flag with the enable bit and shape
+check of each set, all eight formed in parallel from ``sets_i``. The status
+code and the descriptor still come from the full rule list below, and an
+assertion requires the take pulse to equal an OK status.
+
+The set checks are not registered. A commit that completes in the cycle the
+header beat is taken lands before the header is checked, and the front end
+sees a commit only through ``sets_i``, so a check registered from ``sets_i``
+would lag that commit by one cycle. The take pulse cannot wait for it either,
+because a commit in the acceptance cycle must meet the reference and be
+refused. The path from ``sets_i`` to ``take_valid_o`` therefore holds the set
+checks and the AND-OR and nothing else, and no cycle at the ports has moved.
+
 Header rules are checked in code order and the lowest failing code is kept:
 
 ====  ===========  =========================================================
@@ -141,13 +157,25 @@ early TLAST.
 
 Synthesis of ``hx_front`` alone at the slow corner with the unit constraints
 (``make paths-hx_front``, four cell draws) gives about 62,900 cells and
-16,447 registers, against 46,500 and 12,039 before the priors were added.
+16,455 registers, against 46,500 and 12,039 before the priors were added.
 The added registers are mostly the item words of the output FIFO (4 x 641
 bits), the held words of the item being read (769 bits) and the two new side
 bits of every entry (1,024 bits). The latest path is still ``sets_i`` to
-``take_valid_o``, with −12 to +7 ps of slack over the four draws in the
-estimate of the layout (−36 to −3 ps before), and no path through the prior
-logic is among the 20 latest endpoints. The unit layout has not been rerun.
+``take_valid_o``, and no path through the prior logic is among the 20 latest
+endpoints. Its slack in the estimate of the layout, over the four draws
+(``PATHS_SEED`` 0 to 3), is:
+
+==============================================  =======  =====================
+take pulse                                      commit   slack (ps)
+==============================================  =======  =====================
+selected from the header status                 f6fe64b  −12.4, 3.3, 6.6, −3.2
+AND-OR of ``take_arm_q`` and the set checks     0ee1768  2.3, −0.5, 3.4, 2.3
+==============================================  =======  =====================
+
+The worst draw gains 12 ps and the draws lie closer together, but the path
+still holds about 400 ps from port to port. In draw 0 of 0ee1768 the input
+buffer takes 58 ps, the set checks 234 ps and the three cells of the select
+113 ps. The unit layouts are in the sign-off notes.
 
 End-of-job queue
 ~~~~~~~~~~~~~~~~
@@ -316,6 +344,11 @@ end-of-job records. The bench covers:
   overlong jobs and backpressure on every sink;
 * commit refusal, the commit meeting the last release, the commit meeting a
   header on the same set, and a rejected header that takes no reference;
+* a commit of the named set that completes in the cycle its header beat is
+  taken, and one that completes in the cycle before, each turning the set
+  from accepted to accepted with other fields, from disabled or a bad shape
+  to accepted, and back, with the take pulse checked in the acceptance cycle
+  and SET_LOCK read once the job has left;
 * error log reads meeting a push when empty and when full, overflow, and the
   interrupt sources;
 * counter reads meeting an increment, CNT_CLR meeting an increment, the
