@@ -474,6 +474,36 @@ Neither was tried here. The outputs that an input also reaches
 (``take_valid_o``, ``leaf_room_o``, ``out_next_valid_o``) keep the conflict
 described in Port clock.
 
+Per-corner port clock
+~~~~~~~~~~~~~~~~~~~~~
+
+The ports are now referenced to the earliest and latest register clock pins
+of the unit's own tree at each corner (``pnr/io_latency.tcl``), so no check at
+a port pairs the fast tree with the slow one. We laid out ``hx_front`` under
+this model on the RTL of 0ee1768, whose take pulse is the AND-OR of a one-hot
+flag of the header's own rules with the set checks (front end notes). The
+run's commit is the one its summary names, and its settings are those of
+``pnr/config.mk`` at that commit. Latency is the early and late reference of
+each corner and slack is in ps.
+
+===========  =======  =======  =======  =======  ===========  ===========  ========  =======  ========  =======  ===  ===========  =================================
+unit         attempt  commit   cells    hold     latency WC   latency BC   setup WC  hold WC  setup BC  hold BC  DRC  equivalence  make target
+                                        buffers
+===========  =======  =======  =======  =======  ===========  ===========  ========  =======  ========  =======  ===  ===========  =================================
+hx_front     1        edc0f74  62,981   32,900   199.6/266.5  124.6/169.7  16.8      58.3     227.3     17.5     0    pass         ``make pnr-hx_front PNR_CORES=2``
+===========  =======  =======  =======  =======  ===========  ===========  ========  =======  ========  =======  ===  ===========  =================================
+
+``hx_front`` meets both corners at its first attempt, with every net routed
+and 222,749 routed instances. Its tree spreads 69.5 ps at ``WC`` and 45.1 ps
+at ``BC``, where the single latency of its A priori input run spanned
+149.1 ps (140.8/289.9 ps over both corners). The tightest setup path is still
+``sets_i[437]`` to ``take_valid_o``, with 366 ps from port to port against
+the 383 ps that ``WC`` leaves. The tightest hold paths at ``BC`` are the
+loops of ``bank_job_q`` onto themselves (17.5 ps), and ``take_valid_o`` is no
+longer among the three worst hold paths of either corner. The run does not
+separate the new constraints from the new RTL, because the RTL of 87709c6 was
+not laid out under them.
+
 K controller
 ~~~~~~~~~~~~
 
@@ -941,16 +971,4 @@ Two further runs of ``make synth`` came before the final one. Commit 610d90d,
 before the slicer's one-hot select, met the clock with 2 ps to spare, on a
 path in the QR unit's parameter unit. Commit fae2ba6 missed by 96 ps from
 ``m_axis_tready`` into the vector counter of ``hx_regs``, which added the
-output handshake as its carry-in. In 6640b23 the events only enable the
-counters.
-
-Not run
--------
-
-- Layout of ``hx_tree`` and ``hx_detector`` whole.
-- The top-level testbench on the netlist from X, and the top-level suite on
-  the netlist at seeds other than those named above.
-- ``gls-top-test`` with nothing else running for its whole length (see
-  Gate-level results).
-- A DRC deck beyond the router's own checks. The platform has none for
-  ASAP7.
+output handshake as
