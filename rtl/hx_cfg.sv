@@ -11,7 +11,8 @@ module hx_cfg
     input  hx_done_t                  done_i,
     input  hx_cfg_req_t               cfg_req_i,
     output hx_cfg_rsp_t               cfg_rsp_o,
-    output hx_cfg_t     [NumSets-1:0] sets_o
+    output hx_cfg_t     [NumSets-1:0] sets_o,
+    output logic        [NumSets-1:0] set_ok_o
 );
 
   localparam int unsigned WordShape = 0;
@@ -21,6 +22,7 @@ module hx_cfg
   localparam int unsigned WordKappa = 4;
   localparam int unsigned WordLtv = 5;
   localparam int unsigned WordHtv = 6;
+  localparam int unsigned MaxField = 8;
 
   typedef logic [ApbDataWidth-1:0] word_t;
   typedef logic [RefWidth-1:0] ref_t;
@@ -107,6 +109,32 @@ module hx_cfg
     return result;
   endfunction
 
+  // SET CHECKS
+  // These are the header rules of the front end that read the named set alone
+  // (DISABLED and SHAPE).
+  function automatic logic k_bad(input hx_k_t k);
+    return (k == '0) || (k > hx_k_t'(MaxK));
+  endfunction
+
+  // verilator lint_off UNUSEDSIGNAL
+  // the check reads only the enable, stream, antenna, modulation and K fields
+  function automatic logic cfg_ok(input hx_cfg_t cfg);
+    logic bad;
+    bad = (cfg.streams == '0) || (cfg.streams > 4'(MaxField))
+        || (cfg.antennas < cfg.streams) || (cfg.antennas > 4'(MaxField))
+        || k_bad(cfg.k_fixed) || k_bad(cfg.k_low) || k_bad(cfg.k_high) || k_bad(cfg.k_gamma_low) ||
+        k_bad(cfg.k_gamma_mid) || k_bad(cfg.k_gamma_high);
+    for (int s = 0; s < MaxStreams; s++) begin
+      if ((4'(s) < cfg.streams) && (cfg.mod[s] > Mod1024)) begin
+        bad = 1'b1;
+      end
+    end
+    return cfg.enable && !bad;
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  localparam logic SetOkReset = cfg_ok(CfgReset);
+
   // REFERENCE COUNTS
   ref_t [NumSets-1:0] refs_q;
   logic [NumSets-1:0] take_hit;
@@ -133,32 +161,39 @@ module hx_cfg
 
   // STAGING AND COMMIT
   // A commit is judged on the count before this cycle's release and against
-  // this cycle's take, so the header wins a same-cycle meeting.
+  // this cycle's take, so the header wins a same-cycle meeting. The set check
+  // is written by the same commit as the set, so that the front end can take
+  // it from a register and still see a commit of the header beat's cycle.
   hx_cfg_t staging_q;
   hx_cfg_t [NumSets-1:0] sets_q;
+  logic [NumSets-1:0] set_ok_q;  // set check of the committed set
+  logic staging_ok;
   hx_set_t commit_set;
   logic commit_ok;
 
   assign commit_set = cfg_req_i.wdata[2:0];
-  assign cfg_rsp_o.refused = cfg_req_i.commit
-      && (locked[commit_set] || take_hit[commit_set]);
+  assign cfg_rsp_o.refused = cfg_req_i.commit && (locked[commit_set] || take_hit[commit_set]);
   assign commit_ok = cfg_req_i.commit && !cfg_rsp_o.refused;
+  assign staging_ok = cfg_ok(staging_q);
 
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
       staging_q <= CfgReset;
       sets_q <= {NumSets{CfgReset}};
+      set_ok_q <= {NumSets{SetOkReset}};
     end else begin
       if (cfg_req_i.stg_write) begin
         staging_q <= cfg_write(staging_q, cfg_req_i.word, cfg_req_i.wdata);
       end
       if (commit_ok) begin
-        sets_q[commit_set] <= staging_q;
+        sets_q[commit_set]   <= staging_q;
+        set_ok_q[commit_set] <= staging_ok;
       end
     end
   end
 
   assign sets_o = sets_q;
+  assign set_ok_o = set_ok_q;
   assign cfg_rsp_o.locked = locked;
 
   // READ BACK
@@ -185,6 +220,16 @@ module hx_cfg
         sets_q[s]
     ))
     else $error("hx_cfg: set %0d changed while referenced", s);
+
+    a_set_ok :
+    assert property (@(posedge clk) disable iff (!rst_ni) set_ok_q[s] == cfg_ok(sets_q[s]))
+    else $error("hx_cfg: check bit of set %0d differs from the committed set", s);
+
+    a_set_ok_stable :
+    assert property (@(posedge clk) disable iff (!rst_ni) !(commit_ok && (commit_set == hx_set_t'(s))) |=> $stable(
+        set_ok_q[s]
+    ))
+    else $error("hx_cfg: check bit of set %0d changed without a commit", s);
   end
 
 endmodule

@@ -42,6 +42,7 @@ module hx_detector
 
   // CONFIGURATION AND REGISTERS
   hx_cfg_t [NumSets-1:0] sets;
+  logic [NumSets-1:0] set_ok;
   hx_cfg_req_t cfg_req;
   hx_cfg_rsp_t cfg_rsp;
   logic in_en;
@@ -85,7 +86,8 @@ module hx_detector
       .take_valid_i(take_valid),
       .take_set_i  (take_set),
       .done_i      (done),
-      .sets_o      (sets)
+      .sets_o      (sets),
+      .set_ok_o    (set_ok)
   );
 
   // FRONT END
@@ -108,6 +110,7 @@ module hx_detector
       .s_axis_tlast (s_axis_tlast),
       .in_en_i      (in_en),
       .sets_i       (sets),
+      .set_ok_i     (set_ok),
       .take_valid_o (take_valid),
       .take_set_o   (take_set),
       .chan_valid_o (chan_valid),

@@ -12,6 +12,7 @@ module hx_front
     input  logic                   s_axis_tlast,
     input  logic                   in_en_i,
     input  hx_cfg_t  [NumSets-1:0] sets_i,
+    input  logic     [NumSets-1:0] set_ok_i,
     output logic                   take_valid_o,
     output hx_set_t                take_set_o,
     output logic                   chan_valid_o,
@@ -169,17 +170,17 @@ module hx_front
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 
-  // Every set is checked in parallel, because the take pulse reaches the
-  // commit refusal and pslverr in the same cycle. The check must see a commit
-  // of the header beat's cycle, so it reads sets_i as it stands, and only an
-  // AND-OR with take_arm_q follows it on the way to take_valid_o.
+  // The take pulse reaches the commit refusal and pslverr in the same cycle,
+  // so it is the AND-OR of take_arm_q with set_ok_i, which hx_cfg registers
+  // with every commit. The status code still comes from sets_i, and the
+  // assertion a_set_ok holds the two checks equal.
   logic [NumSets-1:0] set_shape_bad;
-  logic [NumSets-1:0] set_ok;
+  logic [NumSets-1:0] set_ok_live;
 
   always_comb begin
     for (int set = 0; set < NumSets; set++) begin
       set_shape_bad[set] = cfg_shape_bad(sets_i[set]);
-      set_ok[set] = sets_i[set].enable && !set_shape_bad[set];
+      set_ok_live[set]   = sets_i[set].enable && !set_shape_bad[set];
     end
   end
 
@@ -211,7 +212,7 @@ module hx_front
     header_job.cfg = named;
   end
 
-  assign take_valid_o = |(take_arm_q & set_ok);
+  assign take_valid_o = |(take_arm_q & set_ok_i);
   assign take_set_o = header_q.set;
   assign hdr_evt_o = header_pending_q;
 
@@ -664,5 +665,9 @@ module hx_front
   a_take_status :
   assert property (@(posedge clk) disable iff (!rst_ni) take_valid_o == (header_pending_q && (header_status == StOk)))
   else $error("hx_front: take pulse and header status disagree");
+
+  a_set_ok :
+  assert property (@(posedge clk) disable iff (!rst_ni) set_ok_i == set_ok_live)
+  else $error("hx_front: set checks %b from the sets, %b registered", set_ok_live, set_ok_i);
 
 endmodule

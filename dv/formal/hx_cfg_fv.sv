@@ -50,9 +50,10 @@ module hx_cfg_fv
   logic release_valid;
   hx_done_t done;
   hx_cfg_req_t request;
-  // Read-back data is not part of these properties.
+  // Read-back data and the set checks are not part of these properties.
   // verilator lint_off UNUSEDSIGNAL
   hx_cfg_rsp_t response;
+  logic [NumSets-1:0] set_ok;
   // verilator lint_on UNUSEDSIGNAL
   hx_cfg_t [NumSets-1:0] sets;
 
@@ -96,7 +97,8 @@ module hx_cfg_fv
       .done_i      (done),
       .cfg_req_i   (request),
       .cfg_rsp_o   (response),
-      .sets_o      (sets)
+      .sets_o      (sets),
+      .set_ok_o    (set_ok)
   );
 
   // COMMIT OUTCOME

@@ -46,6 +46,7 @@ module tb_front;
   logic irq;
   logic in_en;
   hx_cfg_t [NumSets-1:0] sets;
+  logic [NumSets-1:0] set_ok;
   logic take_valid;
   hx_set_t take_set;
   logic chan_valid;
@@ -81,6 +82,7 @@ module tb_front;
       .s_axis_tlast (s_axis_tlast),
       .in_en_i      (in_en),
       .sets_i       (sets),
+      .set_ok_i     (set_ok),
       .take_valid_o (take_valid),
       .take_set_o   (take_set),
       .chan_valid_o (chan_valid),
@@ -103,7 +105,8 @@ module tb_front;
       .done_i      (done),
       .cfg_req_i   (cfg_req),
       .cfg_rsp_o   (cfg_rsp),
-      .sets_o      (sets)
+      .sets_o      (sets),
+      .set_ok_o    (set_ok)
   );
 
   hx_regs u_regs (
