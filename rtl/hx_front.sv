@@ -148,6 +148,7 @@ module hx_front
   hx_status_e header_status;
   hx_job_t header_job;
   hx_tag_t tag_q;
+  logic header_take;  // the pending header is accepted and takes a reference
 
   function automatic logic k_bad(input hx_k_t k);
     return (k == '0) || (k > hx_k_t'(MaxK));
@@ -212,7 +213,8 @@ module hx_front
     header_job.cfg = named;
   end
 
-  assign take_valid_o = |(take_arm_q & set_ok_i);
+  assign header_take = |(take_arm_q & set_ok_i);
+  assign take_valid_o = header_take;
   assign take_set_o = header_q.set;
   assign hdr_evt_o = header_pending_q;
 
@@ -238,7 +240,10 @@ module hx_front
   hx_sigma2_t noise;
 
   assign job_now = header_pending_q ? header_job : job_q;
-  assign rejected_now = hx_rejected(job_now.status);
+  // In the acceptance cycle a header is rejected exactly when it takes no
+  // reference, so the parser and the channel bank follow the registered take
+  // and the live status code travels only as data.
+  assign rejected_now = header_pending_q ? !header_take : hx_rejected(job_q.status);
   assign last_column = ({1'b0, column_q} == (job_now.cfg.streams - 4'd1));
   assign last_declared = ((vcount_q + 1'b1) == job_now.declared);
   assign prior_declared = (vcount_q == job_now.declared);
@@ -401,9 +406,8 @@ module hx_front
 
   assign bank_room = (bank_credit_q != '0);
   assign column_write = beat && (state_q == PkChannel) && !rejected_now;
-  assign complete = (header_pending_q && hx_rejected(
-      header_status
-  )) || (column_write && s_axis_tlast) || (beat && (state_q == PkNoise));
+  assign complete = (header_pending_q && !header_take) || (column_write && s_axis_tlast)
+      || (beat && (state_q == PkNoise));
   assign chan_take = chan_valid_o && chan_ready_i;
 
   always_ff @(posedge clk or negedge rst_ni) begin
