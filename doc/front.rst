@@ -34,19 +34,29 @@ the first channel beat, or is dropped if the header has just been rejected.
 
 The rules that read only the header (count, reserved bits and TLAST) are
 evaluated on the header beat itself. A header that passes them leaves a
-one-hot flag for its set (``take_arm_q``), and in the acceptance cycle
-``take_valid_o`` is the AND-OR of that flag with the enable bit and shape
-check of each set, all eight formed in parallel from ``sets_i``. The status
-code and the descriptor still come from the full rule list below, and an
-assertion requires the take pulse to equal an OK status.
+one-hot flag for its set (``take_arm_q``). The rules that read only the set
+(the enable bit and the shape) are evaluated by hx_cfg when the set is
+committed, and it keeps the result as one bit per set (``set_ok_o``),
+written by the same commit as the set itself. In the acceptance cycle
+``take_valid_o`` is the AND-OR of ``take_arm_q`` with ``set_ok_i``, two
+registered values.
 
-The set checks are not registered. A commit that completes in the cycle the
-header beat is taken lands before the header is checked, and the front end
-sees a commit only through ``sets_i``, so a check registered from ``sets_i``
-would lag that commit by one cycle. The take pulse cannot wait for it either,
-because a commit in the acceptance cycle must meet the reference and be
-refused. The path from ``sets_i`` to ``take_valid_o`` therefore holds the set
-checks and the AND-OR and nothing else, and no cycle at the ports has moved.
+The set check cannot be registered inside the front end. A commit that
+completes in the cycle the header beat is taken lands before the header is
+checked, and the front end sees a commit only through ``sets_i``, so a check
+registered from ``sets_i`` would lag that commit by one cycle. The take pulse
+cannot wait for it either, because a commit in the acceptance cycle must meet
+the reference and be refused. A bit registered beside the committed set has
+neither problem, because it changes on the same edge as the set.
+
+In the acceptance cycle a header is rejected exactly when it takes no
+reference, so the parser state, the first channel beat and the completion of
+a rejected job's bank also follow the take pulse. The status code and the
+descriptor still come from the full rule list below, formed from ``sets_i``,
+and travel only as data. Two assertions keep the two forms together: the
+take pulse must equal an OK status, and ``set_ok_i`` must equal the check of
+``sets_i`` for every set in every cycle out of reset. No cycle at the ports
+has moved.
 
 Header rules are checked in code order and the lowest failing code is kept:
 
@@ -156,26 +166,38 @@ declared last vector, or the vector whose vector or prior beat carries an
 early TLAST.
 
 Synthesis of ``hx_front`` alone at the slow corner with the unit constraints
-(``make paths-hx_front``, four cell draws) gives about 62,900 cells and
-16,455 registers, against 46,500 and 12,039 before the priors were added.
-The added registers are mostly the item words of the output FIFO (4 x 641
-bits), the held words of the item being read (769 bits) and the two new side
-bits of every entry (1,024 bits). The latest path is still ``sets_i`` to
-``take_valid_o``, and no path through the prior logic is among the 20 latest
-endpoints. Its slack in the estimate of the layout, over the four draws
-(``PATHS_SEED`` 0 to 3), is:
+(``make paths-hx_front``, four cell draws) gives 62,011 to 62,469 cells and
+16,455 registers on 2c67936, against 46,500 and 12,039 before the priors
+were added. The added registers are mostly the item words of the output FIFO
+(4 x 641 bits), the held words of the item being read (769 bits) and the two
+new side bits of every entry (1,024 bits). No path through the prior logic
+is among the 20 latest endpoints. The slack of the take pulse's path in the
+estimate of the layout, over the four draws (``PATHS_SEED`` 0 to 3), is:
 
-==============================================  =======  =====================
-take pulse                                      commit   slack (ps)
-==============================================  =======  =====================
-selected from the header status                 f6fe64b  −12.4, 3.3, 6.6, −3.2
-AND-OR of ``take_arm_q`` and the set checks     0ee1768  2.3, −0.5, 3.4, 2.3
-==============================================  =======  =====================
+========================================================  =======  ==============  ==========================
+take pulse                                                commit   from            slack (ps)
+========================================================  =======  ==============  ==========================
+selected from the header status                           f6fe64b  ``sets_i``      −12.4, 3.3, 6.6, −3.2
+AND-OR of ``take_arm_q`` and the set checks               0ee1768  ``sets_i``      2.3, −0.5, 3.4, 2.3
+AND-OR of ``take_arm_q`` and ``set_ok_i``                 31cd029  ``set_ok_i``    230.4, 235.5, 233.2, 228.0
+the same, with the rejection taken from the take pulse    2c67936  ``set_ok_i``    214.7, 225.7, 211.9, 215.4
+========================================================  =======  ==============  ==========================
 
-The worst draw gains 12 ps and the draws lie closer together, but the path
-still holds about 400 ps from port to port. In draw 0 of 0ee1768 the input
-buffer takes 58 ps, the set checks 234 ps and the three cells of the select
-113 ps. The unit layouts are in the sign-off notes.
+The rows of 31cd029 and 2c67936 were measured with ``make paths-hx_front
+UNIT_PATHS="set_ok_i* take_valid_o sets_i* take_valid_o"``. In draw 0 of
+2c67936 the path holds 189 ps from port to port, of which the input buffer
+takes 43 ps and the four cells of the AND-OR 146 ps. In the detector
+``set_ok_i`` comes straight from a register of hx_cfg.
+
+With 31cd029 the latest path of draw 0 ran from ``sets_i`` through the live
+status code into the write enable of the channel bank (``bank_h_q``,
+14.3 ps), so 2c67936 takes the rejection of the acceptance cycle from the
+take pulse. On 2c67936 the latest path of every draw runs from the register
+``out_bank_q`` to ``chan_o``, with 41.2, 40.6, 38.0 and 88.1 ps of slack.
+The latest path from an input to a register runs from ``sets_i`` to the
+status field of the end-of-job queue in draws 0, 1 and 3 (156.6, 73.1 and
+204.1 ps) and from ``set_ok_i`` to ``bank_h_q`` in draw 2 (135.5 ps). The
+unit layouts are in the sign-off notes.
 
 End-of-job queue
 ~~~~~~~~~~~~~~~~
@@ -228,6 +250,26 @@ Configuration sets
 hx_cfg keeps the staging set and the eight live sets in flops, all reset to
 the values of ``interface.rst``. A staging write replaces one staging word. A
 commit copies the whole staging set into the live set in one cycle.
+
+The commit also writes the set's check bit from the staging set, in the same
+cycle and under the same enable. The bit is set when the set is enabled and
+passes the SHAPE rule of the header checks. Its reset value is the check of
+the reset set, which is zero because a set resets disabled. hx_cfg exports
+the bits on ``set_ok_o`` beside ``sets_o``, and an assertion requires every
+bit to equal the check of its committed set.
+
+========  ========  =========  ===================================================
+port      width     direction  meaning
+========  ========  =========  ===================================================
+sets_o    8 sets    out        the committed sets (``hx_cfg_t``)
+set_ok_o  8         out        bit s is set when set s is enabled and has a valid
+                               shape, registered with the set
+========  ========  =========  ===================================================
+
+The bits are a separate port rather than a field of ``hx_cfg_t``, because
+that struct is the one configuration struct of the package. It is copied
+into every job descriptor, channel and context, where the bit would be
+redundant, and it mirrors the register layout of a set.
 
 Each set has an 8-bit reference count. It rises on ``take_valid_i`` and falls
 on a done pulse whose record has ``holds_ref`` set. A commit is refused when
@@ -349,6 +391,8 @@ end-of-job records. The bench covers:
   from accepted to accepted with other fields, from disabled or a bad shape
   to accepted, and back, with the take pulse checked in the acceptance cycle
   and SET_LOCK read once the job has left;
+* in every cycle, the registered set checks of hx_cfg against the checks of
+  the live sets, through the assertion in ``hx_front``;
 * error log reads meeting a push when empty and when full, overflow, and the
   interrupt sources;
 * counter reads meeting an increment, CNT_CLR meeting an increment, the

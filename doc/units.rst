@@ -17,7 +17,7 @@ propagates back to s_axis with no deadlock.
     hx_rot ─ root ─► hx_tree (16 × hx_lvl + hx_kctl) ─ leaf ─► hx_llr ─ llr ─► hx_out ─► m_axis
     root (ŷ) and leaf (first record) ─► hx_qual ◄─ hard ─ hx_llr,  hx_qual ─ report ─► hx_out
     hx_out ─ done ─► hx_cfg (release), hx_ctx (free), hx_regs (counters, log, irq)
-    APB ─► hx_regs ◄─► hx_cfg ─ sets ─► hx_front
+    APB ─► hx_regs ◄─► hx_cfg ─ sets, set_ok ─► hx_front
 
 Boundaries
 ----------
@@ -26,6 +26,9 @@ Boundaries
 name        from              to                item and rule
 ==========  ================  ================  ==================================================
 sets        hx_cfg            hx_front          the eight live sets, always visible
+set_ok      hx_cfg            hx_front          one bit per set, set when the set is enabled and
+                                                its shape is valid, written by the commit that
+                                                writes the set, so it never lags it
 take        hx_front          hx_cfg            pulse with set number when a header is accepted and
                                                 takes a reference
 chan        hx_front          hx_qr             hx_chan_t, one per job in order, rejected jobs too
