@@ -481,17 +481,22 @@ The ports are now referenced to the earliest and latest register clock pins
 of the unit's own tree at each corner (``pnr/io_latency.tcl``), so no check at
 a port pairs the fast tree with the slow one. We laid out ``hx_front`` under
 this model on the RTL of 0ee1768, whose take pulse is the AND-OR of a one-hot
-flag of the header's own rules with the set checks (front end notes). The
-run's commit is the one its summary names, and its settings are those of
-``pnr/config.mk`` at that commit. Latency is the early and late reference of
-each corner and slack is in ps.
+flag of the header's own rules with the set checks (front end notes), and
+then ``hx_front`` and ``hx_cfg`` again once hx_cfg registered the set checks
+with each commit. A run's commit is the one its summary names, and its
+settings are those of ``pnr/config.mk`` at that commit. The hx_cfg sources
+of 31cd029 are those of 2c67936. Latency is the early and late reference of
+each corner, spread is the late less the early clock pin of the routed tree
+at each corner, and slack is in ps.
 
-===========  =======  =======  =======  =======  ===========  ===========  ========  =======  ========  =======  ===  ===========  =================================
-unit         attempt  commit   cells    hold     latency WC   latency BC   setup WC  hold WC  setup BC  hold BC  DRC  equivalence  make target
-                                        buffers
-===========  =======  =======  =======  =======  ===========  ===========  ========  =======  ========  =======  ===  ===========  =================================
-hx_front     1        edc0f74  62,981   32,900   199.6/266.5  124.6/169.7  16.8      58.3     227.3     17.5     0    pass         ``make pnr-hx_front PNR_CORES=2``
-===========  =======  =======  =======  =======  ===========  ===========  ========  =======  ========  =======  ===  ===========  =================================
+===========  =======  =======  =======  =======  ===========  ===========  ======  ======  ========  =======  ========  =======  ===  ===========  =================================
+unit         attempt  commit   cells    hold     latency WC   latency BC   spread  spread  setup WC  hold WC  setup BC  hold BC  DRC  equivalence  make target
+                                        buffers                            WC      BC
+===========  =======  =======  =======  =======  ===========  ===========  ======  ======  ========  =======  ========  =======  ===  ===========  =================================
+hx_front     1        edc0f74  62,981   32,900   199.6/266.5  124.6/169.7  69.5    45.1    16.8      58.3     227.3     17.5     0    pass         ``make pnr-hx_front PNR_CORES=2``
+hx_front     2        2c67936  62,469   32,549   220.2/254.2  129.6/156.7  43.6    27.4    262.2     45.6     349.3     17.1     0    pass         ``make pnr-hx_front PNR_CORES=2``
+hx_cfg       2        31cd029  5,184    1,884    86.8/104.1   54.6/67.0    18.9    13.4    39.2      53.6     231.6     17.7     0    pass         ``make pnr-hx_cfg PNR_CORES=2``
+===========  =======  =======  =======  =======  ===========  ===========  ======  ======  ========  =======  ========  =======  ===  ===========  =================================
 
 ``hx_front`` meets both corners at its first attempt, with every net routed
 and 222,749 routed instances. Its tree spreads 69.5 ps at ``WC`` and 45.1 ps
@@ -503,6 +508,30 @@ loops of ``bank_job_q`` onto themselves (17.5 ps), and ``take_valid_o`` is no
 longer among the three worst hold paths of either corner. The run does not
 separate the new constraints from the new RTL, because the RTL of 87709c6 was
 not laid out under them.
+
+The second attempt of ``hx_front`` meets both corners, with every net routed
+and 220,323 routed instances. The take path now runs from ``set_ok_i[7]`` to
+``take_valid_o`` through one input buffer, three cells and one output
+buffer, 153.8 ps from port to port, and it is still the tightest setup path
+at ``WC`` (262.2 ps, against 16.8 ps in the first attempt). The next are
+``in_en_i`` to ``s_axis_tready`` (336.9 ps) and ``sets_i[289]`` to the
+status field of the end-of-job queue (``u_eoj.mem_q``, 376.7 ps). At ``BC``
+the tightest hold paths are the loop of ``bank_job_q[374]`` onto itself and
+``job_q[171]`` to ``bank_job_q[171]`` (17.1 ps), and at ``WC``
+``s_axis_tdata[16]`` to ``header_q[2]`` (45.6 ps). The tree came out
+narrower than in the first attempt, but the RTL and the cell draw differ
+between the two runs, so we do not credit the RTL with that. A first start
+of this attempt, on 31cd029, was stopped in detailed routing once the unit
+estimate had shown the path from ``sets_i`` into ``bank_h_q`` that 2c67936
+removes, and no figures were taken from it.
+
+``hx_cfg`` meets both corners at its second attempt under this model. The
+check bits and their logic add 87 cells to the 5,097 of its first attempt
+(670989b, 2,019 hold buffers, 44.0 and 48.4 ps at ``WC``, 237.3 and 17.7 ps
+at ``BC``, spread 17.7 and 12.5 ps). The tightest setup path is still the
+APB read-back from ``cfg_req_i[4]`` to ``cfg_rsp_o[12]`` (39.2 ps at
+``WC``), and the tightest hold path is the loop of ``staging_q[101]`` onto
+itself (17.7 ps at ``BC``).
 
 K controller
 ~~~~~~~~~~~~
