@@ -540,6 +540,7 @@ unit       attempt  commit   cells    hold     latency WC   latency BC   spread 
 =========  =======  =======  =======  =======  ===========  ===========  ======  ======  ======  ========  =======  ========  =======  ===  ===========  ===================================================
 hx_regs    1        670989b  2,918    1,154    85.6/95.3    47.1/52.9    50.7    11.2    6.9     124.4     39.0     318.6     18.8     0    pass         ``make pnr-hx_regs``
 hx_cfg     1        670989b  5,097    2,019    85.8/102.0   52.8/64.2    51.1    17.7    12.5    44.0      48.4     237.3     17.7     0    pass         ``make pnr-hx_cfg``
+hx_cfg     2        31cd029  5,184    1,884    86.8/104.1   54.6/67.0    51.1    18.9    13.4    39.2      53.6     231.6     17.7     0    pass         ``make pnr-hx_cfg``
 hx_out     1        670989b  10,647   5,628    105.7/126.2  63.8/80.2    67.6    23.5    18.4    216.3     62.0     328.9     18.5     0    pass         ``make pnr-hx_out``
 hx_ctx     1        5176347  7,499    3,462    156.2/215.6  99.5/136.1   118.3   59.4    36.5    160.5     78.1     300.1     27.2     0    pass         ``make pnr-hx_ctx``
 hx_cond    1        5176347  207,997  44,451   366.9/398.8  216.0/242.4  202.0   44.4    30.0    167.7     38.8     341.5     13.7     0    not proved   ``make pnr-layout-hx_cond``
@@ -548,6 +549,8 @@ hx_qr      1        670989b  934,792  154,078  667.8/713.9  378.9/429.8  n/a    
 hx_rot     1        c4fb21c  72,244   42,534   173.1/235.7  111.0/149.1  143.2   67.0    39.3    63.3      73.6     263.9     34.2     0    pass         ``make pnr-hx_rot``
 hx_llr     1        31b80a1  97,836   29,852   226.5/289.9  122.8/173.5  163.2   74.6    54.8    159.0     93.7     292.0     32.0     0    pass         ``make pnr-hx_llr``
 hx_qual    1        31b80a1  116,629  31,737   202.4/270.6  124.3/166.1  154.8   68.3    41.8    64.7      57.6     254.3     14.6     0    pass         ``make pnr-hx_qual``
+hx_front   1        edc0f74  62,981   32,900   199.6/266.5  124.6/169.7  149.1   69.5    45.1    16.8      58.3     227.3     17.5     0    pass         ``make pnr-hx_front``
+hx_front   2        2c67936  62,469   32,549   220.2/254.2  129.6/156.7  149.1   43.6    27.4    262.2     45.6     349.3     17.1     0    pass         ``make pnr-hx_front``
 =========  =======  =======  =======  =======  ===========  ===========  ======  ======  ======  ========  =======  ========  =======  ===  ===========  ===================================================
 
 Every unit in the table meets both corners with no DRC and, but for the first
@@ -711,6 +714,51 @@ margin of 40 ps for the unit). It meets both corners at its first attempt.
   (34.2 ps at ``BC``).
 - Synthesis gave 72,244 cells against 62,990 with two bundle buffers, and
   the routed design has 224,881 instances.
+
+Front end and configuration sets
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The first attempt of ``hx_front`` ran on the RTL of 0ee1768, whose take
+pulse is the AND-OR of a one-hot flag of the header's own rules with the set
+checks on ``sets_i``. The second attempt and that of ``hx_cfg`` ran once
+``hx_cfg`` registered the set checks with each commit (``set_ok_o``, see
+``doc/front.rst``). The sources of ``hx_cfg`` at 31cd029 are those of
+2c67936.
+
+``hx_front`` meets both corners at its first attempt, with every net routed
+and 222,749 routed instances. Its tree spreads 69.5 ps at ``WC`` and 45.1 ps
+at ``BC``, where the single latency of its A priori input run spanned
+149.1 ps (140.8/289.9 ps over both corners). The tightest setup path is still
+``sets_i[437]`` to ``take_valid_o``, with 366 ps from port to port against
+the 383 ps that ``WC`` leaves. The tightest hold paths at ``BC`` are the
+loops of ``bank_job_q`` onto themselves (17.5 ps), and ``take_valid_o`` is no
+longer among the three worst hold paths of either corner. The run does not
+separate the new constraints from the new RTL, because the RTL of 87709c6 was
+not laid out under them.
+
+The second attempt of ``hx_front`` meets both corners, with every net routed
+and 220,323 routed instances. The take path now runs from ``set_ok_i[7]`` to
+``take_valid_o`` through one input buffer, three cells and one output
+buffer, 153.8 ps from port to port, and it is still the tightest setup path
+at ``WC`` (262.2 ps, against 16.8 ps in the first attempt). The next are
+``in_en_i`` to ``s_axis_tready`` (336.9 ps) and ``sets_i[289]`` to the
+status field of the end-of-job queue (``u_eoj.mem_q``, 376.7 ps). At ``BC``
+the tightest hold paths are the loop of ``bank_job_q[374]`` onto itself and
+``job_q[171]`` to ``bank_job_q[171]`` (17.1 ps), and at ``WC``
+``s_axis_tdata[16]`` to ``header_q[2]`` (45.6 ps). The tree came out
+narrower than in the first attempt, but the RTL and the cell draw differ
+between the two runs, so we do not credit the RTL with that. A first start
+of this attempt, on 31cd029, was stopped in detailed routing once the unit
+estimate had shown the path from ``sets_i`` into ``bank_h_q`` that 2c67936
+removes, and no figures were taken from it.
+
+``hx_cfg`` meets both corners at its second attempt under this model. The
+check bits and their logic add 87 cells to the 5,097 of its first attempt
+(670989b, 2,019 hold buffers, 44.0 and 48.4 ps at ``WC``, 237.3 and 17.7 ps
+at ``BC``, spread 17.7 and 12.5 ps). The tightest setup path is still the
+APB read-back from ``cfg_req_i[4]`` to ``cfg_rsp_o[12]`` (39.2 ps at
+``WC``), and the tightest hold path is the loop of ``staging_q[101]`` onto
+itself (17.7 ps at ``BC``).
 
 K controller
 ~~~~~~~~~~~~
@@ -1230,16 +1278,4 @@ Two further runs of ``make synth`` came before the final one. Commit 610d90d,
 before the slicer's one-hot select, met the clock with 2 ps to spare, on a
 path in the QR unit's parameter unit. Commit fae2ba6 missed by 96 ps from
 ``m_axis_tready`` into the vector counter of ``hx_regs``, which added the
-output handshake as its carry-in. In 6640b23 the events only enable the
-counters.
-
-Not run
--------
-
-- Layout of ``hx_tree`` and ``hx_detector`` whole.
-- The top-level testbench on the netlist from X, and the top-level suite on
-  the netlist at seeds other than those named above.
-- ``gls-top-test`` with nothing else running for its whole length (see
-  Gate-level results).
-- A DRC deck beyond the router's own checks. The platform has none for
-  ASAP7.
+output handshake as

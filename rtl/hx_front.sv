@@ -12,6 +12,7 @@ module hx_front
     input  logic                   s_axis_tlast,
     input  logic                   in_en_i,
     input  hx_cfg_t  [NumSets-1:0] sets_i,
+    input  logic     [NumSets-1:0] set_ok_i,
     output logic                   take_valid_o,
     output hx_set_t                take_set_o,
     output logic                   chan_valid_o,
@@ -106,22 +107,33 @@ module hx_front
   // HEADER CAPTURE
   header_t header_q;
   logic header_pending_q;
+  logic [NumSets-1:0] take_arm_q;  // named set of a pending header that passes its own rules
   logic header_beat;
+  logic beat_reserved;
+  logic beat_plain_ok;
 
   assign header_beat = beat && (state_q == PkHeader);
+  assign beat_reserved = (|beat_header.reserved_low) || beat_header.reserved_15
+      || (|beat_header.reserved_high);
+  assign beat_plain_ok = (beat_header.count != '0) && (beat_header.count <= hx_count_t'(MaxVectors))
+      && !beat_reserved && !s_axis_tlast;
 
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
       header_q <= '0;
       header_pending_q <= 1'b0;
+      take_arm_q <= '0;
     end else begin
       header_pending_q <= header_beat;
+      take_arm_q <= '0;
+      if (header_beat && beat_plain_ok) begin
+        take_arm_q[beat_header.set] <= 1'b1;
+      end
       if (header_beat) begin
         header_q.set <= beat_header.set;
         header_q.count <= beat_header.count;
         header_q.group <= beat_header.group;
-        header_q.reserved <= (|beat_header.reserved_low) || beat_header.reserved_15
-            || (|beat_header.reserved_high);
+        header_q.reserved <= beat_reserved;
         header_q.last <= s_axis_tlast;
       end
     end
@@ -136,6 +148,7 @@ module hx_front
   hx_status_e header_status;
   hx_job_t header_job;
   hx_tag_t tag_q;
+  logic header_take;  // the pending header is accepted and takes a reference
 
   function automatic logic k_bad(input hx_k_t k);
     return (k == '0) || (k > hx_k_t'(MaxK));
@@ -158,14 +171,17 @@ module hx_front
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 
-  // Every set is checked in parallel and the result is selected by the
-  // header, because the take pulse reaches the commit refusal and pslverr in
-  // the same cycle.
+  // The take pulse reaches the commit refusal and pslverr in the same cycle,
+  // so it is the AND-OR of take_arm_q with set_ok_i, which hx_cfg registers
+  // with every commit. The status code still comes from sets_i, and the
+  // assertion a_set_ok holds the two checks equal.
   logic [NumSets-1:0] set_shape_bad;
+  logic [NumSets-1:0] set_ok_live;
 
   always_comb begin
     for (int set = 0; set < NumSets; set++) begin
       set_shape_bad[set] = cfg_shape_bad(sets_i[set]);
+      set_ok_live[set]   = sets_i[set].enable && !set_shape_bad[set];
     end
   end
 
@@ -197,7 +213,8 @@ module hx_front
     header_job.cfg = named;
   end
 
-  assign take_valid_o = header_pending_q && (header_status == StOk);
+  assign header_take = |(take_arm_q & set_ok_i);
+  assign take_valid_o = header_take;
   assign take_set_o = header_q.set;
   assign hdr_evt_o = header_pending_q;
 
@@ -223,7 +240,10 @@ module hx_front
   hx_sigma2_t noise;
 
   assign job_now = header_pending_q ? header_job : job_q;
-  assign rejected_now = hx_rejected(job_now.status);
+  // In the acceptance cycle a header is rejected exactly when it takes no
+  // reference, so the parser and the channel bank follow the registered take
+  // and the live status code travels only as data.
+  assign rejected_now = header_pending_q ? !header_take : hx_rejected(job_q.status);
   assign last_column = ({1'b0, column_q} == (job_now.cfg.streams - 4'd1));
   assign last_declared = ((vcount_q + 1'b1) == job_now.declared);
   assign prior_declared = (vcount_q == job_now.declared);
@@ -386,9 +406,8 @@ module hx_front
 
   assign bank_room = (bank_credit_q != '0);
   assign column_write = beat && (state_q == PkChannel) && !rejected_now;
-  assign complete = (header_pending_q && hx_rejected(
-      header_status
-  )) || (column_write && s_axis_tlast) || (beat && (state_q == PkNoise));
+  assign complete = (header_pending_q && !header_take) || (column_write && s_axis_tlast)
+      || (beat && (state_q == PkNoise));
   assign chan_take = chan_valid_o && chan_ready_i;
 
   always_ff @(posedge clk or negedge rst_ni) begin
@@ -640,5 +659,19 @@ module hx_front
   a_take_once :
   assert property (@(posedge clk) disable iff (!rst_ni) take_valid_o |-> hdr_evt_o)
   else $error("hx_front: reference taken without a header");
+
+  a_take_arm_onehot :
+  assert property (@(posedge clk) disable iff (!rst_ni) take_arm_q != '0 |-> header_pending_q && $onehot(
+      take_arm_q
+  ))
+  else $error("hx_front: take armed for more than one set or without a header");
+
+  a_take_status :
+  assert property (@(posedge clk) disable iff (!rst_ni) take_valid_o == (header_pending_q && (header_status == StOk)))
+  else $error("hx_front: take pulse and header status disagree");
+
+  a_set_ok :
+  assert property (@(posedge clk) disable iff (!rst_ni) set_ok_i == set_ok_live)
+  else $error("hx_front: set checks %b from the sets, %b registered", set_ok_live, set_ok_i);
 
 endmodule
