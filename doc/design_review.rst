@@ -8,9 +8,10 @@ written, and the architecture was changed for each. The last column names
 the tests and runs for the case. Top-level tests are named as in
 ``verification.rst``, unit tests by their make target.
 The rows of the quality reports and of the a priori input come from the
-reviews of those features. Two rows are cases found later and reviewed in
-the same way, one while the units were joined at the top level and one
-while the model of the a priori input was written.
+reviews of those features. Three rows are cases found later and reviewed
+in the same way, one while the units were joined at the top level, one
+while the model of the a priori input was written and one while the front
+end's take path was registered.
 
 .. list-table::
    :header-rows: 1
@@ -251,3 +252,17 @@ for the plan as first written, and the plan was changed for each.
        from zero, as the a posteriori LLR does.
      - ``prior_zero`` (all three jobs equal at every shape), ``test-llr``,
        ``model-check``
+   * - Found while the front end's take path was moved off ``sets_i``: a
+       header accepted in cycle T whose set is committed disabled in T must
+       be rejected, while a header accepted in T before a commit of its
+       set in T + 1 must hold the set so that the commit is refused. The
+       front end sees a commit only through ``sets_i``, so a check
+       registered inside it cannot tell the two apart.
+     - serious
+     - The configuration sets register each set's checks with the commit
+       that writes the set (``set_ok_o``), and the take pulse is formed from
+       those bits and the header's own registered rules.
+     - ``commit_header`` (a header at every offset from −3 to +4 cycles
+       around a commit of its set and of another set), ``commit_race``,
+       ``test-front`` (commits in the header's cycle and the cycle before),
+       ``a_set_ok`` in both units
