@@ -264,6 +264,11 @@ GLS_TEST_JOBS ?= 1
 # unit peaks by 7% to 22%, but ran hx_cond 15 times slower. The harness and model compiles
 # start when elaboration ends and take up to 216 MiB each, so they run two at a time to stay
 # small beside the heavy steps.
+# On the netlist of 7d908b2 (3,116,290 cells) and an otherwise idle machine, poppy found the
+# 24,103 MB of the machine too little for the fast build and built the slower program by
+# itself, so the target gets that program here without any option. That build was stopped at
+# 22.5 GiB after 51 s under ulimit -m, and at 21.3 GiB after 58 s with -O0, both times still
+# rising when the machine had less than 1.5 GB left. Neither fits, so no option is set.
 GLS_TEST_BUILD_JOBS ?= 2
 # A test on the netlist runs far slower than on the RTL, so it gets its own wall-clock limit.
 # shapes seed 1 took 595 s on the netlist of 6640b23 and ran past 600 s twice on 046d021, each
