@@ -1098,6 +1098,37 @@ been run on the netlist.
 Gate-level results
 ~~~~~~~~~~~~~~~~~~
 
+On commit 7d908b2, ``make synth`` took 3 min 30 s on eight threads with a
+peak of 8.3 GiB. It gave 3,116,290 cells, 602,740 of them registers, and met
+the clock with 21 ps to spare by the synthesis estimate, with no listed path
+below zero. We ran the build command of ``make gls-top-test`` by hand on this
+netlist, on a machine without swap and with nothing else of size running
+(23.2 GB available at the start). The resident memory of the build's whole
+process group was sampled every 2 s, under a watchdog that stopped the build
+when the machine's available memory fell below 1.5 GB.
+
+- With no option, the simulator takes the machine's 24,103 MB as too little
+  for its normal build and builds its slower program by itself. The target
+  therefore gets the slower program on this machine, and the runs of version
+  1.2 below most likely did too.
+- The slower program, forced by a resident-memory limit in the shell
+  (``ulimit -m``), held 6.8 GiB at the end of elaboration (16 s) and 14.5
+  GiB after 42 s. It was stopped at 22.5 GiB after 51 s, still rising.
+- The build without optimization, which the simulator again made as its
+  slower program, was stopped at 21.3 GiB after 58 s, also still rising.
+
+=====================================  ==========  =========  ========
+build on the netlist of 7d908b2        stopped at  after      finished
+=====================================  ==========  =========  ========
+slower program                         22.5 GiB    51 s       no
+slower program without optimization    21.3 GiB    58 s       no
+=====================================  ==========  =========  ========
+
+Neither build finished, so each figure is only a lower bound on its peak. No
+way of building the testbench on the detector netlist fits the machine's
+23.5 GiB without swap, so no test was run on this netlist and the target keeps
+its default build.
+
 On commit f6fe64b, ``make synth`` took 2 min 35 s on eight threads with a
 peak of 8.6 GiB and gave the figures of 87709c6 again (3,089,727 cells). The
 simulator's build of ``make gls-top-test`` on this netlist does not fit the
@@ -1241,5 +1272,8 @@ Not run
   the netlist at seeds other than those named above.
 - ``gls-top-test`` with nothing else running for its whole length (see
   Gate-level results).
+- The top-level suite on the netlists of f6fe64b and 7d908b2, because the
+  simulator's build of the testbench does not fit the machine (see Gate-level
+  results).
 - A DRC deck beyond the router's own checks. The platform has none for
   ASAP7.
