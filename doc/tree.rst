@@ -525,19 +525,39 @@ no adder follows that choice. A saturated D or F keeps A saturated, and a side
 whose D is saturated keeps its PED at 2^24 - 1.
 
 An engine passes on the entries of ``in_pri_i`` above its own position.
+The priors between engines are valid with a bundle's first record only, the
+record with ``out_first_o`` set, and every engine takes them in the cycle
+that record arrives. The engine keeps the entries per bank from that
+arrival, and ``out_pri_o`` shows the entries of the bank that is leaving,
+with zeros at positions up to ``Position``. With every later record of the
+bundle it shows the same bank, which the next bundle for that bank may
+already have overwritten from the bundle's third record on, so no receiver
+reads it there.
+
 Three bundles can be alive in an engine at once, one leaving, one waiting in
 the other bank, and one arriving for the bank that is still leaving, because
 the arriving one's first record comes up to two cycles before that bank's
-last record leaves. The engine therefore keeps the entries per bank from the
-first record's arrival, and copies them into an output register when the
-bundle's first record is chosen. ``out_pri_o`` is that register, with zeros at
-positions up to ``Position``, and is held while the bundle's records leave.
+last record leaves. The stored entries of the leaving bank must therefore
+last until its first record has left. They do, because the previous engine
+starts a bundle toward a bank only when the count of ``hx_lvl_free`` is 3 or
+less, and the count is 7 while the bank is full. The count for the leaving
+bank can fall in the cycle s in which that bank starts emitting at the
+earliest, and is read at s + 1, so the next bundle's first record arrives at
+s + 2. The first record has left at s + 1, when the next engine stores the
+entries. ``hx_tree`` takes a root on the same count, so engine 0 keeps the
+rule too. ``hx_lvl_prior`` asserts that a bank is never written while its
+entries wait for their first record (``a_store_kept``).
 
-The cost at position 1 is about 9,600 registers: 5,250 for the passed
-priors (three copies of 14 entries), 2,432 for the ``ahead`` sums of the 64
+The cost at position 1 is about 7,900 registers: 3,500 for the passed
+priors (two banks of 14 entries), 2,432 for the ``ahead`` sums of the 64
 side heads, 1,536 for the two tables and 447 for the weights and the sums of
-the square stage. The two tables and the three copies of the passed priors
-run on gated clocks that tick only when they are written.
+the square stage. The tables and the stored priors run on gated clocks that
+tick only when they are written. Each table is split over eight clock gates
+of four entries, and each stored entry of each bank has a gate of its own
+(125 registers), so that no gate drives a branch of the clock tree far
+deeper than the others. With one gate for each bank of stored priors, that
+branch set the depth of the whole tree at position 1 (see the sign-off
+notes).
 
 Parent and passenger arrays
 ---------------------------
@@ -643,8 +663,8 @@ in_first_i        in    logic       first record of a bundle
 in_last_i         in    logic       final record of a bundle
 in_rec_i          in    hx_rec_t    the record; ``res[Position]`` is read
 in_bnd_i          in    hx_bnd_t    bundle sideband
-in_pri_i          in    hx_prior_t  converted priors of the bundle, constant
-                                    across its records; entry ``Position`` is
+in_pri_i          in    hx_prior_t  converted priors of the bundle, valid with
+                                    its first record; entry ``Position`` is
                                     read
 in_res_i          in    hx_resv_t   ``res`` of the record two cycles earlier
 in_next_valid_i   in    logic       a record arrives in the next cycle
@@ -652,7 +672,8 @@ in_next_slot_i    in    hx_slot_t   the slot of that record
 in_free_o         out   hx_free_t   cycles until the next bundle's bank is
                                     free, 7 when unknown
 out_*             out               the same signals toward the next engine;
-                                    ``out_pri_o`` is zero at positions up to
+                                    ``out_pri_o`` is valid with the first
+                                    record and zero at positions up to
                                     ``Position``
 out_free_i        in    hx_free_t   the next engine's count
 stat_nodes_o      out   2 bits      child PEDs computed in the previous cycle
@@ -752,7 +773,9 @@ model agrees with the prior mode of ``tree_ref`` and with a prior reference in
 ``tb_lvl.cpp`` written from this document, and that it gives the search
 without priors for zero weights. The single engines compare with the
 reference in ``tb_lvl.cpp``, check that ``tree_ref`` agrees with it, and
-check ``out_pri_o`` on every record. Each random run also prints how many prior levels, levels whose
+check ``out_pri_o`` with the first record of every bundle. Their producer
+drives ``in_pri_i`` with the bundle's priors only with its first record, and
+with the complement of those in every other cycle. Each random run also prints how many prior levels, levels whose
 survivors leave out of PED order, γ decisions with the second survivor below
 the first, saturated penalties, side choices that a penalty turned, prior
 levels under SIC and with a γ decision, zero-weight bundles and contradicting
