@@ -18,7 +18,7 @@ module hx_lvl
     input  logic            in_last_i,
     input  hx_rec_t         in_rec_i,
     input  hx_bnd_t         in_bnd_i,
-    input  hx_prior_t       in_pri_i,          // constant across the bundle's records
+    input  hx_prior_t       in_pri_i,          // valid with the bundle's first record
     // The last position keeps no residual of the record.
     // verilator lint_off UNUSEDSIGNAL
     input  hx_resv_t        in_res_i,          // residuals of the record two cycles earlier
@@ -32,7 +32,7 @@ module hx_lvl
     output logic            out_last_o,
     output hx_rec_t         out_rec_o,
     output hx_bnd_t         out_bnd_o,
-    output hx_prior_t       out_pri_o,
+    output hx_prior_t       out_pri_o,         // valid with the bundle's first record
     output hx_resv_t        out_res_o,         // residuals of the record two cycles earlier
     output logic            out_next_valid_o,
     output hx_slot_t        out_next_slot_o,

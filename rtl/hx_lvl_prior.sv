@@ -22,7 +22,8 @@ module hx_lvl_prior
     input  logic                table_bank_i,
     output hx_prior_lvl_t       level_o,            // from the label's low bit
     output hx_pen_t             penalty_o     [2],
-    // first record of an emitted bundle, unused at the last position, which passes nothing on
+    // first record of an emitted bundle, the only record that prior_o is valid with, unused at
+    // the last position, which passes nothing on
     // verilator lint_off UNUSEDSIGNAL
     input  logic                start_i,
     input  logic                start_bank_i,
@@ -83,8 +84,10 @@ module hx_lvl_prior
   // PENALTY TABLES
   // A bank may still emit its previous bundle in the cycle after the next one's first record
   // arrives, so its table is written a cycle later, from the registered weights.
+  localparam int unsigned TableGroups = 8;  // clock gates of each table
+  localparam int unsigned GroupEntries = Symbols / TableGroups;
+
   hx_pen_t table_d;
-  logic [1:0] table_clk;
 
   always_comb begin
     for (int u = 0; u < int'(Symbols); u++) begin
@@ -98,18 +101,27 @@ module hx_lvl_prior
     end
   end
 
+  // Each table is split over several clock gates, so that no gate drives a branch of the
+  // clock tree far deeper than the rest of the engine's.
   for (genvar b = 0; b < 2; b++) begin : g_table
     hx_pen_t table_q;
 
-    hx_clkgate u_gate (
-        .clk    (clk),
-        .en     (table_i && table_bank_i == 1'(b)),
-        .test_en(test_en_i),
-        .gclk   (table_clk[b])
-    );
+    for (genvar g = 0; g < TableGroups; g++) begin : g_group
+      logic group_clk;
+      hx_ped_t [GroupEntries-1:0] group_q;
 
-    always_ff @(posedge table_clk[b]) begin
-      table_q <= table_d;
+      hx_clkgate u_gate (
+          .clk    (clk),
+          .en     (table_i && table_bank_i == 1'(b)),
+          .test_en(test_en_i),
+          .gclk   (group_clk)
+      );
+
+      always_ff @(posedge group_clk) begin
+        group_q <= table_d[g*GroupEntries+:GroupEntries];
+      end
+
+      assign table_q[g*GroupEntries+:GroupEntries] = group_q;
     end
 
     assign penalty_o[b] = table_q;
@@ -117,45 +129,45 @@ module hx_lvl_prior
 
   // PRIORS OF LATER POSITIONS
   // Three bundles can be alive at once: one leaving, one waiting in the other bank and one
-  // arriving for the bank that is still emitting. The arriving one is kept per bank and the
-  // leaving one in the output register, which is loaded when its first record is chosen.
+  // arriving for the bank that is still emitting. Each bank keeps its bundle's priors from the
+  // first record's arrival, and prior_o shows the leaving bank's with the first record, which
+  // is when the next engine stores them. The next bundle for that bank arrives two cycles after
+  // the start at the earliest, so the first record has left by the time its bank is written.
   if (Passed > 0) begin : g_pass
-    typedef hx_prior_lvl_t [Passed-1:0] passed_t;
+    hx_prior_lvl_t [Passed-1:0] stored[2];
+    logic out_bank_q;
 
-    passed_t stored[2];
-    passed_t out_q;
-    logic [1:0] store_clk;
-    logic out_clk;
-
+    // One clock gate for each stored level, because a gate for a whole bank made its branch
+    // the deepest of the engine's clock tree.
     for (genvar b = 0; b < 2; b++) begin : g_store
-      passed_t store_q;
+      for (genvar l = 0; l < Passed; l++) begin : g_level
+        logic level_clk;
+        hx_prior_lvl_t store_q;
 
-      hx_clkgate u_gate (
-          .clk    (clk),
-          .en     (arrive_i && arrive_bank_i == 1'(b)),
-          .test_en(test_en_i),
-          .gclk   (store_clk[b])
-      );
+        hx_clkgate u_gate (
+            .clk    (clk),
+            .en     (arrive_i && arrive_bank_i == 1'(b)),
+            .test_en(test_en_i),
+            .gclk   (level_clk)
+        );
 
-      always_ff @(posedge store_clk[b]) begin
-        store_q <= prior_i[MaxLevels-1:Position+1];
+        always_ff @(posedge level_clk) begin
+          store_q <= prior_i[Position+1+l];
+        end
+
+        assign stored[b][l] = store_q;
       end
-
-      assign stored[b] = store_q;
     end
 
-    hx_clkgate u_out_gate (
-        .clk    (clk),
-        .en     (start_i),
-        .test_en(test_en_i),
-        .gclk   (out_clk)
-    );
-
-    always_ff @(posedge out_clk) begin
-      out_q <= stored[start_bank_i];
+    always_ff @(posedge clk or negedge rst_ni) begin
+      if (!rst_ni) begin
+        out_bank_q <= 1'b0;
+      end else if (start_i) begin
+        out_bank_q <= start_bank_i;
+      end
     end
 
-    assign prior_o = {out_q, {(Position + 1) * $bits(hx_prior_lvl_t) {1'b0}}};
+    assign prior_o = {stored[out_bank_q], {(Position + 1) * $bits(hx_prior_lvl_t) {1'b0}}};
   end else begin : g_no_pass
     assign prior_o = '0;
   end
@@ -176,5 +188,29 @@ module hx_lvl_prior
       arrive_bank_i
   ) == table_bank_i)
   else $error("hx_lvl_prior %0d: table written without the bundle's weights", Position);
+
+`ifndef SYNTHESIS
+  if (Passed > 0) begin : g_pass_check
+    // banks whose priors have not yet left with their bundle's first record
+    logic [1:0] held_q;
+
+    always_ff @(posedge clk or negedge rst_ni) begin
+      if (!rst_ni) begin
+        held_q <= '0;
+      end else begin
+        if (start_i) begin
+          held_q[start_bank_i] <= 1'b0;
+        end
+        if (arrive_i) begin
+          held_q[arrive_bank_i] <= 1'b1;
+        end
+      end
+    end
+
+    a_store_kept :
+    assert property (@(posedge clk) disable iff (!rst_ni) arrive_i |-> !held_q[arrive_bank_i])
+    else $error("hx_lvl_prior %0d: priors overwritten before their first record left", Position);
+  end
+`endif
 
 endmodule

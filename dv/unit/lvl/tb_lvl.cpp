@@ -652,6 +652,7 @@ int main(int argc, char** argv) {
   // heads wait two cycles for their residuals
   struct Head {
     bool valid = false;
+    bool first = false;
     bool last = false;
     hx::Record rec;
     hx::Bundle bnd;
@@ -845,7 +846,16 @@ int main(int argc, char** argv) {
       head.res[kPos] = in_rec.res[kPos];
       to_port(top->in_rec_i, hx::pack(head));
       top->in_bnd_i = static_cast<uint32_t>(hx::to_u64(hx::pack(driving_bnd)));
-      to_port(top->in_pri_i, hx::pack(driving_pri));
+      {
+        // The priors are valid with a bundle's first record only. Every other cycle drives
+        // their complement, which the engine must never store.
+        hx::Words pw = hx::pack(driving_pri);
+        if (!(in_valid && drive_index == 0)) {
+          for (uint32_t& w : pw) w = ~w;
+          if (hx::kPriorBits % 32 != 0) pw.back() &= (1u << (hx::kPriorBits % 32)) - 1;
+        }
+        to_port(top->in_pri_i, pw);
+      }
       {
         hx::Words rw(hx::words_for(hx::kMaxLevels * hx::kResWidth));
         for (int p = 0; p < hx::kMaxLevels; ++p) {
@@ -900,7 +910,8 @@ int main(int argc, char** argv) {
                         static_cast<unsigned long long>(bench.cycle));
             ++errors;
           }
-          if (!expected_pri.empty() && !(done.pri == passed_prior(expected_pri.front(), kPos))) {
+          if (done.first && !expected_pri.empty() &&
+              !(done.pri == passed_prior(expected_pri.front(), kPos))) {
             std::printf("ERROR cycle %llu: passed-on priors differ\n",
                         static_cast<unsigned long long>(bench.cycle));
             ++errors;
@@ -918,6 +929,7 @@ int main(int argc, char** argv) {
                       top->out_first_o, top->out_last_o);
         }
         if (head_out.valid) {
+          head_out.first = top->out_first_o;
           head_out.last = top->out_last_o;
           head_out.rec = hx::unpack_as<hx::Record>(from_port(top->out_rec_o, hx::kRecBits));
           if (top->out_first_o == out_open) {
