@@ -914,3 +914,43 @@ register of the default build had -265 and -212 ps before the priors and -65
 and -123 ps with them, and that from ``u_fc.square_q`` to a ``down_q``
 register -66 and -8 ps. Those figures leave out the clock gates' delay, which
 the estimate counts. No layout of the engine with priors was run.
+
+Without the prior output register, and with the clock gates of the stored
+priors and the tables split, positions 0 and 1 were synthesized by ``make
+paths-hx_lvl PNR_PARAMS=Position=N`` on f6fe64b (before) and 9559601 (after),
+each in the default build and the builds of seeds 1 and 2. The synthesis step
+of ``make pnr-hx_lvl`` gave the same cell counts for the default builds.
+
+========  =======  =======  =========  ======  =================  ========================
+position  commit   cells    registers  µm²     slack (ps),        latest path of the
+                                               default, 1, 2      default build
+========  =======  =======  =========  ======  =================  ========================
+1         f6fe64b  129,289  31,448     20,725  78, 57, 36         ``in_rec_i`` to
+                                                                  ``u_fc.near_q``
+1         9559601  125,383  29,699     20,185  52, 35, 25         ``in_rec_i`` to
+                                                                  ``u_fc.near_q``
+0         f6fe64b  76,335   19,177     11,728  29, 43, −20        ``u_fc.ped_f2_q`` to a
+                                                                  bank's ``down_q``
+0         9559601  73,093   17,303     11,142  20, 31, 15         ``in_rec_i`` to
+                                                                  ``u_fc.near_q``
+========  =======  =======  =========  ======  =================  ========================
+
+The registers fall by 1,749 at position 1 and 1,874 at position 0, which is
+the output register of 125 bits a passed entry less the bank select that
+takes its place. Over the sixteen engines that is 125 · (15 − e) registers at
+position e, 15,000 in all, less 15 selects. The cells fall by 3,906 and
+3,242 and the area by 541 and 586 µm². None of the latest paths runs through
+the priors. The slack at position 1 is lower in all three draws, by 11 to 26
+ps, on the slicer path from ``in_rec_i`` and in the build of seed 2 on the
+square stage's path from ``u_prior.level_q`` to ``u_fc.total_q``, neither of
+which the change touches. The latest path to ``out_pri_o`` now starts at the
+bank select and its fan-out of 1,750 selects, and reaches the port at 1,092
+ps of the cycle in the default build at position 1, with 306 ps to spare.
+
+The synthesized engine at position 1 has 47 clock gates: the two bank gates
+of the K controller with 7,838 registers each, the gate of the winning
+survivor with 54, sixteen table gates with 96 and 28 gates of stored priors
+with 125. At position 0 the bank gates drive 463 registers each and there are
+30 gates of stored priors. Before the change the stored priors had one gate
+of 1,750 registers per bank at position 1 (1,875 at position 0), the output
+register another, and each table one of 768.
