@@ -21,6 +21,7 @@ module hx_lvl_fc
   localparam int unsigned Midpoints = GridSize - 1;
   localparam int unsigned Reach = 5;  // the first child and two symbols on each side
   localparam int unsigned Beyond = 2;  // symbols a cycle's step looks past each side head
+  localparam int unsigned NextLowWidth = 12;  // low half of a next-level residual
 
   typedef logic signed [DistWidth-1:0] dist_t;
 
@@ -182,8 +183,18 @@ module hx_lvl_fc
     return result;
   endfunction
 
+  // symbol values of s0 - 4 to s0 + 4, whose products with R(j-1,j) are registered
+  // apart, so that each next-level residual of a slot takes one subtraction
   logic signed [SymWidth+1:0] value0;
+  logic signed [SymWidth+1:0] value  [Reach];
+
   assign value0 = (SymWidth + 2)'({sym0_q, 1'b0}) - (SymWidth + 2)'(pam_f1_q - 6'd1);
+
+  always_comb begin
+    for (int n = 0; n < int'(Reach); n++) begin
+      value[n] = value0 + (SymWidth + 2)'(2 * n - 4);
+    end
+  end
 
   // penalties of the symbols from s0 - 6 to s0 + 6, beside the squares
   hx_ped_t near_penalty[Reach+2];
@@ -205,11 +216,10 @@ module hx_lvl_fc
   square_t square_q[Reach];
   logic [PenSqWidth-1:0] total_q[Reach];  // biased square plus the penalty times 2^8
   logic [DiffWidth-1:0] reach_q[2*Beyond];  // 8 rr^2 plus the penalty times 2^8, s0 -6 to s0 + 6
-  hx_next_t prod0_q;
+  hx_next_t prod_q[Reach];
   logic [Reach-1:0] exists_f2_q;
   hx_sym_t sym0_f2_q;
   hx_ped_t ped_f2_q;
-  hx_rr_t rnext_f2_q;
   logic [StepWidth-1:0] step_f2_q;
 
   always_ff @(posedge clk) begin
@@ -217,16 +227,15 @@ module hx_lvl_fc
       for (int n = 0; n < int'(Reach); n++) begin
         square_q[n] <= square[n];
         total_q[n]  <= PenSqWidth'(square[n].square) + (PenSqWidth'(near_penalty[n+1]) << 8);
+        prod_q[n]   <= NextWidth'(rnext_f1_q * value[n]);
       end
       reach_q[0]  <= DiffWidth'(step_f1_q) + (DiffWidth'(near_penalty[0]) << 8);
       reach_q[1]  <= DiffWidth'(step_f1_q) + (DiffWidth'(near_penalty[1]) << 8);
       reach_q[2]  <= DiffWidth'(step_f1_q) + (DiffWidth'(near_penalty[5]) << 8);
       reach_q[3]  <= DiffWidth'(step_f1_q) + (DiffWidth'(near_penalty[6]) << 8);
-      prod0_q     <= NextWidth'(rnext_f1_q * value0);
       exists_f2_q <= near_exists_q;
       sym0_f2_q   <= sym0_q;
       ped_f2_q    <= ped_f1_q;
-      rnext_f2_q  <= rnext_f1_q;
       step_f2_q   <= step_f1_q;
     end
   end
@@ -252,26 +261,42 @@ module hx_lvl_fc
     return side;
   endfunction
 
-  hx_next_t next0;
-  hx_next_t twice_r;
+  hx_next_t child_next [Reach];
   hx_cand_t cur;
   hx_side_t up_head;
   hx_side_t up_after;
   hx_side_t down_head;
   hx_side_t down_after;
 
-  assign next0   = NextWidth'(next_i) - prod0_q;
-  assign twice_r = NextWidth'(rnext_f2_q) <<< 1;
+  // The parent's next-level residual arrives late in the cycle, so each difference is a carry
+  // select of two halves, with the high half formed for both carries out of the low.
+  always_comb begin
+    for (int n = 0; n < int'(Reach); n++) begin
+      hx_next_t next_wide;
+      hx_next_t addend;
+      logic [NextLowWidth:0] low;
+      logic [NextWidth-NextLowWidth-1:0] high;
+      logic [NextWidth-NextLowWidth-1:0] high_carried;
+      next_wide = NextWidth'(next_i);
+      addend = ~prod_q[n];
+      low = {1'b0, next_wide[NextLowWidth-1:0]} + {1'b0, addend[NextLowWidth-1:0]}
+            + (NextLowWidth + 1)'(1);
+      high = next_wide[NextWidth-1:NextLowWidth] + addend[NextWidth-1:NextLowWidth];
+      high_carried = next_wide[NextWidth-1:NextLowWidth] + addend[NextWidth-1:NextLowWidth]
+                     + (NextWidth - NextLowWidth)'(1);
+      child_next[n] = {low[NextLowWidth] ? high_carried : high, low[NextLowWidth-1:0]};
+    end
+  end
 
   always_comb begin
     cur.valid = 1'b1;
     cur.ped = child_ped(ped_f2_q, square_q[2].big, total_q[2]);
     cur.sym = sym0_f2_q;
-    cur.next = next0;
-    up_head = side_at(3, 2, reach_q[2], next0 - twice_r);
-    up_after = side_at(4, 3, reach_q[3], next0 - (twice_r <<< 1));
-    down_head = side_at(1, 2, reach_q[1], next0 + twice_r);
-    down_after = side_at(0, 1, reach_q[0], next0 + (twice_r <<< 1));
+    cur.next = child_next[2];
+    up_head = side_at(3, 2, reach_q[2], child_next[3]);
+    up_after = side_at(4, 3, reach_q[3], child_next[4]);
+    down_head = side_at(1, 2, reach_q[1], child_next[1]);
+    down_after = side_at(0, 1, reach_q[0], child_next[0]);
   end
 
   // The two heads share the parent PED, so the side that steps on is chosen by their
