@@ -425,6 +425,14 @@ its two side heads and its row of the comparison matrix. The squares of
 s0 ± 4 let the side that gives the lookahead contender step on in the same
 cycle without a second addition of squares.
 
+The parent's next-level residual (``in_res_i``) reaches the third stage late
+in its cycle, so the square stage also registers the products R(j-1,j) · s of
+the first child and of each of the four side symbols. The third stage then
+forms each next-level residual of the slot's start values with one
+subtraction from the parent's, as a carry select of two halves (the high half
+is formed for both carries out of the low 12 bits). The values are those that
+stepping by 2 R(j-1,j) from the first child gives.
+
 The two side heads share the parent PED, so the third stage chooses the side
 that gives the lookahead contender from their increments and not from their
 PEDs, which keeps the PED adders off that choice. The up head is taken when it
@@ -891,3 +899,44 @@ register of the default build had -265 and -212 ps before the priors and -65
 and -123 ps with them, and that from ``u_fc.square_q`` to a ``down_q``
 register -66 and -8 ps. Those figures leave out the clock gates' delay, which
 the estimate counts. No layout of the engine with priors was run.
+
+With the products of the first child and its side symbols registered apart
+(06b7529), positions 0 and 1 were synthesized by ``make paths-hx_lvl
+PNR_PARAMS=Position=0`` and ``1`` on that commit and on f6fe64b before it,
+each in the default build and the builds of seeds 1 and 2. Cells, registers,
+area and the latest path are those of the default build.
+
+========  =======  =======  =========  ======  ===============  ======================
+position  commit   cells    registers  µm²     slack (ps),      latest path of the
+                                               default, 1, 2    default build
+========  =======  =======  =========  ======  ===============  ======================
+0         f6fe64b  76,335   19,177     11,728  29, 43, -20      ``u_fc.ped_f2_q`` to a
+                                                                bank's ``down_q``
+0         06b7529  78,129   19,259     11,897  33, 9, 32        ``in_rec_i`` to
+                                                                ``u_fc.near_q``
+1         f6fe64b  129,289  31,448     20,725  78, 57, 36       ``in_rec_i`` to
+                                                                ``u_fc.near_q``
+1         06b7529  130,360  31,530     20,919  52, 31, 42       ``u_fc.sym0_q`` to
+                                                                ``u_fc.total_q``
+========  =======  =======  =========  ======  ===============  ======================
+
+The build of seed 2 of f6fe64b at position 0 misses on the path from
+``out_free_i`` to ``out_next_valid_o``. No path from ``in_res_i`` is among the
+four latest from an input port in any of these builds. ``report_checks``
+gives them, with ideal clocks, as follows (ps, default, 1, 2).
+
+========  =======  =================  =================  ===================
+position  commit   to a ``nxt_q``     to an ``up_q``     to a ``down_q``
+========  =======  =================  =================  ===================
+0         f6fe64b  145, 111, 104      131, 95, 72        128, 91, 84
+0         06b7529  164, 153, 207      155, 87, 193       100, 123, 133
+1         f6fe64b  177, 139, 180      101, 136, 147      147, 131, 148
+1         06b7529  232, 207, 210      213, 155, 208      192, 233, 188
+========  =======  =================  =================  ===================
+
+The slicer is the same on both commits. The estimate's slack from
+``in_rec_i`` to ``u_fc.near_q`` was 49, 49 and 24 ps at position 0 on
+f6fe64b and 33, 9 and 32 ps on 06b7529, and 78, 57 and 38 ps at position 1
+against 63, 31 and 42 ps. Synthesis spends the time that a change frees on
+smaller cells, so the estimate of these paths follows the draw and the rest
+of the engine rather than the logic on them.
