@@ -425,6 +425,14 @@ its two side heads and its row of the comparison matrix. The squares of
 s0 ± 4 let the side that gives the lookahead contender step on in the same
 cycle without a second addition of squares.
 
+The parent's next-level residual (``in_res_i``) reaches the third stage late
+in its cycle, so the square stage also registers the products R(j-1,j) · s of
+the first child and of each of the four side symbols. The third stage then
+forms each next-level residual of the slot's start values with one
+subtraction from the parent's, as a carry select of two halves (the high half
+is formed for both carries out of the low 12 bits). The values are those that
+stepping by 2 R(j-1,j) from the first child gives.
+
 The two side heads share the parent PED, so the third stage chooses the side
 that gives the lookahead contender from their increments and not from their
 PEDs, which keeps the PED adders off that choice. The up head is taken when it
@@ -525,19 +533,39 @@ no adder follows that choice. A saturated D or F keeps A saturated, and a side
 whose D is saturated keeps its PED at 2^24 - 1.
 
 An engine passes on the entries of ``in_pri_i`` above its own position.
+The priors between engines are valid with a bundle's first record only, the
+record with ``out_first_o`` set, and every engine takes them in the cycle
+that record arrives. The engine keeps the entries per bank from that
+arrival, and ``out_pri_o`` shows the entries of the bank that is leaving,
+with zeros at positions up to ``Position``. With every later record of the
+bundle it shows the same bank, which the next bundle for that bank may
+already have overwritten from the bundle's third record on, so no receiver
+reads it there.
+
 Three bundles can be alive in an engine at once, one leaving, one waiting in
 the other bank, and one arriving for the bank that is still leaving, because
 the arriving one's first record comes up to two cycles before that bank's
-last record leaves. The engine therefore keeps the entries per bank from the
-first record's arrival, and copies them into an output register when the
-bundle's first record is chosen. ``out_pri_o`` is that register, with zeros at
-positions up to ``Position``, and is held while the bundle's records leave.
+last record leaves. The stored entries of the leaving bank must therefore
+last until its first record has left. They do, because the previous engine
+starts a bundle toward a bank only when the count of ``hx_lvl_free`` is 3 or
+less, and the count is 7 while the bank is full. The count for the leaving
+bank can fall in the cycle s in which that bank starts emitting at the
+earliest, and is read at s + 1, so the next bundle's first record arrives at
+s + 2. The first record has left at s + 1, when the next engine stores the
+entries. ``hx_tree`` takes a root on the same count, so engine 0 keeps the
+rule too. ``hx_lvl_prior`` asserts that a bank is never written while its
+entries wait for their first record (``a_store_kept``).
 
-The cost at position 1 is about 9,600 registers: 5,250 for the passed
-priors (three copies of 14 entries), 2,432 for the ``ahead`` sums of the 64
+The cost at position 1 is about 7,900 registers: 3,500 for the passed
+priors (two banks of 14 entries), 2,432 for the ``ahead`` sums of the 64
 side heads, 1,536 for the two tables and 447 for the weights and the sums of
-the square stage. The two tables and the three copies of the passed priors
-run on gated clocks that tick only when they are written.
+the square stage. The tables and the stored priors run on gated clocks that
+tick only when they are written. Each table is split over eight clock gates
+of four entries, and each stored entry of each bank has a gate of its own
+(125 registers), so that no gate drives a branch of the clock tree far
+deeper than the others. With one gate for each bank of stored priors, that
+branch set the depth of the whole tree at position 1 (see the sign-off
+notes).
 
 Parent and passenger arrays
 ---------------------------
@@ -643,8 +671,8 @@ in_first_i        in    logic       first record of a bundle
 in_last_i         in    logic       final record of a bundle
 in_rec_i          in    hx_rec_t    the record; ``res[Position]`` is read
 in_bnd_i          in    hx_bnd_t    bundle sideband
-in_pri_i          in    hx_prior_t  converted priors of the bundle, constant
-                                    across its records; entry ``Position`` is
+in_pri_i          in    hx_prior_t  converted priors of the bundle, valid with
+                                    its first record; entry ``Position`` is
                                     read
 in_res_i          in    hx_resv_t   ``res`` of the record two cycles earlier
 in_next_valid_i   in    logic       a record arrives in the next cycle
@@ -652,7 +680,8 @@ in_next_slot_i    in    hx_slot_t   the slot of that record
 in_free_o         out   hx_free_t   cycles until the next bundle's bank is
                                     free, 7 when unknown
 out_*             out               the same signals toward the next engine;
-                                    ``out_pri_o`` is zero at positions up to
+                                    ``out_pri_o`` is valid with the first
+                                    record and zero at positions up to
                                     ``Position``
 out_free_i        in    hx_free_t   the next engine's count
 stat_nodes_o      out   2 bits      child PEDs computed in the previous cycle
@@ -752,7 +781,9 @@ model agrees with the prior mode of ``tree_ref`` and with a prior reference in
 ``tb_lvl.cpp`` written from this document, and that it gives the search
 without priors for zero weights. The single engines compare with the
 reference in ``tb_lvl.cpp``, check that ``tree_ref`` agrees with it, and
-check ``out_pri_o`` on every record. Each random run also prints how many prior levels, levels whose
+check ``out_pri_o`` with the first record of every bundle. Their producer
+drives ``in_pri_i`` with the bundle's priors only with its first record, and
+with the complement of those in every other cycle. Each random run also prints how many prior levels, levels whose
 survivors leave out of PED order, γ decisions with the second survivor below
 the first, saturated penalties, side choices that a penalty turned, prior
 levels under SIC and with a γ decision, zero-weight bundles and contradicting
@@ -891,3 +922,84 @@ register of the default build had -265 and -212 ps before the priors and -65
 and -123 ps with them, and that from ``u_fc.square_q`` to a ``down_q``
 register -66 and -8 ps. Those figures leave out the clock gates' delay, which
 the estimate counts. No layout of the engine with priors was run.
+
+Without the prior output register, and with the clock gates of the stored
+priors and the tables split, positions 0 and 1 were synthesized by ``make
+paths-hx_lvl PNR_PARAMS=Position=N`` on f6fe64b (before) and 9559601 (after),
+each in the default build and the builds of seeds 1 and 2. The synthesis step
+of ``make pnr-hx_lvl`` gave the same cell counts for the default builds.
+
+========  =======  =======  =========  ======  =================  ========================
+position  commit   cells    registers  µm²     slack (ps),        latest path of the
+                                               default, 1, 2      default build
+========  =======  =======  =========  ======  =================  ========================
+1         f6fe64b  129,289  31,448     20,725  78, 57, 36         ``in_rec_i`` to
+                                                                  ``u_fc.near_q``
+1         9559601  125,383  29,699     20,185  52, 35, 25         ``in_rec_i`` to
+                                                                  ``u_fc.near_q``
+0         f6fe64b  76,335   19,177     11,728  29, 43, −20        ``u_fc.ped_f2_q`` to a
+                                                                  bank's ``down_q``
+0         9559601  73,093   17,303     11,142  20, 31, 15         ``in_rec_i`` to
+                                                                  ``u_fc.near_q``
+========  =======  =======  =========  ======  =================  ========================
+
+The registers fall by 1,749 at position 1 and 1,874 at position 0, which is
+the output register of 125 bits a passed entry less the bank select that
+takes its place. Over the sixteen engines that is 125 · (15 − e) registers at
+position e, 15,000 in all, less 15 selects. The cells fall by 3,906 and
+3,242 and the area by 541 and 586 µm². None of the latest paths runs through
+the priors. The slack at position 1 is lower in all three draws, by 11 to 26
+ps, on the slicer path from ``in_rec_i`` and in the build of seed 2 on the
+square stage's path from ``u_prior.level_q`` to ``u_fc.total_q``, neither of
+which the change touches. The latest path to ``out_pri_o`` now starts at the
+bank select and its fan-out of 1,750 selects, and reaches the port at 1,092
+ps of the cycle in the default build at position 1, with 306 ps to spare.
+
+The synthesized engine at position 1 has 47 clock gates: the two bank gates
+of the K controller with 7,838 registers each, the gate of the winning
+survivor with 54, sixteen table gates with 96 and 28 gates of stored priors
+with 125. At position 0 the bank gates drive 463 registers each and there are
+30 gates of stored priors. Before the change the stored priors had one gate
+of 1,750 registers per bank at position 1 (1,875 at position 0), the output
+register another, and each table one of 768.
+
+With the products of the first child and its side symbols registered apart
+(06b7529), positions 0 and 1 were synthesized by ``make paths-hx_lvl
+PNR_PARAMS=Position=0`` and ``1`` on that commit and on f6fe64b before it,
+each in the default build and the builds of seeds 1 and 2. Cells, registers,
+area and the latest path are those of the default build.
+
+========  =======  =======  =========  ======  ===============  ======================
+position  commit   cells    registers  µm²     slack (ps),      latest path of the
+                                               default, 1, 2    default build
+========  =======  =======  =========  ======  ===============  ======================
+0         f6fe64b  76,335   19,177     11,728  29, 43, -20      ``u_fc.ped_f2_q`` to a
+                                                                bank's ``down_q``
+0         06b7529  78,129   19,259     11,897  33, 9, 32        ``in_rec_i`` to
+                                                                ``u_fc.near_q``
+1         f6fe64b  129,289  31,448     20,725  78, 57, 36       ``in_rec_i`` to
+                                                                ``u_fc.near_q``
+1         06b7529  130,360  31,530     20,919  52, 31, 42       ``u_fc.sym0_q`` to
+                                                                ``u_fc.total_q``
+========  =======  =======  =========  ======  ===============  ======================
+
+The build of seed 2 of f6fe64b at position 0 misses on the path from
+``out_free_i`` to ``out_next_valid_o``. No path from ``in_res_i`` is among the
+four latest from an input port in any of these builds. ``report_checks``
+gives them, with ideal clocks, as follows (ps, default, 1, 2).
+
+========  =======  =================  =================  ===================
+position  commit   to a ``nxt_q``     to an ``up_q``     to a ``down_q``
+========  =======  =================  =================  ===================
+0         f6fe64b  145, 111, 104      131, 95, 72        128, 91, 84
+0         06b7529  164, 153, 207      155, 87, 193       100, 123, 133
+1         f6fe64b  177, 139, 180      101, 136, 147      147, 131, 148
+1         06b7529  232, 207, 210      213, 155, 208      192, 233, 188
+========  =======  =================  =================  ===================
+
+The slicer is the same on both commits. The estimate's slack from
+``in_rec_i`` to ``u_fc.near_q`` was 49, 49 and 24 ps at position 0 on
+f6fe64b and 33, 9 and 32 ps on 06b7529, and 78, 57 and 38 ps at position 1
+against 63, 31 and 42 ps. Synthesis spends the time that a change frees on
+smaller cells, so the estimate of these paths follows the draw and the rest
+of the engine rather than the logic on them.
