@@ -470,9 +470,90 @@ b1cc310, and the first attempt stays the best of position 0.
 Narrowing the spread of the level engine needs a shallower branch behind the
 prior store's clock gates at both positions, for example one gate for each
 level of stored priors, or copies of the gate placed among its registers.
-Neither was tried here. The outputs that an input also reaches
-(``take_valid_o``, ``leaf_room_o``, ``out_next_valid_o``) keep the conflict
-described in Port clock.
+The first is tried in Per-corner port clock. The outputs that an input also
+reaches (``take_valid_o``, ``leaf_room_o``, ``out_next_valid_o``) keep the
+conflict described in Port clock.
+
+Per-corner port clock
+~~~~~~~~~~~~~~~~~~~~~
+
+From commit 762a3be the port delays are referenced to the earliest and latest
+clock pins of the unit's own tree at each corner, so a port path pays the
+spread of one corner's tree (latest less earliest arrival) and no longer the
+late arrival at ``WC`` less the early one at ``BC``. The table gives one row
+per run, with its settings those of ``pnr/config.mk`` at its commit. Cells
+are after synthesis and slack is in ps. The latency is the early and late
+arrival of the reference pins at each corner in the routed design. The
+spread before is that of the port clock in the unit's last row under the
+earlier model, and the spread at ``WC`` and ``BC`` is that of the routed
+tree at that corner.
+
+===========  =======  =======  =======  =======  ===========  ===========  ======  ======  ======  ========  =======  ========  =======  ===  ===========  =========================================
+unit         attempt  commit   cells    hold     latency WC   latency BC   spread  spread  spread  setup WC  hold WC  setup BC  hold BC  DRC  equivalence  make target
+                                        buffers                            before  WC      BC
+===========  =======  =======  =======  =======  ===========  ===========  ======  ======  ======  ========  =======  ========  =======  ===  ===========  =========================================
+hx_lvl (1)   1        0a82dc9  125,579  56,938   322.6/378.0  181.4/219.9  213.3   61.1    42.6    94.6      52.9     299.5     10.1     0    pass         ``make pnr-hx_lvl PNR_PARAMS=Position=1``
+hx_lvl (0)   1        0a82dc9  74,570   30,150   321.1/357.3  176.6/210.2  175.9   49.2    35.9    112.7     40.5     304.9     16.6     0    pass         ``make pnr-hx_lvl PNR_PARAMS=Position=0``
+===========  =======  =======  =======  =======  ===========  ===========  ======  ======  ======  ========  =======  ========  =======  ===  ===========  =========================================
+
+Both positions were laid out with ``PNR_CORES=2`` on the same commit, which
+holds the engine without its prior output register and with the clock gates
+of its stored priors and penalty tables split (``doc/tree.rst``, Penalties in
+the engine), the first-child pipeline with its products registered apart
+(06b7529) and the new constraints. Both pass at the first attempt, so no
+setting of the unit was changed. The spread before is that of the second
+attempt at position 1 (dd10236) and of the first at position 0 (b400488) in
+A priori input.
+
+- At position 1 the latest path at ``WC`` runs from ``in_rec_i[20]`` to the
+  slicer register ``u_fc.near_q[3][22]`` (94.6 ps), and the tightest hold at
+  ``BC`` is between two registers of the slot table, from
+  ``u_param.rcol_q[45]`` to ``u_param.slot_q[1259]`` (10.1 ps). The output
+  ``out_next_valid_o``, whose hold at ``BC`` missed by 93.9 ps from
+  ``emitting_q`` before, now meets it, and the path from ``out_free_i[2]``
+  to it has 299.5 ps of setup slack at ``BC``.
+- At position 0 the latest path at ``WC`` runs from ``in_rec_i[0]`` to
+  ``u_fc.near_q[3][8]`` (112.7 ps), and the tightest hold paths run from
+  ``in_pri_i`` into the stored priors (40.5 ps at ``WC``, 16.6 ps at ``BC``).
+
+The hold buffers fell from 93,914 to 56,938 at position 1 and from 69,798
+to 30,150 at position 0. Most of the fall in the spread comes from the new
+reference and not from the tree. Read as before from the reference pins,
+the late arrival at ``WC`` less the early one at ``BC`` is 196.6 ps at
+position 1 and 180.7 ps at position 0, against 213.3 and 175.9 ps. The late
+reference pin at ``WC`` is reached at 378.0 ps at position 1, against 456.4
+ps on dd10236 and 428.1 ps on eb54fd5, and at 357.3 ps at position 0, against
+365.6 ps on b400488. The latest pins of the routed trees are reached at
+378.1 and 365.8 ps.
+
+We read the clock arrival of every clock gate and register of the two routed
+designs at ``WC``, from ``6_final.odb`` with placement parasitics, which is
+not part of ``make pnr-hx_lvl``. It gives the depth of the tree behind each
+gate, from the gate's clock pin to its last register:
+
+============================  ========  ==========  ==========
+gates                         position  registers   behind the
+                                        per gate    gate (ps)
+============================  ========  ==========  ==========
+bank gates of ``u_kctl``      1         7,838       259
+stored priors (28 gates)      1         125         143
+penalty tables (16 gates)     1         96          134
+winning survivor              1         54          105
+stored priors (30 gates)      0         125         245
+bank gates of ``u_kctl``      0         463         173
+penalty tables (16 gates)     0         96          131
+winning survivor              0         54          120
+============================  ========  ==========  ==========
+
+At position 1 the two bank gates are now the deepest branch, and the tree is
+balanced to them (the clock-tree step reports 264.6 ps from a gate to its
+last register, against 280.7 ps before). Splitting them needs a clock for
+each group of slots in ``hx_lvl_bank``. At position 0 the gates of the stored
+priors keep up to 245 ps behind them with 125 registers each (251.9 ps in the
+clock-tree step), because the placement spreads the registers of some levels
+over the whole die. The 125 registers of ``g_store[1].g_level[1]`` span 189
+by 191 µm of the 198 µm die there, while at position 1 those of a level lie
+within about 60 by 50 µm.
 
 K controller
 ~~~~~~~~~~~~
