@@ -519,87 +519,6 @@ conflict described in Port clock.
 Per-corner port clock
 ~~~~~~~~~~~~~~~~~~~~~
 
-From commit 762a3be the port delays are referenced to the earliest and latest
-clock pins of the unit's own tree at each corner, so a port path pays the
-spread of one corner's tree (latest less earliest arrival) and no longer the
-late arrival at ``WC`` less the early one at ``BC``. The table gives one row
-per run, with its settings those of ``pnr/config.mk`` at its commit. Cells
-are after synthesis and slack is in ps. The latency is the early and late
-arrival of the reference pins at each corner in the routed design. The
-spread before is that of the port clock in the unit's last row under the
-earlier model, and the spread at ``WC`` and ``BC`` is that of the routed
-tree at that corner.
-
-===========  =======  =======  =======  =======  ===========  ===========  ======  ======  ======  ========  =======  ========  =======  ===  ===========  =========================================
-unit         attempt  commit   cells    hold     latency WC   latency BC   spread  spread  spread  setup WC  hold WC  setup BC  hold BC  DRC  equivalence  make target
-                                        buffers                            before  WC      BC
-===========  =======  =======  =======  =======  ===========  ===========  ======  ======  ======  ========  =======  ========  =======  ===  ===========  =========================================
-hx_lvl (1)   1        0a82dc9  125,579  56,938   322.6/378.0  181.4/219.9  213.3   61.1    42.6    94.6      52.9     299.5     10.1     0    pass         ``make pnr-hx_lvl PNR_PARAMS=Position=1``
-hx_lvl (0)   1        0a82dc9  74,570   30,150   321.1/357.3  176.6/210.2  175.9   49.2    35.9    112.7     40.5     304.9     16.6     0    pass         ``make pnr-hx_lvl PNR_PARAMS=Position=0``
-===========  =======  =======  =======  =======  ===========  ===========  ======  ======  ======  ========  =======  ========  =======  ===  ===========  =========================================
-
-Both positions were laid out with ``PNR_CORES=2`` on the same commit, which
-holds the engine without its prior output register and with the clock gates
-of its stored priors and penalty tables split (``doc/tree.rst``, Penalties in
-the engine), the first-child pipeline with its products registered apart
-(06b7529) and the new constraints. Both pass at the first attempt, so no
-setting of the unit was changed. The spread before is that of the second
-attempt at position 1 (dd10236) and of the first at position 0 (b400488) in
-A priori input.
-
-- At position 1 the latest path at ``WC`` runs from ``in_rec_i[20]`` to the
-  slicer register ``u_fc.near_q[3][22]`` (94.6 ps), and the tightest hold at
-  ``BC`` is between two registers of the slot table, from
-  ``u_param.rcol_q[45]`` to ``u_param.slot_q[1259]`` (10.1 ps). The output
-  ``out_next_valid_o``, whose hold at ``BC`` missed by 93.9 ps from
-  ``emitting_q`` before, now meets it, and the path from ``out_free_i[2]``
-  to it has 299.5 ps of setup slack at ``BC``.
-- At position 0 the latest path at ``WC`` runs from ``in_rec_i[0]`` to
-  ``u_fc.near_q[3][8]`` (112.7 ps), and the tightest hold paths run from
-  ``in_pri_i`` into the stored priors (40.5 ps at ``WC``, 16.6 ps at ``BC``).
-
-The hold buffers fell from 93,914 to 56,938 at position 1 and from 69,798
-to 30,150 at position 0. Most of the fall in the spread comes from the new
-reference and not from the tree. Read as before from the reference pins,
-the late arrival at ``WC`` less the early one at ``BC`` is 196.6 ps at
-position 1 and 180.7 ps at position 0, against 213.3 and 175.9 ps. The late
-reference pin at ``WC`` is reached at 378.0 ps at position 1, against 456.4
-ps on dd10236 and 428.1 ps on eb54fd5, and at 357.3 ps at position 0, against
-365.6 ps on b400488. The latest pins of the routed trees are reached at
-378.1 and 365.8 ps.
-
-We read the clock arrival of every clock gate and register of the two routed
-designs at ``WC``, from ``6_final.odb`` with placement parasitics, which is
-not part of ``make pnr-hx_lvl``. It gives the depth of the tree behind each
-gate, from the gate's clock pin to its last register:
-
-============================  ========  ==========  ==========
-gates                         position  registers   behind the
-                                        per gate    gate (ps)
-============================  ========  ==========  ==========
-bank gates of ``u_kctl``      1         7,838       259
-stored priors (28 gates)      1         125         143
-penalty tables (16 gates)     1         96          134
-winning survivor              1         54          105
-stored priors (30 gates)      0         125         245
-bank gates of ``u_kctl``      0         463         173
-penalty tables (16 gates)     0         96          131
-winning survivor              0         54          120
-============================  ========  ==========  ==========
-
-At position 1 the two bank gates are now the deepest branch, and the tree is
-balanced to them (the clock-tree step reports 264.6 ps from a gate to its
-last register, against 280.7 ps before). Splitting them needs a clock for
-each group of slots in ``hx_lvl_bank``. At position 0 the gates of the stored
-priors keep up to 245 ps behind them with 125 registers each (251.9 ps in the
-clock-tree step), because the placement spreads the registers of some levels
-over the whole die. The 125 registers of ``g_store[1].g_level[1]`` span 189
-by 191 µm of the 198 µm die there, while at position 1 those of a level lie
-within about 60 by 50 µm.
-
-Per-corner port clock
-~~~~~~~~~~~~~~~~~~~~~
-
 From commit 762a3be the ports are referenced to the clock pins of the unit's
 own tree at each corner (see Constraints). No check in the detector launches
 at one corner and captures at the other, so the spread that a port path pays
@@ -615,24 +534,26 @@ the final timing takes them. The spread before is that of the port clock in
 the unit's last row under the earlier model (late less early latency), and
 the spread at ``WC`` and ``BC`` is that of the routed tree at that corner.
 
-=========  =======  =======  =======  =======  ===========  ===========  ======  ======  ======  ========  =======  ========  =======  ===  ===========  ===================================================
-unit       attempt  commit   cells    hold     latency WC   latency BC   spread  spread  spread  setup WC  hold WC  setup BC  hold BC  DRC  equivalence  make target
-                                      buffers                            before  WC      BC
-=========  =======  =======  =======  =======  ===========  ===========  ======  ======  ======  ========  =======  ========  =======  ===  ===========  ===================================================
-hx_regs    1        670989b  2,918    1,154    85.6/95.3    47.1/52.9    50.7    11.2    6.9     124.4     39.0     318.6     18.8     0    pass         ``make pnr-hx_regs``
-hx_cfg     1        670989b  5,097    2,019    85.8/102.0   52.8/64.2    51.1    17.7    12.5    44.0      48.4     237.3     17.7     0    pass         ``make pnr-hx_cfg``
-hx_cfg     2        31cd029  5,184    1,884    86.8/104.1   54.6/67.0    51.1    18.9    13.4    39.2      53.6     231.6     17.7     0    pass         ``make pnr-hx_cfg``
-hx_out     1        670989b  10,647   5,628    105.7/126.2  63.8/80.2    67.6    23.5    18.4    216.3     62.0     328.9     18.5     0    pass         ``make pnr-hx_out``
-hx_ctx     1        5176347  7,499    3,462    156.2/215.6  99.5/136.1   118.3   59.4    36.5    160.5     78.1     300.1     27.2     0    pass         ``make pnr-hx_ctx``
-hx_cond    1        5176347  207,997  44,451   366.9/398.8  216.0/242.4  202.0   44.4    30.0    167.7     38.8     341.5     13.7     0    not proved   ``make pnr-layout-hx_cond``
-hx_cond    2        492c19d  220,364  46,682   305.2/342.8  175.2/211.4  202.0   54.0    45.0    85.3      56.4     338.2     14.6     0    pass         ``make pnr-hx_cond``
-hx_qr      1        670989b  934,792  154,078  667.8/713.9  378.9/429.8  n/a     108.7   60.4    89.2      37.0     825.9     3.6      0    pass         ``make pnr-layout-hx_qr``, ``make pnr-equiv-hx_qr``
-hx_rot     1        c4fb21c  72,244   42,534   173.1/235.7  111.0/149.1  143.2   67.0    39.3    63.3      73.6     263.9     34.2     0    pass         ``make pnr-hx_rot``
-hx_llr     1        31b80a1  97,836   29,852   226.5/289.9  122.8/173.5  163.2   74.6    54.8    159.0     93.7     292.0     32.0     0    pass         ``make pnr-hx_llr``
-hx_qual    1        31b80a1  116,629  31,737   202.4/270.6  124.3/166.1  154.8   68.3    41.8    64.7      57.6     254.3     14.6     0    pass         ``make pnr-hx_qual``
-hx_front   1        edc0f74  62,981   32,900   199.6/266.5  124.6/169.7  149.1   69.5    45.1    16.8      58.3     227.3     17.5     0    pass         ``make pnr-hx_front``
-hx_front   2        2c67936  62,469   32,549   220.2/254.2  129.6/156.7  149.1   43.6    27.4    262.2     45.6     349.3     17.1     0    pass         ``make pnr-hx_front``
-=========  =======  =======  =======  =======  ===========  ===========  ======  ======  ======  ========  =======  ========  =======  ===  ===========  ===================================================
+============  =======  =======  =======  =======  ===========  ===========  ======  ======  ======  ========  =======  ========  =======  ===  ===========  ===================================================
+unit          attempt  commit   cells    hold     latency WC   latency BC   spread  spread  spread  setup WC  hold WC  setup BC  hold BC  DRC  equivalence  make target
+                                         buffers                            before  WC      BC
+============  =======  =======  =======  =======  ===========  ===========  ======  ======  ======  ========  =======  ========  =======  ===  ===========  ===================================================
+hx_regs       1        670989b  2,918    1,154    85.6/95.3    47.1/52.9    50.7    11.2    6.9     124.4     39.0     318.6     18.8     0    pass         ``make pnr-hx_regs``
+hx_cfg        1        670989b  5,097    2,019    85.8/102.0   52.8/64.2    51.1    17.7    12.5    44.0      48.4     237.3     17.7     0    pass         ``make pnr-hx_cfg``
+hx_cfg        2        31cd029  5,184    1,884    86.8/104.1   54.6/67.0    51.1    18.9    13.4    39.2      53.6     231.6     17.7     0    pass         ``make pnr-hx_cfg``
+hx_out        1        670989b  10,647   5,628    105.7/126.2  63.8/80.2    67.6    23.5    18.4    216.3     62.0     328.9     18.5     0    pass         ``make pnr-hx_out``
+hx_ctx        1        5176347  7,499    3,462    156.2/215.6  99.5/136.1   118.3   59.4    36.5    160.5     78.1     300.1     27.2     0    pass         ``make pnr-hx_ctx``
+hx_cond       1        5176347  207,997  44,451   366.9/398.8  216.0/242.4  202.0   44.4    30.0    167.7     38.8     341.5     13.7     0    not proved   ``make pnr-layout-hx_cond``
+hx_cond       2        492c19d  220,364  46,682   305.2/342.8  175.2/211.4  202.0   54.0    45.0    85.3      56.4     338.2     14.6     0    pass         ``make pnr-hx_cond``
+hx_qr         1        670989b  934,792  154,078  667.8/713.9  378.9/429.8  n/a     108.7   60.4    89.2      37.0     825.9     3.6      0    pass         ``make pnr-layout-hx_qr``, ``make pnr-equiv-hx_qr``
+hx_rot        1        c4fb21c  72,244   42,534   173.1/235.7  111.0/149.1  143.2   67.0    39.3    63.3      73.6     263.9     34.2     0    pass         ``make pnr-hx_rot``
+hx_llr        1        31b80a1  97,836   29,852   226.5/289.9  122.8/173.5  163.2   74.6    54.8    159.0     93.7     292.0     32.0     0    pass         ``make pnr-hx_llr``
+hx_qual       1        31b80a1  116,629  31,737   202.4/270.6  124.3/166.1  154.8   68.3    41.8    64.7      57.6     254.3     14.6     0    pass         ``make pnr-hx_qual``
+hx_front      1        edc0f74  62,981   32,900   199.6/266.5  124.6/169.7  149.1   69.5    45.1    16.8      58.3     227.3     17.5     0    pass         ``make pnr-hx_front``
+hx_front      2        2c67936  62,469   32,549   220.2/254.2  129.6/156.7  149.1   43.6    27.4    262.2     45.6     349.3     17.1     0    pass         ``make pnr-hx_front``
+hx_lvl (1)    1        0a82dc9  125,579  56,938   322.6/378.0  181.4/219.9  213.3   61.1    42.6    94.6      52.9     299.5     10.1     0    pass         ``make pnr-hx_lvl``
+hx_lvl (0)    1        0a82dc9  74,570   30,150   321.1/357.3  176.6/210.2  175.9   49.2    35.9    112.7     40.5     304.9     16.6     0    pass         ``make pnr-hx_lvl``
+============  =======  =======  =======  =======  ===========  ===========  ======  ======  ======  ========  =======  ========  =======  ===  ===========  ===================================================
 
 Every unit in the table meets both corners with no DRC and, but for the first
 attempt of ``hx_cond``, a proved equivalence. The spread at one corner is a
@@ -840,6 +761,70 @@ at ``BC``, spread 17.7 and 12.5 ps). The tightest setup path is still the
 APB read-back from ``cfg_req_i[4]`` to ``cfg_rsp_o[12]`` (39.2 ps at
 ``WC``), and the tightest hold path is the loop of ``staging_q[101]`` onto
 itself (17.7 ps at ``BC``).
+
+Level engine
+^^^^^^^^^^^^
+
+Both positions of ``hx_lvl`` were laid out with ``make pnr-hx_lvl
+PNR_PARAMS=Position=N PNR_CORES=2`` on the same commit, which
+holds the engine without its prior output register and with the clock gates
+of its stored priors and penalty tables split (``doc/tree.rst``, Penalties in
+the engine), the first-child pipeline with its products registered apart
+(06b7529) and the new constraints. Both pass at the first attempt, so no
+setting of the unit was changed. The spread before is that of the second
+attempt at position 1 (dd10236) and of the first at position 0 (b400488) in
+A priori input.
+
+- At position 1 the latest path at ``WC`` runs from ``in_rec_i[20]`` to the
+  slicer register ``u_fc.near_q[3][22]`` (94.6 ps), and the tightest hold at
+  ``BC`` is between two registers of the slot table, from
+  ``u_param.rcol_q[45]`` to ``u_param.slot_q[1259]`` (10.1 ps). The output
+  ``out_next_valid_o``, whose hold at ``BC`` missed by 93.9 ps from
+  ``emitting_q`` before, now meets it, and the path from ``out_free_i[2]``
+  to it has 299.5 ps of setup slack at ``BC``.
+- At position 0 the latest path at ``WC`` runs from ``in_rec_i[0]`` to
+  ``u_fc.near_q[3][8]`` (112.7 ps), and the tightest hold paths run from
+  ``in_pri_i`` into the stored priors (40.5 ps at ``WC``, 16.6 ps at ``BC``).
+
+The hold buffers fell from 93,914 to 56,938 at position 1 and from 69,798
+to 30,150 at position 0. Most of the fall in the spread comes from the new
+reference and not from the tree. Read as before from the reference pins,
+the late arrival at ``WC`` less the early one at ``BC`` is 196.6 ps at
+position 1 and 180.7 ps at position 0, against 213.3 and 175.9 ps. The late
+reference pin at ``WC`` is reached at 378.0 ps at position 1, against 456.4
+ps on dd10236 and 428.1 ps on eb54fd5, and at 357.3 ps at position 0, against
+365.6 ps on b400488. The latest pins of the routed trees are reached at
+378.1 and 365.8 ps.
+
+We read the clock arrival of every clock gate and register of the two routed
+designs at ``WC``, from ``6_final.odb`` with placement parasitics, which is
+not part of ``make pnr-hx_lvl``. It gives the depth of the tree behind each
+gate, from the gate's clock pin to its last register:
+
+============================  ========  ==========  ==========
+gates                         position  registers   behind the
+                                        per gate    gate (ps)
+============================  ========  ==========  ==========
+bank gates of ``u_kctl``      1         7,838       259
+stored priors (28 gates)      1         125         143
+penalty tables (16 gates)     1         96          134
+winning survivor              1         54          105
+stored priors (30 gates)      0         125         245
+bank gates of ``u_kctl``      0         463         173
+penalty tables (16 gates)     0         96          131
+winning survivor              0         54          120
+============================  ========  ==========  ==========
+
+At position 1 the two bank gates are now the deepest branch, and the tree is
+balanced to them (the clock-tree step reports 264.6 ps from a gate to its
+last register, against 280.7 ps before). Splitting them needs a clock for
+each group of slots in ``hx_lvl_bank``. At position 0 the gates of the stored
+priors keep up to 245 ps behind them with 125 registers each (251.9 ps in the
+clock-tree step), because the placement spreads the registers of some levels
+over the whole die. The 125 registers of ``g_store[1].g_level[1]`` span 189
+by 191 µm of the 198 µm die there, while at position 1 those of a level lie
+within about 60 by 50 µm.
+
 
 K controller
 ~~~~~~~~~~~~
