@@ -399,8 +399,10 @@ bits are resolved one stage earlier than its high 31 bits:
 * At t = 7, the high bits of the leaf and level-2 sums are resolved with
   that carry. The low bits of each level-3 sum are added from its two
   level-2 nodes and those of the root from all four, while their high words
-  are compressed with the carries of the level-2 nodes.
-* At t = 8, the high bits of the level-3 and root sums are resolved.
+  are compressed with the carries of the level-2 nodes. The low sum of the
+  root can carry up to 3, and both of its carry bits are kept beside it.
+* At t = 8, the high bits of the level-3 and root sums are resolved, those
+  of the root with both of its carry bits.
 
 No stage holds a carry chain longer than 31 bits. Synthesis builds every
 carry chain only as fast as the clock requires, so any stage that holds a
@@ -408,6 +410,11 @@ full-width sum is left with little margin. Four-word sums of the products
 in the leaf stage missed the clock by 8 ps in synthesis of the whole
 detector. Two-word sums in the leaf stage, with four-word sums in the two
 stages after it, came out no better in synthesis of hx_qr_grot alone.
+The root's upper carry bit once entered the compression of its high words
+at t = 7, after the four-way sum of the low bits, and synthesis of the whole
+detector on commit 473f987 missed the clock by 34.7 ps from
+``pair_p_split_q`` into ``root_p_split_q`` on that path. The bit is now kept
+and added at t = 8.
 
 The parameter unit forms the partial products of the squared parts of a_k
 at t = 1. At t = 2 it sums the squares over every leaf and, straight from

@@ -142,6 +142,16 @@ module hx_qr_grot
     split_t re;
   } csplit_t;
 
+  typedef struct packed {
+    logic   twice;  // second carry into bit LowWidth
+    split_t split;
+  } root_t;
+
+  typedef struct packed {
+    root_t im;
+    root_t re;
+  } croot_t;
+
   // four words to two, by two rows of full adders
   function automatic redundant_t compress(
       input logic [SumWidth-1:0] w, input logic [SumWidth-1:0] x, input logic [SumWidth-1:0] y,
@@ -177,6 +187,14 @@ module hx_qr_grot
     logic [HighWidth-1:0] high;
     high = value.high_sum + value.high_carry + HighWidth'(value.low_carry);
     return {high, value.low};
+  endfunction
+
+  // the root's sum, with both carries of its low bits
+  function automatic sum_t resolve_root(input root_t value);
+    logic [HighWidth-1:0] high;
+    high = value.split.high_sum + value.split.high_carry
+        + HighWidth'({value.twice, value.split.low_carry});
+    return {high, value.split.low};
   endfunction
 
   // LEAF STAGE
@@ -255,8 +273,9 @@ module hx_qr_grot
 
   // TREE STAGE
   // The root adds the low bits of the four level-2 nodes, because those of the level-3 nodes are
-  // resolved in the same stage. Its low sum can carry up to 3 into the high bits: the upper
-  // carry bit enters the compression of the high words twice, and the lower one is kept.
+  // resolved in the same stage. Its low sum can carry up to 3 into the high bits. Both carry
+  // bits are kept and added when the root is resolved, so that the four-way low sum does not
+  // feed the compression of the high words.
   function automatic split_t level3_split(input split_t a, input split_t b);
     split_t result;
     redundant_t high;
@@ -278,9 +297,9 @@ module hx_qr_grot
     return result;
   endfunction
 
-  function automatic split_t root_split(input split_t a, input split_t b, input split_t c,
-                                        input split_t d);
-    split_t result;
+  function automatic root_t root_split(input split_t a, input split_t b, input split_t c,
+                                       input split_t d);
+    root_t result;
     redundant_t lower;
     redundant_t upper;
     redundant_t high;
@@ -305,12 +324,12 @@ module hx_qr_grot
         SumWidth'(d.high_carry),
         upper_carries
     );
-    high = compress(lower.sum_word, lower.carry_word, upper.sum_word, upper.carry_word,
-                    {2{low[LowWidth+1]}});
-    result.high_carry = HighWidth'(high.carry_word);
-    result.high_sum = HighWidth'(high.sum_word);
-    result.low_carry = low[LowWidth];
-    result.low = low[LowWidth-1:0];
+    high = compress(lower.sum_word, lower.carry_word, upper.sum_word, upper.carry_word, 2'b00);
+    result.split.high_carry = HighWidth'(high.carry_word);
+    result.split.high_sum = HighWidth'(high.sum_word);
+    result.split.low_carry = low[LowWidth];
+    result.split.low = low[LowWidth-1:0];
+    result.twice = low[LowWidth+1];
     return result;
   endfunction
 
@@ -318,7 +337,7 @@ module hx_qr_grot
   leaf_t leaf_x_q[Leaves];
   pair_t pair_p_q[Pairs];
   csplit_t level3_p_split_q[2];
-  csplit_t root_p_split_q;
+  croot_t root_p_split_q;
 
   always_ff @(posedge clk) begin
     if (valid_q[StTree-1]) begin
@@ -365,8 +384,8 @@ module hx_qr_grot
         node_p_q[Level3+j].re <= resolve(level3_p_split_q[j].re);
         node_p_q[Level3+j].im <= resolve(level3_p_split_q[j].im);
       end
-      node_p_q[Root].re <= resolve(root_p_split_q.re);
-      node_p_q[Root].im <= resolve(root_p_split_q.im);
+      node_p_q[Root].re <= resolve_root(root_p_split_q.re);
+      node_p_q[Root].im <= resolve_root(root_p_split_q.im);
     end
   end
 
