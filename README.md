@@ -123,11 +123,12 @@ from port activity only. Coverage and proof results are in `doc/coverage.rst` an
 | line / branch coverage of `rtl/` | ≥ 90% / ≥ 90% | 99.4% / 98.7% (6,947 of 6,989 lines, 1,341 of 1,358 branches, fresh clone of b89f296); version 1.1 99.5% / 99.3% (a1662bc) | `make coverage` |
 | cover points of the test plan hit | all | 155 of 155, 75 of them for the a priori input (b89f296) | `make coverage` |
 | mutants killed, proved equivalent, waived, listed | 30 rows, at most 2 waived | 48 rows (30 across the units, 8 over the quality unit, 10 over the files of the a priori input): 34 killed, 12 proved equivalent, 2 waived, none listed (fresh clone of b89f296) | `make mutants` |
-| cells after synthesis, ASAP7 RVT slow corner | | 3,089,727 (599,745 registers) with the a priori input (87709c6); version 1.1 (f76707a) 2,577,789 (472,823 registers) | `make synth` |
-| cell area after synthesis, macros included | | 447,683 µm²; version 1.1 374,217 µm² | `make synth` |
-| SRAM and register-file macros after synthesis | | 6 fakeram7_256x256, 179 fakeregfile_32x46 (8 of them the quality unit's R store, none in engine 0) and 19 fakeregfile_64x64 (10 of them the LLR generator's L_A FIFO); version 1.1 6, 179 and 9 | `make synth` |
-| worst setup slack at 2.5 ns, synthesis estimate of the layout | ≥ 0 | +0.2 ps, no endpoint below zero, with the a priori input; its first run missed by 86.5 ps on four endpoints of a level engine's penalty table, now summed in two steps; version 1.1 also +0.2 ps | `make synth` |
-| cells of the level engine at position 1 / of the rotation unit, synthesized for layout | | 129,289 / 72,244 with the a priori input and three bundle buffers (4129b6f); version 1.1 98,094 / 24,381 | `make pnr-hx_lvl PNR_PARAMS=Position=1`, `make pnr-hx_rot` |
+| cells after synthesis, ASAP7 RVT slow corner | | 3,125,918 (589,070 registers) on 157bf6f; version 1.2 (87709c6) 3,089,727 (599,745 registers) | `make synth` |
+| cell area after synthesis, macros included | | 448,368 µm² (157bf6f); version 1.2 447,683 µm² | `make synth` |
+| SRAM and register-file macros after synthesis | | 6 fakeram7_256x256, 179 fakeregfile_32x46 (8 of them the quality unit's R store, none in engine 0) and 19 fakeregfile_64x64 (10 of them the LLR generator's L_A FIFO), the same as version 1.2 (157bf6f) | `make synth` |
+| worst setup slack at 2.5 ns, synthesis estimate of the layout | ≥ 0 | +0.2 ps, no endpoint below zero; the flattened detector +49.8 ps (157bf6f). The run on 473f987 missed by 34.7 ps on four endpoints of the QR rotation unit's root sum, which 157bf6f mends; version 1.2 +0.2 ps | `make synth` |
+| cells of the level engine at position 1 / of the rotation unit, synthesized for layout | | 125,579 without the prior output register (0a82dc9) / 72,244 with three bundle buffers (4129b6f); version 1.2 129,289 / 62,990 | `make pnr-hx_lvl PNR_PARAMS=Position=1`, `make pnr-hx_rot` |
+| layout of every unit of `PNR_UNITS`, engine at positions 0 and 1, ports referenced to each corner's own tree | every net routed, no router DRC, setup and hold ≥ 0 at WC and BC, routed netlist proved equal | every unit passes, each at its first or second attempt; worst setup 16.8 ps (`hx_front`, first attempt; 262.2 ps at its second), worst hold 3.6 ps (`hx_qr` at BC); `doc/signoff.rst`, Per-corner port clock | `make pnr-UNIT` |
 | gate-level: the detector netlist through the top-level tests of `pnr/gls/suite.txt` | pass | 6 of 6 passed on the netlist of 9889eee (RTL of 87709c6): smoke seeds 1 and 2, kfixed seed 1, shapes seed 1, prior_alternate seed 7, prior_report seed 5, 23 min 12 s with the build | `make gls-top-test` |
 | gate-level: the detector netlist from X through reset and register reads | pass | pass (netlist of 9889eee) | `make pnr-gls-top` |
 | gate-level: the register block netlist from X through reset and APB accesses | pass | pass (9889eee) | `make pnr-gls` |
@@ -189,64 +190,34 @@ than that mean, because the two shapes overlap, so that pair bounds nothing.
 Each failing test is listed with its reason in `dv/tests/known_issues.txt`.
 None of these is a data corruption or a hang.
 
-- Four units of the a priori input miss timing in their own layouts under
-  the port clock, after two attempts each (`doc/signoff.rst`, A priori
-  input). Every run that finished routed with no DRC and a proved
-  equivalence. The best figures are:
-  - `hx_lvl` at position 1: setup at the slow corner by 19.0 ps (`in_rec_i`
-    to the slicer) and hold at the fast corner by 93.9 ps (`emitting_q` to
-    `out_next_valid_o`);
-  - `hx_lvl` at position 0: setup by 2.7 ps (`in_res_i` to a bank register)
-    and hold by 25.2 ps on register outputs;
-  - `hx_llr`: hold by 48.8 ps (`held_q` to `leaf_room_o`);
-  - `hx_front`: setup by 58.2 ps (`sets_i` to `take_valid_o`) and hold by
-    27.1 ps.
-
-  The spread of each unit's own clock tree sets these misses. In the level
-  engine it grew with the prior store, whose registers sit behind one clock
-  gate per bank. `hx_rot`, `hx_cfg`, `hx_regs`, `hx_ctx` and `hx_out` meet
-  both corners.
 - At fixed K = 16 one 2x2 16-QAM decision of the model at 14 dB differs from
   exhaustive ML by more than 0.25 σ² (make model-check-k16). The
   double-precision K-best makes the same decision.
-- Place and route (`make pnr`, outside CI) was run unit by unit, each unit
-  whole, as `doc/signoff.rst` records. `hx_kctl` is signed off inside the
-  `hx_lvl` layout. After the clock tree the ports of a unit are timed from
-  the earliest and latest register clock pins of the unit's own tree at
-  each corner. Under this model `hx_regs`, `hx_cfg`, `hx_out`, `hx_ctx`,
-  `hx_cond` and `hx_qr` (laid out whole) route with no DRC, no negative
-  slack at either corner and a proved equivalence (`doc/signoff.rst`,
-  Per-corner port clock). The other units were last laid out under the
-  earlier model, a virtual clock whose early latency came from the fast
-  corner's tree and late latency from the slow corner's. Under it `hx_rot`
-  and `hx_llr` passed, and four units routed with no DRC and a proved
-  equivalence but missed:
-  - `hx_front` setup at the slow corner by 87.2 ps, from `sets_i` through
-    the shape check to `take_valid_o`, a path from input to output for
-    which the port clock leaves 291 ps, and hold at the fast corner by
-    19.6 ps on a register output;
-  - `hx_lvl` hold at the fast corner on register outputs, by 20.4 ps at
-    position 1 (`emitting_q` to `out_next_valid_o`) and by 3.5 ps at
-    position 0, after two attempts;
-  - `hx_qual` hold at the fast corner by 50.3 ps (`active_q` to `room_o`);
-  - `hx_cond` hold at the fast corner by 90.6 ps (`live_q` to
-    `res_ready_o`) and up to 74.7 ps on `ctx_o`.
-
-  Each miss is on an output that a path from an input also reaches, or on a
-  register output, and comes from the spread between the fast and the slow
-  tree that the one latency carries. `hx_cond` meets both corners under the
-  per-corner model. `hx_tree` and the whole detector are not laid out.
+- Place and route (`make pnr`, outside CI) is run unit by unit, each unit
+  whole, as `doc/signoff.rst` records, and `hx_kctl` is signed off inside
+  the `hx_lvl` layout. After the clock tree the ports of a unit are
+  referenced to the earliest and latest register clock pins of its own tree
+  at each corner. Under these constraints every unit of `PNR_UNITS` (the
+  level engine at positions 0 and 1) routes with no DRC, no negative setup
+  or hold slack at either corner and a proved equivalence, each at its
+  first or second attempt. The reference pins are chosen after the clock
+  tree, and the routed tree reaches up to 47 ps past them (`hx_qr` at the
+  slow corner). Timed again by hand with the ports on the routed extremes,
+  every port path still meets, but `make pnr` does not make that check.
+  `hx_tree` and the whole detector are not laid out.
 - With no set using the report option the output is that of release 1.0 bit
   for bit, and the cycles are those of release 1.0 except that the context
   store's writer can take one cycle more for a context when it meets the
   loader's read of the new fraction word, which shows at the ports only
   while the context ring or its queue is full (`doc/quality.rst`).
-- `make gls-top-test` passed on the netlist of 9889eee (RTL of 87709c6).
-  The simulator's build of the testbench on that netlist peaked at 23.3 GB,
-  more than the machine's 23 GB, and ran with a swap file of 16 GB after two
-  builds without one were stopped for lack of memory. Unit proofs and layouts
-  ran beside the six tests. `prior_alternate` seed 7 took 453 s against the
-  limit of 1,200 s.
+- The simulator's build of the top-level testbench on the detector netlist
+  (`make gls-top-test`) does not fit the machine's 23 GB without swap. It
+  peaks in the simulator's own process, which elaborates and plans the
+  netlist before any code is compiled, and no build option lowers that
+  peak by more than about a fifth. On the netlist of this version both
+  builds tried without swap were stopped at 21.3 and 22.5 GB while still
+  growing (`doc/signoff.rst`, Gate-level results). Version 1.2's netlist
+  passed the suite with a swap file of 16 GB.
 - No DRC deck was run beyond the router's own checks, because the platform
   has none for ASAP7.
 - The top-level tests on the detector netlist (`make gls-top-test`) run in a
