@@ -47,6 +47,19 @@ compile of the instrumented top level (about 5 minutes alone).
 Results
 -------
 
+The coverage stage of ``.ci/run`` on a fresh clone of commit 473f987, with
+rotation's third bundle buffer, the set checks registered in ``hx_cfg``, the
+level engine without its prior output register and the split of
+``hx_qual.sv`` and ``hx_llr.sv``, gave 7,016 of 7,058 lines (99.4%) and
+1,363 of 1,380 branches (98.8%), with 178 of 178 cover points. Every line and
+branch of ``hx_cfg.sv``, ``hx_front.sv``, ``hx_rot.sv``, ``hx_lvl_fc.sv``,
+``hx_llr.sv``, ``hx_llr_emit.sv``, ``hx_qual.sv`` and ``hx_qual_report.sv``
+is covered there. ``hx_lvl_prior.sv`` has 43 of 47 lines, and the four it
+misses (77 to 80) are the ``return`` arms of the case in ``pair_term``, the
+kind of arm that this Verilator does not count (see the level engine
+package below). We did not examine them further. The per-file table below
+is from the earlier run.
+
 The figures below are from ``make coverage`` on the RTL of the a priori
 input (RTL of commit 3e92753), with the exclusions of the next section applied.
 Cover points: 149 of 149 hit. The coverage stage of ``.ci/run`` on a fresh
