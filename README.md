@@ -112,6 +112,7 @@ from port activity only. Coverage and proof results are in `doc/coverage.rst` an
 | κ estimator interval, 4 streams | ≤ 80 cycles | 59 cycles | `make test-cond` |
 | output bubbles after a short 1x2 1024-QAM backlog (164 vectors waiting), before an 8x8 job | ≤ 16 cycles | 9 cycles | `make test` (case_backlog) |
 | output bubbles after a 1x2 1024-QAM backlog that fills the raw vector buffer, before an 8x8 job | ≤ 16 cycles | 0 cycles | `make test` (case_backlog_full) |
+| rotation's offer of a two-stream bundle after the one-row bundle that ends a one-stream job | ≤ 8 cycles, rotation's budget for a bundle | within the budget at seeds 1 to 40 (4129b6f); version 1.2 9 cycles | `make test-ctx-tail` |
 | model BER gap to double-precision K-best, 8x8 16-QAM, K = 10 | ≤ 0.5 dB at 10^-2 | 0.00 dB | `make ber` |
 | model BER gap to double-precision K-best, 4x4 256-QAM, K = 10 | ≤ 0.5 dB at 10^-2 | 0.03 dB | `make ber` |
 | model BER with a priori LLRs of mutual information 0.5 against none, 8x8 16-QAM / 4x4 256-QAM, K = 10 | lower SNR at 10^-2 | 2.50 dB / 4.25 dB lower | `make ber` |
@@ -129,9 +130,9 @@ from port activity only. Coverage and proof results are in `doc/coverage.rst` an
 | worst setup slack at 2.5 ns, synthesis estimate of the layout | ≥ 0 | +0.2 ps, no endpoint below zero; the flattened detector +49.8 ps (157bf6f). The run on 473f987 missed by 34.7 ps on four endpoints of the QR rotation unit's root sum, which 157bf6f mends; version 1.2 +0.2 ps | `make synth` |
 | cells of the level engine at position 1 / of the rotation unit, synthesized for layout | | 125,579 without the prior output register (0a82dc9) / 72,244 with three bundle buffers (4129b6f); version 1.2 129,289 / 62,990 | `make pnr-hx_lvl PNR_PARAMS=Position=1`, `make pnr-hx_rot` |
 | layout of every unit of `PNR_UNITS`, engine at positions 0 and 1, ports referenced to each corner's own tree | every net routed, no router DRC, setup and hold ≥ 0 at WC and BC, routed netlist proved equal | every unit passes, each at its first or second attempt; worst setup 16.8 ps (`hx_front`, first attempt; 262.2 ps at its second), worst hold 3.6 ps (`hx_qr` at BC); `doc/signoff.rst`, Per-corner port clock | `make pnr-UNIT` |
-| gate-level: the detector netlist through the top-level tests of `pnr/gls/suite.txt` | pass | 6 of 6 passed on the netlist of 9889eee (RTL of 87709c6): smoke seeds 1 and 2, kfixed seed 1, shapes seed 1, prior_alternate seed 7, prior_report seed 5, 23 min 12 s with the build | `make gls-top-test` |
-| gate-level: the detector netlist from X through reset and register reads | pass | pass (netlist of 9889eee) | `make pnr-gls-top` |
-| gate-level: the register block netlist from X through reset and APB accesses | pass | pass (9889eee) | `make pnr-gls` |
+| gate-level: the detector netlist through the top-level tests of `pnr/gls/suite.txt` | pass | not run on the netlist of this version, whose build does not fit the machine without swap (Known issues); version 1.2: 6 of 6 passed on the netlist of 9889eee with a swap file | `make gls-top-test` |
+| gate-level: the detector netlist from X through reset and register reads | pass | pass (netlist of 157bf6f, 17 s, 4.2 GB) | `make pnr-gls-top` |
+| gate-level: the register block netlist from X through reset and APB accesses | pass | pass (157bf6f) | `make pnr-gls` |
 | raw vector buffer: items of a vector and up to three prior entries leave in order, whole, once, and within the stated waits | proved | proved unbounded by induction at RawDepth 4 and 8 (commit 65ca163) | `make formal` (hx_front_rawbuf, hx_front_rawbuf_order) |
 | every property of the proof harnesses as concurrent SVA in the simulator, 20,000 random cycles each | no failure | no failure in the four harnesses | `make formal` (formal-sim-4state) |
 | whole CI run from a fresh clone, 8 cores | about 30 min (aim), 120 min (limit) | 38 min 17 s, every stage passed (commit 473f987, on a machine shared with the two-core run below and a layout: lint 0.3, test 4.8, elab 0.0, coverage 4.7, formal 1.3, mutants 27.2 min); version 1.2 18 min 7 s with the machine otherwise idle (5f7b55a) | `.ci/run` |
