@@ -1212,6 +1212,17 @@ been run on the netlist.
 Gate-level results
 ~~~~~~~~~~~~~~~~~~
 
+On commit 157bf6f, the final RTL of this closure, ``make synth`` gave
+3,125,918 cells, 589,070 of them registers, 448,368 µm² with the same macros
+as version 1.2, and no listed path below zero. The flattened detector met
+the clock with 49.8 ps to spare, and the modules that synthesis builds apart
+kept their few ps (0.2 ps in ``hx_qr_grot_scale``). The run on 473f987
+before it missed by 34.7 ps on four endpoints of the QR rotation unit's
+root sum (``pair_p_split_q`` to ``root_p_split_q``), which 157bf6f mends
+(``doc/qr.rst``). ``make pnr-gls`` and ``make pnr-gls-top`` passed on the
+netlist of 157bf6f, the second in 17 s at 4.2 GB. ``make gls-top-test`` was
+not run on it, for the reason below.
+
 On commit 7d908b2, ``make synth`` took 3 min 30 s on eight threads with a
 peak of 8.3 GiB. It gave 3,116,290 cells, 602,740 of them registers, and met
 the clock with 21 ps to spare by the synthesis estimate, with no listed path
