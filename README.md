@@ -70,7 +70,14 @@ and the versions, are in `tools/README.rst`. `make test` ends with a line
 
 Every figure below was measured by the make target named beside it. The
 rate, latency, switch and idle figures, with and without priors, were
-measured on the RTL of commit 3e92753. Commit 87709c6, whose RTL is that of
+measured on the RTL of commit 3e92753. Commit 157bf6f holds the RTL of the
+closure of version 1.2 (rotation's third bundle buffer, the set checks
+registered with each commit, the level engine without its prior output
+register, and the split quality and LLR files), and `make perf` on it gave
+every rate, latency, switch and input-rate figure of the table again. Its
+RTL differs from that of 473f987, on which the coverage, mutant and
+eight-core CI figures were measured, only in the QR rotation unit's root
+sum, whose values are the same. Commit 87709c6, whose RTL is that of
 every later commit, sums the level engine's penalty table in two steps with
 the same values and cycles, and every measurement line of the top-level
 suite came out the same on it. Without priors the figures are those of
