@@ -546,6 +546,7 @@ hx_ctx        1        5176347  7,499    3,462    156.2/215.6  99.5/136.1   118.
 hx_cond       1        5176347  207,997  44,451   366.9/398.8  216.0/242.4  202.0   44.4    30.0    167.7     38.8     341.5     13.7     0    not proved   ``make pnr-layout-hx_cond``
 hx_cond       2        492c19d  220,364  46,682   305.2/342.8  175.2/211.4  202.0   54.0    45.0    85.3      56.4     338.2     14.6     0    pass         ``make pnr-hx_cond``
 hx_qr         1        670989b  934,792  154,078  667.8/713.9  378.9/429.8  n/a     108.7   60.4    89.2      37.0     825.9     3.6      0    pass         ``make pnr-layout-hx_qr``, ``make pnr-equiv-hx_qr``
+hx_qr         2        157bf6f  936,257  151,837  785.8/825.1  472.0/520.0  n/a     89.6    52.9    129.9     20.6     812.2     4.8      0    pass         ``make pnr-layout-hx_qr``, ``make pnr-equiv-hx_qr``
 hx_rot        1        c4fb21c  72,244   42,534   173.1/235.7  111.0/149.1  143.2   67.0    39.3    63.3      73.6     263.9     34.2     0    pass         ``make pnr-hx_rot``
 hx_llr        1        31b80a1  97,836   29,852   226.5/289.9  122.8/173.5  163.2   74.6    54.8    159.0     93.7     292.0     32.0     0    pass         ``make pnr-hx_llr``
 hx_qual       1        31b80a1  116,629  31,737   202.4/270.6  124.3/166.1  154.8   68.3    41.8    64.7      57.6     254.3     14.6     0    pass         ``make pnr-hx_qual``
@@ -640,36 +641,109 @@ at ``BC`` is in the Cholesky unit (``u_chol.square_q`` to ``u_chol.qy_o``,
 QR unit
 ^^^^^^^
 
-``hx_qr`` was laid out whole once more with ``make pnr-layout-hx_qr
-PNR_CORES=3`` on commit 670989b, whose QR sources are those of f76707a.
-Its seven parts synthesized to 934,792 cells (935,499 on f76707a, with four
-threads of synthesis against three here). The clock-tree step took 5.4
-minutes, where the run under the earlier port clock was stopped after
-about 100. Its hold repair found 96,569 endpoints with hold violations and
-put in 137,876 hold buffers, and the second hold pass found none. The
-layout stages took 34 minutes in all, global placement 13.6 of them, and
-detailed routing peaked at 13.1 GB. Detailed routing ended with no
+``hx_qr`` was laid out whole twice under the per-corner port clock, each time
+with ``make pnr-layout-hx_qr PNR_CORES=3``. The first attempt ran on commit
+670989b, whose QR sources are those of f76707a. The second ran on commit
+157bf6f, where the rotation unit (``hx_qr_grot``) keeps the second low carry
+of the root beside its sum instead of compressing it into the high words in
+the same stage. In both, the synthesis step of the equivalence check was run
+with ``tools/pnr_equiv.sh`` beside the layout, as soon as synthesis had
+written the part netlists: the rotation unit on two threads, and the other
+six parts one after the other on one thread. ``make pnr-equiv-hx_qr`` then
+took those results, proved the routed netlist against the seven netlists and
+wrote the summary of the row.
+
+==========================================  =================  =================
+figure                                      attempt 1          attempt 2
+==========================================  =================  =================
+commit                                      670989b            157bf6f
+cells after synthesis                       934,792            936,257
+instances after routing                     3,076,302          3,069,305
+hold endpoints and buffers after CTS        96,569 / 137,876   97,714 / 138,807
+hold buffers after routing                  154,078            151,837
+global placement (min)                      13.6               8.3
+clock-tree step (min)                       5.4                4.6
+layout stages in all (min)                  34                 28
+detailed routing peak (GB)                  13.1               13.0
+tree spread after CTS, WC (ps)              36.3               38.6
+routed tree spread, WC / BC (ps)            108.7 / 60.4       89.6 / 52.9
+==========================================  =================  =================
+
+Under the earlier port clock the clock-tree step of this unit was stopped
+after about 100 minutes. In the first attempt detailed routing ended with no
 violation after five iterations.
 
-The flow then stopped in the fill stage, because the machine's disk filled
-while it copied the routed database. The routed database was complete. We
-removed the databases of the stages before routing and ran the stages from
-fill onwards again from it, with the flow's own ``do-finish`` and
-``do-gds`` targets under the same config and netlists. ``make
-pnr-equiv-hx_qr`` then took the results of the first step, which
-``tools/pnr_equiv.sh`` had proved beside the layout (``hx_qr_grot`` 602 s
-on two threads, ``hx_qr_gparam`` 567 s, ``hx_qr_schur`` 237 s,
-``hx_qr_gram`` 132 s, ``hx_qr_factor`` 122 s, the rest 57 s and
-``hx_qr_givens`` 35 s, one thread each), proved the routed netlist against
-the seven netlists and wrote the summary of the row.
+In the second attempt the second hold pass after CTS found no violation, and
+the repair after global routing added the other 13,030 hold buffers (3,789
+endpoints). Detailed routing had no violation after its sixth iteration, and
+its closing pass found six (spacing and shorts on M2 and M3) and cleared them, so
+the routed design has no DRC or antenna violation. After CTS the reference
+pins were 904.2 and 942.8 ps at ``WC`` and 523.0 and 597.1 ps at ``BC``. In
+the routed design the tree reaches 50.0 ps past the late pin at ``WC`` (875.1
+against 825.1 ps) and 4.7 ps at ``BC``, and the hand timing of Pins after
+routing was not repeated for this attempt.
 
-The worst paths of the row are between registers: setup at ``WC`` in the
-Gram stage (``sum_im_q[0]`` to ``sum_im_q[35]`` of
-``g_row[3].g_col[5].g_upper``, 89.2 ps), hold at ``WC`` in the rotation unit
-(``leaf_p_q[3][50]`` to ``node_p_q[3][53]``, 37.0 ps) and hold at ``BC`` in
-the Gram stage (``h_q[1606]`` to ``h_q[1574]``, 3.6 ps). The worst port
-paths are the reset at ``WC`` for setup (228.2 ps) and ``chan_i`` into the
-port register at ``BC`` for hold (16.0 ps).
+The first start of the second attempt was ended in global placement by the
+kernel's out-of-memory killer, beside a CI build on the shared machine, and
+the proofs running beside it were stopped. The same make call was started
+again from synthesis, and the figures here are those of that run. While the
+flow wrote its final stages the free disk fell below 8 GB, so the databases
+of the stages before routing were deleted from the results folder, and the
+flow finished. The first attempt stopped in the fill stage when the disk
+filled, and its stages from fill onwards were run again from the complete
+routed database with the flow's own ``do-finish`` and ``do-gds`` targets
+under the same config and netlists. After the second attempt passed, its
+``.odb`` and ``.gds`` files were deleted.
+
+Times of the proofs are wall clock on the shared machine. The layout step of
+the second attempt ran as ``make pnr-equiv-hx_qr PNR_CORES=2``. The time of
+the layout step of the first attempt was not recorded.
+
+================  =========  =======  =========  =========
+part              step       threads  attempt 1  attempt 2
+================  =========  =======  =========  =========
+``hx_qr_grot``    synthesis  2        602 s      396 s
+``hx_qr_gparam``  synthesis  1        567 s      317 s
+``hx_qr_schur``   synthesis  1        237 s      217 s
+``hx_qr_gram``    synthesis  1        132 s      107 s
+``hx_qr_factor``  synthesis  1        122 s      83 s
+``hx_qr``         synthesis  1        57 s       64 s
+``hx_qr_givens``  synthesis  1        35 s       43 s
+``hx_qr``         layout     2        n/a        34 s
+================  =========  =======  =========  =========
+
+Every proof passed in both attempts.
+
+The worst paths of the second attempt come from the path report of the final
+report (``signoff_paths.rpt``). The setup figure of the row at ``BC`` is the
+recovery check of the reset.
+
+=========  ======  =====  ======================================================
+check      corner  slack  path
+=========  ======  =====  ======================================================
+setup      WC      129.9  ``u_norm.pair_q[150]`` to ``u_norm.norm_q[725]`` in
+                          ``u_givens.u_gparam``
+hold       WC      20.6   ``low_low_q[3]`` to ``prod_o[3]`` of
+                          ``g_group[8].u_ir_mul`` in ``u_factor.u_schur``
+recovery   WC      337.2  ``rst_ni`` to the valid flop of the multiplier
+                          ``g_slot[7].g_kind[5].u_mul`` in ``u_givens.u_grot``
+removal    WC      176.3  ``rst_ni`` to the valid flop of
+                          ``g_slot[11].g_kind[3].u_mul`` in ``u_givens.u_grot``
+setup      BC      868.0  ``res_ready_i`` to ``u_givens.state_q[1]``
+hold       BC      4.8    the same path as hold at ``WC``
+recovery   BC      812.2  ``rst_ni`` to ``order_owed_q``
+removal    BC      70.6   the same path as removal at ``WC``
+=========  ======  =====  ======================================================
+
+The worst input hold path is ``chan_i[1390]`` into ``port_chan_q[1390]``
+(26.3 ps at ``WC``, 8.1 ps at ``BC``). The Gram stage path that limited setup
+at ``WC`` in the first attempt (``sum_im_q[0]`` to ``sum_im_q[35]``, then of
+``g_row[3].g_col[5].g_upper`` at 89.2 ps) is now at 134.2 ps in
+``g_row[3].g_col[4].g_upper``. In the first attempt hold at ``WC`` was worst in
+the rotation unit (``leaf_p_q[3][50]`` to ``node_p_q[3][53]``, 37.0 ps), hold
+at ``BC`` in the Gram stage (``h_q[1606]`` to ``h_q[1574]``, 3.6 ps), and the
+worst port paths were the reset at ``WC`` for setup (228.2 ps) and ``chan_i``
+into the port register at ``BC`` for hold (16.0 ps).
 
 LLR generator, quality unit and rotation
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
