@@ -136,7 +136,7 @@ from port activity only. Coverage and proof results are in `doc/coverage.rst` an
 | SRAM and register-file macros after synthesis | | 6 fakeram7_256x256, 179 fakeregfile_32x46 (8 of them the quality unit's R store, none in engine 0) and 19 fakeregfile_64x64 (10 of them the LLR generator's L_A FIFO), the same as version 1.2 (157bf6f) | `make synth` |
 | worst setup slack at 2.5 ns, synthesis estimate of the layout | ≥ 0 | +0.2 ps, no endpoint below zero; the flattened detector +49.8 ps (157bf6f). The run on 473f987 missed by 34.7 ps on four endpoints of the QR rotation unit's root sum, which 157bf6f mends; version 1.2 +0.2 ps | `make synth` |
 | cells of the level engine at position 1 / of the rotation unit, synthesized for layout | | 125,579 without the prior output register (0a82dc9) / 72,244 with three bundle buffers (4129b6f); version 1.2 129,289 / 62,990 | `make pnr-hx_lvl PNR_PARAMS=Position=1`, `make pnr-hx_rot` |
-| layout of every unit of `PNR_UNITS`, engine at positions 0 and 1, ports referenced to each corner's own tree | every net routed, no router DRC, setup and hold ≥ 0 at WC and BC, routed netlist proved equal | every unit passes, each at its first or second attempt; worst setup 16.8 ps (`hx_front`, first attempt; 262.2 ps at its second), worst hold 3.6 ps (`hx_qr` at BC); `doc/signoff.rst`, Per-corner port clock | `make pnr-UNIT` |
+| layout of every unit of `PNR_UNITS`, engine at positions 0 and 1, ports referenced to each corner's own tree | every net routed, no router DRC, setup and hold ≥ 0 at WC and BC, routed netlist proved equal | every unit passes on its final RTL, each at its first or second attempt; worst setup 39.2 ps (`hx_cfg`, APB read-back at WC), worst hold 4.8 ps (`hx_qr` at BC, 157bf6f); `doc/signoff.rst`, Per-corner port clock | `make pnr-UNIT` |
 | gate-level: the detector netlist through the top-level tests of `pnr/gls/suite.txt` | pass | not run on the netlist of this version, whose build does not fit the machine without swap (Known issues); version 1.2: 6 of 6 passed on the netlist of 9889eee with a swap file | `make gls-top-test` |
 | gate-level: the detector netlist from X through reset and register reads | pass | pass (netlist of 157bf6f, 17 s, 4.2 GB) | `make pnr-gls-top` |
 | gate-level: the register block netlist from X through reset and APB accesses | pass | pass (157bf6f) | `make pnr-gls` |
