@@ -85,8 +85,9 @@ version 1.1 to the cycle: every measurement line of `make test` is the same
 on 3e92753 and on f76707a. The 1024-QAM rate and latency figures were
 measured on commit efb0fd3, whose RTL is that of 87709c6, in a run of
 `make perf` that gave every other figure of its lines as listed here. The
-QR and κ figures were measured on 48ea858, and those units have not changed
-since. The coverage, mutant and CI figures come from the runs
+QR and κ figures were measured on 48ea858. The QR unit's root sum changed
+in 157bf6f with the same values and cycles, and `make test-qr` over the same
+ten seeds gave the same worst latency and intervals on it. The coverage, mutant and CI figures come from the runs
 named in their rows. The accuracy of the reports was measured on the
 model of commit 8a3ea77, the backlog figures on commit 6640b23 and the BER
 and model κ figures on release 1.0, and the model's path without priors has not
