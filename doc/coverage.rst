@@ -47,6 +47,9 @@ compile of the instrumented top level (about 5 minutes alone).
 Results
 -------
 
+The coverage stage of ``.ci/run`` on a fresh clone of commit 157bf6f, the
+final RTL, gave 7,021 of 7,063 lines (99.4%) and 1,363 of 1,380 branches
+(98.8%), with 178 of 178 cover points.
 The coverage stage of ``.ci/run`` on a fresh clone of commit 473f987, with
 rotation's third bundle buffer, the set checks registered in ``hx_cfg``, the
 level engine without its prior output register and the split of

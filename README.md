@@ -129,9 +129,9 @@ from port activity only. Coverage and proof results are in `doc/coverage.rst` an
 | model vectors with a PED saturated by penalties, at the points of `make ber` with its priors and with priors of 127 with and against every bit | reported; the LLRs of such a vector are stated in `doc/tree.rst` | none at any point of `make ber`; against every bit, 53% of vectors 2 dB below them; both minima saturated gave at most 3 codes | `make prior-saturation` |
 | κ within a factor of two of the SVD value, model | 95% of 10,000 8x8 channels | 99.76% | `make kappa` |
 | κ within a factor of two of the SVD value, RTL | 95% of 10,000 8x8 channels | 99.79% | `make kappa-rtl` |
-| line / branch coverage of `rtl/` | ≥ 90% / ≥ 90% | 99.4% / 98.8% (7,016 of 7,058 lines, 1,363 of 1,380 branches, fresh clone of 473f987); version 1.2 99.4% / 98.7% (b89f296) | `make coverage` |
-| cover points of the test plan hit | all | 178 of 178 (fresh clone of 473f987), 23 of them for `commit_header`; version 1.2 155 of 155 | `make coverage` |
-| mutants killed, proved equivalent, waived, listed | 30 rows, at most 2 waived | 48 rows (30 across the units, 8 over the quality unit, 10 over the files of the a priori input): 34 killed, 12 proved equivalent, 2 waived, none listed (fresh clone of 473f987) | `make mutants` |
+| line / branch coverage of `rtl/` | ≥ 90% / ≥ 90% | 99.4% / 98.8% (7,021 of 7,063 lines, 1,363 of 1,380 branches, fresh clone of 157bf6f); version 1.2 99.4% / 98.7% (b89f296) | `make coverage` |
+| cover points of the test plan hit | all | 178 of 178 (fresh clones of 473f987 and 157bf6f), 23 of them for `commit_header`; version 1.2 155 of 155 | `make coverage` |
+| mutants killed, proved equivalent, waived, listed | 30 rows, at most 2 waived | 48 rows (30 across the units, 8 over the quality unit, 10 over the files of the a priori input): 34 killed, 12 proved equivalent, 2 waived, none listed (fresh clones of 473f987 and 157bf6f) | `make mutants` |
 | cells after synthesis, ASAP7 RVT slow corner | | 3,125,918 (589,070 registers) on 157bf6f; version 1.2 (87709c6) 3,089,727 (599,745 registers) | `make synth` |
 | cell area after synthesis, macros included | | 448,368 µm² (157bf6f); version 1.2 447,683 µm² | `make synth` |
 | SRAM and register-file macros after synthesis | | 6 fakeram7_256x256, 179 fakeregfile_32x46 (8 of them the quality unit's R store, none in engine 0) and 19 fakeregfile_64x64 (10 of them the LLR generator's L_A FIFO), the same as version 1.2 (157bf6f) | `make synth` |
@@ -144,7 +144,7 @@ from port activity only. Coverage and proof results are in `doc/coverage.rst` an
 | raw vector buffer: items of a vector and up to three prior entries leave in order, whole, once, and within the stated waits | proved | proved unbounded by induction at RawDepth 4 and 8 (commit 65ca163) | `make formal` (hx_front_rawbuf, hx_front_rawbuf_order) |
 | every property of the proof harnesses as concurrent SVA in the simulator, 20,000 random cycles each | no failure | no failure in the four harnesses | `make formal` (formal-sim-4state) |
 | whole CI run from a fresh clone, 8 cores | about 30 min (aim), 120 min (limit) | 38 min 17 s, every stage passed (commit 473f987, on a machine shared with the two-core run below and a layout: lint 0.3, test 4.8, elab 0.0, coverage 4.7, formal 1.3, mutants 27.2 min); version 1.2 18 min 7 s with the machine otherwise idle (5f7b55a) | `.ci/run` |
-| whole CI run from a fresh clone, pinned to 2 cores | under 100 min | 60 min 51 s on commit b89f296, every stage passed (lint 0.3, test 13.2, elab 0.0, coverage 9.1, formal 2.5, mutants 35.8 min; the other six cores were idle); version 1.1 63 min 50 s on commit f76707a; release 1.0 109 min 18 s (845eddf) | `taskset -c 0,1 .ci/run` |
+| whole CI run from a fresh clone, pinned to 2 cores | under 100 min | 85 min 43 s on commit 157bf6f, every stage passed (lint 0.7, test 25.0, elab 0.1, coverage 12.5, formal 3.4, mutants 44.2 min), with the eight-core run, a layout and test runs on the other cores; version 1.2 60 min 51 s on b89f296 with the other six cores idle | `taskset -c 0,1 .ci/run` |
 
 The run pinned to two cores shared the machine with a layout, builds and
 tests on its other six cores. An earlier run of the same kind, on commit
