@@ -27,7 +27,13 @@ main() {
   # parameters of the unit's top, as NAME=VALUE words
   params=${PNR_PARAMS:-}
 
-  # same cells and macros as the flow: the platform's don't-use list is kept in synthesis
+  # same cells and macros as the flow, with the don't-use list of the full-size synthesis
+  test -f "$repo/tools/dont_use.txt" || { echo "pnr: tools/dont_use.txt is missing"; exit 1; }
+  dont_use_flags=()
+  while read -r pattern; do
+    dont_use_flags+=(--dont-use "$pattern")
+  done < <(grep -v -e '^\s*#' -e '^\s*$' "$repo/tools/dont_use.txt")
+  [[ ${#dont_use_flags[@]} -gt 0 ]] || { echo "pnr: tools/dont_use.txt lists no cells"; exit 1; }
   macros="fakeram7_256x256 fakeram7_64x256 fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64"
   slow_libs="$platform/lib/NLDM/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz
     $platform/lib/NLDM/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz
@@ -148,7 +154,7 @@ synthesize_part() {
   fi
   (cd "$out/src" && "$gatesyn" --run-record "$dir/$top.run.json" --top "$top" "${lib_flags[@]}" \
     --sdc "$repo/pnr/hx_unit.sdc" --same-polarity --threads "$cores" \
-    --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' --dont-use 'SDF*' ${PNR_SYNTH_FLAGS:-} "${box_flags[@]}" "${param_flags[@]}" \
+    "${dont_use_flags[@]}" ${PNR_SYNTH_FLAGS:-} "${box_flags[@]}" "${param_flags[@]}" \
     --stages "$dir/stages" --stat "$dir/$top.stat.txt" -o "$dir/$top.v" \
     -D HX_ASAP7_MACROS -D HX_ASAP7_CELLS -f rtl/hx_detector.f \
     > "$dir/$top.log" 2>&1) || status=$?

@@ -9,11 +9,18 @@ if {$threads eq "" || [llength $libs] == 0} {
 file mkdir $out_dir
 
 # SOURCES
-source [file join [file dirname [info script]] file_list.tcl]
+set tools_dir [file dirname [info script]]
+source [file join $tools_dir file_list.tcl]
 set sources [read_file_list $file_list]
 
 # SYNTHESIS
+# the cells that the unit layouts may use, so that the estimate rests on them alone
+set dont_use [read_file_list [file join $tools_dir dont_use.txt]]
+if {[llength $dont_use] == 0} {
+  error "dont_use.txt lists no cells"
+}
 read_liberty {*}$libs
+set_dont_use $dont_use
 read_rtl -top $top -define HX_ASAP7_MACROS=1 -define HX_ASAP7_CELLS=1 {*}$sources
 set_design_rules -same_polarity
 set_thread_count $threads

@@ -39,10 +39,13 @@ elab:
 	$(PYTHON) tools/check_record.py $(ELAB_DIR)/$(TOP).run.json $$status
 
 # FULL-SIZE SYNTHESIS AT THE SLOW CORNER (outside CI)
-# synth_top.tcl runs the synthesis of the command line's settings and writes, beside the netlist
-# and the cell counts, the estimate behind FLOW-040 with the latest paths of every kind
-# (hx_detector.estimate.txt). The estimate is the figure of the run; report_checks times before
-# any buffering, so its endpoint list (hx_detector.ends.txt) is only a guide.
+# synth_top.tcl runs the synthesis of the command line's settings, with the don't-use list of
+# the unit layouts, and writes, beside the netlist and the cell counts, the estimate behind
+# FLOW-040 with the latest paths of every kind (hx_detector.estimate.txt). The estimate is the
+# figure of the run, and the target fails on any of its paths below zero and on any
+# constraint that synthesis could not apply (SDC-002). The run record passes a run that
+# missed the clock, because the netlist was written. report_checks times before any
+# buffering, so its endpoint list (hx_detector.ends.txt) is only a guide.
 SYNTH_DIR := $(BUILD)/synth
 SYNTH_SDC ?= syn/$(TOP).sdc
 
@@ -55,6 +58,8 @@ synth:
 	  $(SYNTH_SDC) $(TOP_FLIST) $(JOBS) $(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS) \
 	  > $(SYNTH_DIR)/$(TOP).log 2>&1 || status=$$?; \
 	tail -n 40 $(SYNTH_DIR)/$(TOP).log; \
+	! grep "SDC-002" $(SYNTH_DIR)/$(TOP).log \
+	  || { echo "synth: synthesis could not apply every constraint of $(SYNTH_SDC)"; exit 1; }; \
 	$(PYTHON) tools/check_record.py $(SYNTH_DIR)/$(TOP).run.json $$status
 	@grep -q "FLOW-040" $(SYNTH_DIR)/$(TOP).log && test -s $(SYNTH_DIR)/$(TOP).estimate.txt \
 	  || { echo "synth: no estimate in $(SYNTH_DIR)"; exit 1; }
