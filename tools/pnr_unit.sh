@@ -8,24 +8,35 @@ main() {
   unit=$1
   stop=${2:-}
   repo=$(pwd)
-  out=$repo/build/pnr/$unit
-  if [[ $stop == synth ]]; then
-    out=$repo/build/pnr/synth/$unit
-  elif [[ -n $stop && $stop != equiv && $stop != layout ]]; then
-    echo "usage: pnr_unit.sh UNIT [synth|layout|equiv]"
-    exit 2
-  fi
+  python=${PYTHON:-python3}
+  # parameters of the unit's top, as NAME=VALUE words
+  read -r -a words <<< "${PNR_PARAMS:-}"
+  params=${words[*]}
+  name=$(run_name)
+  out=$repo/build/pnr/$name
+  case $stop in
+    "" | layout | equiv) ;;
+    synth) out=$repo/build/pnr/synth/$name ;;
+    summary)
+      show_summary
+      return
+      ;;
+    *)
+      echo "usage: pnr_unit.sh UNIT [synth|layout|equiv|summary]"
+      exit 2
+      ;;
+  esac
+  # A run that stops early must not leave the summary of an earlier one behind.
+  rm -f "$out/summary.txt"
+
   cores=${PNR_CORES:-4}
   flow_home=${FLOW_HOME:-/opt/orfs/flow}
   platform=$flow_home/platforms/asap7
   gatesyn=${GATESYN:-gatesyn}
   laypnr=$(command -v "${LAYPNR:-laypnr}") || { echo "pnr: laypnr is not on PATH"; exit 1; }
   eqcheck=${EQCHECK:-eqcheck}
-  python=${PYTHON:-python3}
   # modules synthesized on their own and proved part by part
   modules=${PNR_MODULES:-}
-  # parameters of the unit's top, as NAME=VALUE words
-  params=${PNR_PARAMS:-}
 
   # same cells and macros as the flow, with the don't-use list of the full-size synthesis
   test -f "$repo/tools/dont_use.txt" || { echo "pnr: tools/dont_use.txt is missing"; exit 1; }
@@ -55,7 +66,7 @@ main() {
     flow_flags+=(PNR_KEEP_MODULES=1)
   fi
 
-  # An equivalence run alone takes the synthesis and layout already in the unit's folder.
+  # An equivalence run alone takes the synthesis and layout already in the run's folder.
   if [[ $stop == equiv ]]; then
     for file in "$out/src/commit.txt" "$out/synth/cells.txt" "$results/6_final.v" \
       "$reports/signoff.txt" "$logs/5_2_route.json"; do
@@ -63,8 +74,10 @@ main() {
     done
     source_state=$(cat "$out/src/commit.txt")
     cells=$(cat "$out/synth/cells.txt")
-    # the parameters that the layout was synthesized with
-    params=$(cat "$out/src/params.txt" 2>/dev/null || true)
+    if [[ $(cat "$out/src/params.txt" 2>/dev/null) != "$params" ]]; then
+      echo "pnr: $out/src/params.txt does not hold the parameters '$params'"
+      exit 1
+    fi
     # Parts whose synthesized netlist is already proved keep their result.
     if [[ -n $modules ]]; then
       again=""
@@ -109,7 +122,7 @@ main() {
   cells=$((cells + $(unit_cells "$out/synth/$unit.stat.txt")))
   echo "$cells" > "$out/synth/cells.txt"
   if [[ $stop == synth ]]; then
-    echo "$unit rtl=$source_state cells=$cells synthesis_only" | tee "$out/summary.txt"
+    echo "$(summary_head) cells=$cells synthesis_only" | tee "$out/summary.txt"
     exit 0
   fi
 
@@ -130,17 +143,47 @@ main() {
     > "$out/flow.log" 2>&1 || status=$?
   if [[ $status -ne 0 || ! -f $reports/signoff.txt ]]; then
     tail -n 20 "$out/flow.log"
-    echo "$unit cells=$cells routed=no" > "$out/summary.txt"
-    echo "pnr: $unit did not finish the flow"
+    echo "$(summary_head) cells=$cells routed=no" > "$out/summary.txt"
+    echo "pnr: $name did not finish the flow"
     exit 1
   fi
   if [[ $stop == layout ]]; then
-    echo "$unit rtl=$source_state cells=$cells layout_only" | tee "$out/summary.txt"
-    echo "pnr: $unit laid out, the equivalence run (pnr_unit.sh $unit equiv) proves it"
+    echo "$(summary_head) cells=$cells layout_only" | tee "$out/summary.txt"
+    echo "pnr: $name laid out, the equivalence run (pnr_unit.sh $unit equiv${params:+ with PNR_PARAMS=\"$params\"}) proves it"
     exit 0
   fi
 
   signoff_and_equivalence
+}
+
+# The run's folder name: the unit, then NAME-VALUE for each parameter (hx_lvl.Position-1). A
+# Verilog name holds no minus, so the name stays unique, and make and the flow's scripts take
+# it as a plain path, which an equals sign would not be.
+run_name() {
+  local param run=$unit
+  for param in $params; do
+    if [[ ! $param =~ ^[A-Za-z_][A-Za-z0-9_]*=[A-Za-z0-9_.+-]+$ ]]; then
+      echo "pnr: parameter '$param' is not NAME=VALUE with a plain value" >&2
+      exit 2
+    fi
+    run+=".${param%%=*}-${param#*=}"
+  done
+  echo "$run"
+}
+
+# the unit, its sources and its parameters, as the summary line begins
+summary_head() {
+  echo "$unit rtl=$source_state${params:+ params=${params// /,}}"
+}
+
+# Prints the summary of the run and passes only where it is the clean summary of a whole run.
+show_summary() {
+  if [[ ! -f $out/summary.txt ]]; then
+    echo "$name not run"
+    exit 1
+  fi
+  cat "$out/summary.txt"
+  check_summary "$out/summary.txt" "$name"
 }
 
 # synthesize_part TOP DIR BOXES: synthesizes module TOP into DIR, with the modules BOXES as
@@ -223,33 +266,45 @@ signoff_and_equivalence() {
   done
 
   # SUMMARY
-  line="$unit rtl=$source_state"
-  [[ -z $params ]] || line+=" params=${params// /,}"
-  line+=" cells=$cells routed_insts=${figure[instances]} unrouted=${figure[unrouted_nets]} drc=$drc"
+  line="$(summary_head) cells=$cells routed_insts=${figure[instances]:-missing}"
+  line+=" unrouted=${figure[unrouted_nets]:-missing} drc=$drc"
   line+=" hold_buffers=${figure[hold_buffers]:-missing}"
   line+=" io_latency_WC=${figure[io_latency_WC]:-missing} io_latency_BC=${figure[io_latency_BC]:-missing}"
   line+=" tree_spread_WC=${figure[tree_spread_WC]:-missing} tree_spread_BC=${figure[tree_spread_BC]:-missing}"
-  line+=" setup_WC=${figure[setup_slack_WC]} hold_WC=${figure[hold_slack_WC]}"
-  line+=" setup_BC=${figure[setup_slack_BC]} hold_BC=${figure[hold_slack_BC]}"
+  line+=" setup_WC=${figure[setup_slack_WC]:-missing} hold_WC=${figure[hold_slack_WC]:-missing}"
+  line+=" setup_BC=${figure[setup_slack_BC]:-missing} hold_BC=${figure[hold_slack_BC]:-missing}"
   if [[ -n $modules ]]; then
     line+="$parts"
   fi
   line+=" equivalence=$equal"
   echo "$line" | tee "$out/summary.txt"
+  check_summary "$out/summary.txt" "$name"
+}
 
-  "$python" - "$out/summary.txt" <<'CHECK'
+# check_summary FILE NAME: passes a summary line of a whole run that meets every limit.
+check_summary() {
+  "$python" - "$1" "$2" <<'CHECK'
 import sys
-fields = dict(item.split("=", 1) for item in open(sys.argv[1]).read().split()[1:])
+path, name = sys.argv[1], sys.argv[2]
+fields = dict(item.split("=", 1) for item in open(path).read().split()[1:] if "=" in item)
+needed = ("unrouted", "drc", "setup_WC", "hold_WC", "setup_BC", "hold_BC", "equivalence")
+absent = [key for key in needed if key not in fields]
+if absent:
+    print(f"pnr: {name} miss: not the summary of a whole run (no {', '.join(absent)})")
+    sys.exit(1)
 misses = []
 if fields["unrouted"] != "0":
     misses.append("unrouted nets")
 if fields["drc"] != "0":
     misses.append("router DRC violations")
 for key in ("setup_WC", "hold_WC", "setup_BC", "hold_BC"):
-    if float(fields[key]) < 0:
-        misses.append(f"negative {key} slack")
+    try:
+        if float(fields[key]) < 0:
+            misses.append(f"negative {key} slack")
+    except ValueError:
+        misses.append(f"{key} slack missing from the sign-off report")
 reported = ("io_latency_WC", "io_latency_BC", "tree_spread_WC", "tree_spread_BC", "hold_buffers")
-if any("missing" in fields[key] for key in reported):
+if any("missing" in fields.get(key, "missing") for key in reported):
     misses.append("port reference latency, tree spread or hold buffer count missing from the sign-off report")
 if fields["equivalence"] != "pass":
     misses.append("routed netlist not proved equal to the RTL")
@@ -257,9 +312,9 @@ for key, value in fields.items():
     if key.startswith("eq_") and value != "pass":
         misses.append(f"{key} did not pass")
 if misses:
-    print("pnr: miss: " + ", ".join(misses))
+    print(f"pnr: {name} miss: " + ", ".join(misses))
     sys.exit(1)
-print("pnr: clean")
+print(f"pnr: {name} clean")
 CHECK
 }
 

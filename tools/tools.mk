@@ -128,10 +128,20 @@ formal-sim-4state-%:
 # PLACE AND ROUTE OF EACH UNIT (outside CI)
 # pnr_unit.sh synthesizes one unit, lays it out with the flow under pnr/config.mk, reads
 # its sign-off figures and proves the routed netlist equal to the RTL. The design is far
-# past the size the flow takes whole, so the units named here are taken one by one. The
-# K controller is signed off inside the level engine's layout, which holds it, because its
+# past the size the flow takes whole, so the runs named here are taken one by one. A run is
+# a unit, or a unit and parameters of its top as UNIT:NAME=VALUE[,NAME=VALUE..], and each
+# run keeps its own folder, build/pnr/UNIT.NAME-VALUE.. (build/pnr/hx_lvl.Position-1). The
+# K controller is signed off inside the level engine's layouts, which hold it, because its
 # paths run between registers of the engine (doc/signoff.rst).
-PNR_UNITS ?= hx_regs hx_cfg hx_out hx_ctx hx_front hx_rot hx_llr hx_qual hx_lvl hx_cond hx_qr
+# The level engine takes three layouts. Engine 0 keeps its two-word arrays in flops, and
+# engines 1 to 15 keep theirs in register-file macros. With the position the parent array
+# narrows from nine macro tiles to three and the passenger array widens from five to six.
+# Engine 15 also has no next level, so it drops the next residual and the store of the
+# priors that it would pass on. Positions 2 to 14 differ from 1 and 15 only in these widths.
+PNR_RUNS ?= hx_regs hx_cfg hx_out hx_ctx hx_front hx_rot hx_llr hx_qual \
+  hx_lvl:Position=0 hx_lvl:Position=1 hx_lvl:Position=15 hx_cond hx_qr
+# the unit and the parameter words of a run word in $run
+PNR_RUN_WORDS = unit=$${run%%:*}; params=$$(echo "$$run" | sed -n 's/^[^:]*://p' | tr , ' ')
 PNR_CORES ?= 4
 LAYPNR ?= laypnr
 EQCHECK ?= eqcheck
@@ -140,7 +150,7 @@ PNR_MODULES :=
 PNR_EQUIV_BUDGET := 1800
 PNR_EQUIV_THREADS ?= 1
 # parameters of the unit's top for synthesis and the equivalence reference, as NAME=VALUE
-# words (make pnr-hx_lvl PNR_PARAMS=Position=1)
+# words, which also name the run's folder (make pnr-hx_lvl PNR_PARAMS=Position=1)
 PNR_PARAMS ?=
 PNR_ENV = PNR_CORES=$(PNR_CORES) FLOW_HOME=$(FLOW_HOME) GATESYN=$(GATESYN) \
   LAYPNR=$(LAYPNR) EQCHECK=$(EQCHECK) PYTHON=$(PYTHON) PNR_SYNTH_FLAGS="$(PNR_SYNTH_FLAGS)" \
@@ -176,15 +186,19 @@ pnr-hx_qr pnr-layout-hx_qr pnr-equiv-hx_qr: PNR_EQUIV_BUDGET := 3600
 
 pnr:
 	@status=0; \
-	for unit in $(PNR_UNITS); do $(MAKE) pnr-$$unit || status=1; done; \
+	for run in $(PNR_RUNS); do \
+	  $(PNR_RUN_WORDS); \
+	  $(MAKE) pnr-$$unit PNR_PARAMS="$$params" || status=1; done; \
 	$(MAKE) pnr-gls || status=1; \
 	if $(MAKE) synth; then \
 	  $(MAKE) pnr-gls-top || status=1; \
 	  $(MAKE) gls-top-test || status=1; \
 	else status=1; fi; \
 	echo "pnr: summary"; \
-	for unit in $(PNR_UNITS); do \
-	  cat $(BUILD)/pnr/$$unit/summary.txt 2>/dev/null || echo "$$unit not run"; done; \
+	for run in $(PNR_RUNS); do \
+	  $(PNR_RUN_WORDS); \
+	  PYTHON=$(PYTHON) PNR_PARAMS="$$params" bash tools/pnr_unit.sh $$unit summary || status=1; \
+	done; \
 	exit $$status
 
 pnr-hx_%:
