@@ -392,22 +392,26 @@ irq is high while (IRQ_STATUS & IRQ_ENABLE) is not zero.
 Requests that meet
 ------------------
 
-=========================================  =========================================
-case in one cycle                          outcome
-=========================================  =========================================
-COMMIT and the acceptance of a header      header takes old fields, commit refused
-naming that set
-COMMIT and the status beat freeing the     commit refused; it sees the reference
-set's last reference                       count before the release
-ERRLOG_POP read and an error log push      read returns the head before the push;
-                                           the pop makes room, so a push into a
-                                           full log is kept
-counter read and its increment             read returns the value before it
-CNT_CLR and an increment                   the counter reads 0 afterwards
-IRQ_STATUS or REFUSED write-1 and a new    the bit stays set
-event on the same bit
-SET_LOCK or STATUS read and the            order free: the value before or after
-acceptance of a header                     the header
-STATUS read and the acceptance of a        order free: the value before or after
-status or report beat                      the beat
-=========================================  =========================================
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - case in one cycle
+     - outcome
+   * - COMMIT and the acceptance of a header naming that set
+     - header takes old fields, commit refused
+   * - COMMIT and the status beat freeing the set's last reference
+     - commit refused; it sees the reference count before the release
+   * - ERRLOG_POP read and an error log push
+     - read returns the head before the push; the pop makes room, so a push
+       into a full log is kept
+   * - counter read and its increment
+     - read returns the value before it
+   * - CNT_CLR and an increment
+     - the counter reads 0 afterwards
+   * - IRQ_STATUS or REFUSED write-1 and a new event on the same bit
+     - the bit stays set
+   * - SET_LOCK or STATUS read and the acceptance of a header
+     - order free: the value before or after the header
+   * - STATUS read and the acceptance of a status or report beat
+     - order free: the value before or after the beat
