@@ -413,5 +413,8 @@ Requests that meet
      - the bit stays set
    * - SET_LOCK or STATUS read and the acceptance of a header
      - order free: the value before or after the header
-   * - STATUS read and the acceptance of a status or report beat
+   * - SET_LOCK or STATUS read and the acceptance of a status or report
+       beat
      - order free: the value before or after the beat
+   * - CTRL write clearing IN_EN and a header beat offered in the same cycle
+     - the header is taken; a header offered in a later cycle is held

@@ -100,8 +100,8 @@ from port activity only. Coverage and proof results are in `doc/coverage.rst` an
 |---|---|---|---|
 | 8x8 rate, fixed K = 10, new channel every 16 vectors, 10,000 vectors | ≥ 0.95 of one vector per 10 cycles | 1.000 | `make perf` (perf_t1_8x8) |
 | 4x4 rate, same conditions | ≥ 0.95 of one vector per 5 cycles | 1.000 | `make perf` (perf_t1_4x4) |
-| 8x8 first LLR after the vector's last input beat, context resident | ≤ 240 cycles | 223 cycles | `make perf` (perf_t2_latency) |
-| first vector of a job after an idle period | reported | 502 cycles | `make perf` (perf_t2_latency) |
+| 8x8 first LLR after the vector's last input beat, K = 10, context resident, no vector waiting ahead | ≤ 240 cycles | 223 cycles | `make perf` (perf_t2_latency) |
+| first vector of a job after an idle period. At target 1's input rate every vector waits for its job's preprocessing and sees about this figure | reported | 502 cycles | `make perf` (perf_t2_latency) |
 | bubble cycles per switch between two sets (8x8, 4x4, 2x2, 1x2) | ≤ 16 | 2.04 at most | `make perf` (perf_t4_switch) |
 | targets 1, 2 and 4 with the report option on in every set | as above | 1.000 (8x8), 1.000 (4x4), 223 cycles (502 after idle), 2.04 at most | `make perf` (the `+report` runs) |
 | targets 1, 2 and 4 with priors on in every set, latency from the vector's last prior beat | as above | 1.000 (8x8), 1.000 (4x4), 223 cycles (501 after idle), 2.46 at most | `make perf` (the `+prior` runs) |
