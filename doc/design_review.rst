@@ -11,7 +11,9 @@ The rows of the quality reports and of the a priori input come from the
 reviews of those features. Three rows are cases found later and reviewed
 in the same way, one while the units were joined at the top level, one
 while the model of the a priori input was written and one while the front
-end's take path was registered.
+end's take path was registered. The last four rows of the first table
+are faults found after the design was written, two in test mode and two in
+the synthesis and layout targets.
 
 .. list-table::
    :header-rows: 1
@@ -146,6 +148,38 @@ end's take path was registered.
        jobs only.
      - ``regs`` and ``errors`` at the top level, ``test-ctx``, formal proof of
        the context store
+   * - A job with the prior option, run with test_en held high, leaves with
+       wrong LLRs. The level engine's penalty-table and stored-prior flops
+       have the clock gate as their only enable, so in test mode they load
+       every cycle and the next bundle overwrites values that a bundle still
+       being emitted needs.
+     - serious
+     - Every flop behind a clock gate whose value is needed while the gate
+       is off also takes the gate's enable condition as its load enable.
+     - ``prior_test_mode`` (flop and macro builds), ``test-lvl`` (test-mode
+       runs)
+   * - With scan inserted, a 0 shifted into the reset synchronizer's second
+       flop clears the block in mid-shift. That flop drives every
+       asynchronous clear and test_en never reaches it, so the internal
+       reset cannot be controlled in test mode.
+     - serious
+     - While test_en is high, the synchronizer wrapper drives the internal
+       reset from rst_ni directly.
+     - ``test_mode_reset``, ``test-rst`` (unit bench of the wrapper)
+   * - ``make pnr`` lays out the level engine only at position 0 (the flop
+       build), never the register-file-macro build of positions 1 to 15,
+       and runs at two positions write one folder.
+     - moderate
+     - ``make pnr`` lays out hx_lvl at positions 0 and 1, each in a folder
+       with its own summary, and fails if either fails.
+     - ``make pnr``
+   * - ``make synth`` passes with a negative slack estimate and when the
+       constraint file has not fully applied, and it synthesizes without the
+       layout's don't-use list.
+     - moderate
+     - ``make synth`` fails on any negative path and on any constraint that
+       did not apply, and uses the layout's don't-use list.
+     - ``make synth``
 
 Quality reports
 ---------------
