@@ -35,9 +35,10 @@ module hx_detector
   logic rst_n;
 
   hx_rst_sync u_rst_sync (
-      .clk   (clk),
-      .rst_ni(rst_ni),
-      .rst_no(rst_n)
+      .clk    (clk),
+      .rst_ni (rst_ni),
+      .test_en(test_en),
+      .rst_no (rst_n)
   );
 
   // CONFIGURATION AND REGISTERS

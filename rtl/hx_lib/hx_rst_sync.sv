@@ -4,6 +4,7 @@ module hx_rst_sync #(
 ) (
     input  logic clk,
     input  logic rst_ni,
+    input  logic test_en,
     output logic rst_no
 );
 
@@ -17,6 +18,17 @@ module hx_rst_sync #(
     end
   end
 
-  assign rst_no = chain_q[Stages-1];
+  // Test mode takes rst_ni around the chain, because scan shifts through the chain's flops
+  // and the clear of every reset flop must stay under the pin's control during shift.
+  assign rst_no = test_en ? rst_ni : chain_q[Stages-1];
+
+  // ASSERTIONS
+  a_test_bypass :
+  assert property (@(posedge clk) test_en |-> rst_no == rst_ni)
+  else $error("hx_rst_sync: reset differs from rst_ni in test mode");
+
+  a_reset_held :
+  assert property (@(posedge clk) !test_en && !rst_ni |-> !rst_no)
+  else $error("hx_rst_sync: reset released while rst_ni is low");
 
 endmodule
