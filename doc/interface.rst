@@ -47,7 +47,9 @@ Reset
 
 rst_ni is asserted asynchronously and released through a two-flop
 synchronizer, so the internal reset ends on the second rising edge of clk
-after rst_ni rises. While rst_ni is low and until the internal reset ends,
+after rst_ni rises. While test_en is high the synchronizer is bypassed and
+the internal reset is rst_ni itself, so it ends when rst_ni rises. While
+rst_ni is low and until the internal reset ends,
 s_axis_tready, m_axis_tvalid and pready are low, irq is low and
 m_axis_tlast, m_axis_tkeep and m_axis_tuser are zero (m_axis_tdata is
 undefined until the first beat). Every job in
