@@ -572,8 +572,12 @@ module hx_lvl
     end
   end
 
+  // The register loads on the gate's enable too, so that a gate held open in test mode keeps
+  // the survivor.
   always_ff @(posedge win_clk) begin
-    out_cand_q <= win_cand;
+    if (win_en) begin
+      out_cand_q <= win_cand;
+    end
   end
 
   assign update_slot = out_ctl_q.slot;
@@ -715,6 +719,11 @@ module hx_lvl
   a_pass_read_before_use :
   assert property (@(posedge clk) disable iff (!rst_ni) out_valid_o |-> $past(pass_re))
   else $error("hx_lvl %0d: passenger entry used without a read", Position);
+
+  // Checked on the free-running clock, so that a gate held open by test_en is covered too.
+  a_survivor_held :
+  assert property (@(posedge clk) disable iff (!rst_ni) !win_en |=> $stable(out_cand_q))
+  else $error("hx_lvl %0d: survivor register changed without a win", Position);
 
   if (BankWords == 1) begin : g_one_record
     a_one_record :

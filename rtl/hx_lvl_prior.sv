@@ -102,7 +102,12 @@ module hx_lvl_prior
   end
 
   // Each table is split over several clock gates, so that no gate drives a branch of the
-  // clock tree far deeper than the rest of the engine's.
+  // clock tree far deeper than the rest of the engine's. The registers also load only on the
+  // gate's enable, because test_en opens the gates while a bank still reads its table.
+  logic [1:0] table_write;
+
+  assign table_write = {2{table_i}} & {table_bank_i, !table_bank_i};
+
   for (genvar b = 0; b < 2; b++) begin : g_table
     hx_pen_t table_q;
 
@@ -112,13 +117,15 @@ module hx_lvl_prior
 
       hx_clkgate u_gate (
           .clk    (clk),
-          .en     (table_i && table_bank_i == 1'(b)),
+          .en     (table_write[b]),
           .test_en(test_en_i),
           .gclk   (group_clk)
       );
 
       always_ff @(posedge group_clk) begin
-        group_q <= table_d[g*GroupEntries+:GroupEntries];
+        if (table_write[b]) begin
+          group_q <= table_d[g*GroupEntries+:GroupEntries];
+        end
       end
 
       assign table_q[g*GroupEntries+:GroupEntries] = group_q;
@@ -134,11 +141,15 @@ module hx_lvl_prior
   // is when the next engine stores them. The next bundle for that bank arrives two cycles after
   // the start at the earliest, so the first record has left by the time its bank is written.
   if (Passed > 0) begin : g_pass
-    hx_prior_lvl_t [Passed-1:0] stored[2];
+    hx_prior_lvl_t [1:0][Passed-1:0] stored;
+    logic [1:0] store_write;
     logic out_bank_q;
 
+    assign store_write = {2{arrive_i}} & {arrive_bank_i, !arrive_bank_i};
+
     // One clock gate for each stored level, because a gate for a whole bank made its branch
-    // the deepest of the engine's clock tree.
+    // the deepest of the engine's clock tree. As with the tables, the registers load on the
+    // gate's enable too.
     for (genvar b = 0; b < 2; b++) begin : g_store
       for (genvar l = 0; l < Passed; l++) begin : g_level
         logic level_clk;
@@ -146,13 +157,15 @@ module hx_lvl_prior
 
         hx_clkgate u_gate (
             .clk    (clk),
-            .en     (arrive_i && arrive_bank_i == 1'(b)),
+            .en     (store_write[b]),
             .test_en(test_en_i),
             .gclk   (level_clk)
         );
 
         always_ff @(posedge level_clk) begin
-          store_q <= prior_i[Position+1+l];
+          if (store_write[b]) begin
+            store_q <= prior_i[Position+1+l];
+          end
         end
 
         assign stored[b][l] = store_q;
@@ -188,6 +201,25 @@ module hx_lvl_prior
       arrive_bank_i
   ) == table_bank_i)
   else $error("hx_lvl_prior %0d: table written without the bundle's weights", Position);
+
+  // Checked on the free-running clock, so that a gate held open by test_en is covered too.
+  for (genvar b = 0; b < 2; b++) begin : g_table_check
+    a_table_held :
+    assert property (@(posedge clk) disable iff (!rst_ni) !table_write[b] |=> $stable(
+        g_table[b].table_q
+    ))
+    else $error("hx_lvl_prior %0d: table of bank %0d changed without a write", Position, b);
+  end
+
+  if (Passed > 0) begin : g_store_check
+    for (genvar b = 0; b < 2; b++) begin : g_bank
+      a_store_held :
+      assert property (@(posedge clk) disable iff (!rst_ni) !g_pass.store_write[b] |=> $stable(
+          g_pass.stored[b]
+      ))
+      else $error("hx_lvl_prior %0d: priors of bank %0d changed without an arrival", Position, b);
+    end
+  end
 
 `ifndef SYNTHESIS
   if (Passed > 0) begin : g_pass_check
