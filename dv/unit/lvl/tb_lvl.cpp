@@ -86,6 +86,8 @@ bool ksweep_mode = false;
 // K fields of 0 and of 17 to 31, which the K controller takes as 1 and 16; the front end
 // rejects such sets, so only this bench reaches the clamp
 bool kclamp_mode = false;
+// test_en_i held high from the first cycle, which opens every clock gate of the engines
+bool test_mode = false;
 
 Slot make_slot(uint8_t tag) {
   Slot s;
@@ -557,6 +559,7 @@ int main(int argc, char** argv) {
     if (a == "+prior") prior_share = 1.0;
     if (a == "+ksweep") ksweep_mode = true;
     if (a == "+kclamp") kclamp_mode = true;
+    if (a == "+test_en") test_mode = true;
     if (a.rfind("+coverage=", 0) == 0) coverage_file = a.substr(10);
     if (a.rfind("+perf=", 0) == 0) {
       perf_mode = true;
@@ -572,7 +575,7 @@ int main(int argc, char** argv) {
   bench.top = top;
   top->clk = 0;
   top->rst_ni = 0;
-  top->test_en_i = 0;
+  top->test_en_i = test_mode ? 1 : 0;
   top->eval();
   for (int i = 0; i < 3; ++i) {
     top->clk = 1;
@@ -1191,6 +1194,7 @@ int main(int argc, char** argv) {
       ++errors;
     }
   }
+  if (test_mode) std::printf("  test_en_i held high\n");
   std::printf("%s: seed %llu, %llu bundles, %llu records (%llu live, %llu saturated), %llu cycles\n",
               errors ? "FAIL" : "PASS", static_cast<unsigned long long>(seed),
               static_cast<unsigned long long>(bundles_done),

@@ -34,7 +34,8 @@ $(LVL_BUILD)/engine%/Vhx_lvl: $(LVL_RTL) $(LVL_DIR)/tb_lvl.cpp $(LVL_DIR)/tree_r
 
 # random runs, resets in mid-traffic, K fields of 0 and above 16, a sweep of fixed K from 1
 # to 16 with priors on every bundle, then the K = 10 latency and interval contract at 8x8 and
-# with 4x4 bundles, without priors and with priors on every bundle
+# with 4x4 bundles, without priors and with priors on every bundle, and last, with test_en
+# held high, a random run and the 8x8 contract with priors on every bundle and a reset run
 test-lvl-chain: $(LVL_BUILD)/chain/Vhx_tree
 	@for seed in $(LVL_SEEDS); do $(LVL_BUILD)/chain/Vhx_tree +seed=$$seed || exit 1; done
 	$(LVL_BUILD)/chain/Vhx_tree +seed=4 +reset
@@ -44,11 +45,15 @@ test-lvl-chain: $(LVL_BUILD)/chain/Vhx_tree
 	$(LVL_BUILD)/chain/Vhx_tree +seed=1 +perf=4 +phases=2 +bundles=200
 	$(LVL_BUILD)/chain/Vhx_tree +seed=1 +perf=8 +phases=2 +bundles=200 +prior
 	$(LVL_BUILD)/chain/Vhx_tree +seed=1 +perf=4 +phases=2 +bundles=200 +prior
+	$(LVL_BUILD)/chain/Vhx_tree +seed=7 +prior +test_en
+	$(LVL_BUILD)/chain/Vhx_tree +seed=1 +perf=8 +phases=2 +bundles=200 +prior +test_en
+	$(LVL_BUILD)/chain/Vhx_tree +seed=8 +reset +test_en
 
 $(addprefix test-lvl-engine-,$(LVL_POSITIONS)): test-lvl-engine-%: $(LVL_BUILD)/engine%/Vhx_lvl
 	@for seed in $(LVL_SEEDS); do $(LVL_BUILD)/engine$*/Vhx_lvl +seed=$$seed +phases=12 || exit 1; done
 	$(LVL_BUILD)/engine$*/Vhx_lvl +seed=4 +phases=12 +reset
 	$(LVL_BUILD)/engine$*/Vhx_lvl +seed=5 +phases=12 +kclamp
+	$(LVL_BUILD)/engine$*/Vhx_lvl +seed=6 +phases=12 +prior +test_en
 
 # The chain goes first. It holds every engine position, so a fault in the mutant run usually
 # fails it, and make stops there rather than after the engine benches.
