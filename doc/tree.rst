@@ -478,9 +478,13 @@ Each bank's contender and matrix registers, and the register that holds the
 winning survivor, run on clocks that the K controller gates through the
 clock-gate wrapper. A bank's clock runs only in cycles that load a parent into
 it or take a survivor from it, so it stops when the engine is idle, during
-pass-through bundles and once the bank's survivors have left. The first-child
-pipeline, the parent and passenger arrays, the residual update and the
-handshake counters stay on the free-running clock.
+pass-through bundles and once the bank's survivors have left. Every register
+behind these gates also has a load enable of its own, which is high only in
+cycles in which its gate is enabled (a load or a win of the bank, a win for
+the survivor register), so the registers keep their values while
+``test_en_i`` holds the gates open. The first-child pipeline, the parent and
+passenger arrays, the residual update and the handshake counters stay on the
+free-running clock.
 
 Penalties in the engine
 -----------------------
@@ -560,7 +564,9 @@ The cost at position 1 is about 7,900 registers: 3,500 for the passed
 priors (two banks of 14 entries), 2,432 for the ``ahead`` sums of the 64
 side heads, 1,536 for the two tables and 447 for the weights and the sums of
 the square stage. The tables and the stored priors run on gated clocks that
-tick only when they are written. Each table is split over eight clock gates
+tick only when they are written. Their registers also load only on their
+gate's enable, so that a bank keeps its bundle's table and priors while
+``test_en_i`` holds the gates open. Each table is split over eight clock gates
 of four entries, and each stored entry of each bank has a gate of its own
 (125 registers), so that no gate drives a branch of the clock tree far
 deeper than the others. With one gate for each bank of stored priors, that
@@ -748,6 +754,15 @@ channel policy without SIC asked for both. The front end rejects a set with
 such a K field, so no top-level test reaches the clamp. A copy of the RTL
 that clamps 0 to 2, and another that clamps large values to 15, pass the
 random runs of the chain and of the engine at position 6 and fail this one.
+
+Further runs hold ``test_en_i`` high from the first cycle (``+test_en``), so
+every clock gate of the engines is open. Each single engine runs with priors
+on every bundle, and the chain runs a random run and the 8x8 contract run
+with priors on every bundle, and a reset run. They check the same records and
+the same contract as the runs with ``test_en_i`` low. The engines assert on
+the free-running clock that the tables, the stored priors and the survivor
+register hold their values in every cycle in which their gate's enable is low,
+so the check covers the runs with ``test_en_i`` high as well.
 
 ``make test-lvl-macro`` builds the same testbench under ``HX_ASAP7_MACROS``
 with the macro models of ``dv/macros``, which return random bits for a read
@@ -1003,3 +1018,33 @@ f6fe64b and 33, 9 and 32 ps on 06b7529, and 78, 57 and 38 ps at position 1
 against 63, 31 and 42 ps. Synthesis spends the time that a change frees on
 smaller cells, so the estimate of these paths follows the draw and the rest
 of the engine rather than the logic on them.
+
+With load enables on the registers behind the clock gates (663b82d), positions
+0 and 1 were synthesized by ``make paths-hx_lvl PNR_PARAMS=Position=N`` on that
+commit and on ad52d88 before it, each in the default build and the builds of
+seeds 1 and 2. Cells, registers, area and the latest path are those of the
+default build.
+
+========  =======  =======  =========  ======  ===============  ======================
+position  commit   cells    registers  µm²     slack (ps),      latest path of the
+                                               default, 1, 2    default build
+========  =======  =======  =========  ======  ===============  ======================
+0         ad52d88  74,570   17,385     11,327  53, 22, 9        ``in_rec_i`` to
+                                                                ``u_fc.near_q``
+0         663b82d  83,937   17,385     12,057  7, 47, 8         ``in_rec_i`` to
+                                                                ``u_fc.near_q``
+1         ad52d88  125,579  29,781     20,266  56, 28, 31       ``in_rec_i`` to
+                                                                ``u_fc.near_q``
+1         663b82d  136,900  29,781     21,087  7, 21, 68        ``u_prior.level_q`` to
+                                                                ``u_fc.total_q``
+========  =======  =======  =========  ======  ===============  ======================
+
+The enables put a select in front of each of the 5,340 gated registers at
+position 0 and the 5,090 at position 1 (stored priors, tables and survivor
+register). With their buffers they add 9,367 and 11,321 cells and 729 and
+821 µm² (6% and 4%), and the register count stays the same. The slack moves
+within the spread between draws, and none of the latest paths runs through
+the changed registers. With ideal clocks, ``report_checks`` at position 1
+gives the table write from ``u_prior.level_q`` 105 ps to spare against 130 ps
+before, and the paths into the stored priors and the survivor register more
+than 900 ps. No layout of 663b82d was run.
