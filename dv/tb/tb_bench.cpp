@@ -147,6 +147,7 @@ ApbOutcome Bench::apb_access(bool write, uint32_t addr, uint32_t data, uint8_t s
   apb_strb_ = strb;
   apb_compare_ = compare;
   apb_done_ = false;
+  apb_start_ = cycle_;
   const uint64_t start = cycle_;
   while (!apb_done_) {
     tick();
@@ -209,6 +210,7 @@ void Bench::reset(int low_cycles, bool access_after, bool write_after,
       break;
     }
   }
+  if (test_en_ && !jobs_.empty()) cover_.hit("reset_in_flight_test_en");
   source_.clear();
   jobs_.clear();
   report_pending_.reset();
@@ -221,12 +223,16 @@ void Bench::reset(int low_cycles, bool access_after, bool write_after,
   out_hold_ = false;
   apb_phase_ = ApbPhase::kIdle;
   header_taken_.reset();
+  last_close_prior_ = false;
   tree_counters_unknown_ = false;
   stalls_dropped_ += static_cast<int>(stall_schedule_.size());
   stall_schedule_.clear();
 
   for (int count = 0; count < low_cycles; ++count) {
-    if (test_en_in_reset && count == low_cycles / 2) set_test_en(*test_en_in_reset);
+    if (test_en_in_reset && count == low_cycles / 2) {
+      if (*test_en_in_reset != test_en_) cover_.hit("test_en_changed_in_reset");
+      set_test_en(*test_en_in_reset);
+    }
     tick();
   }
 
@@ -234,14 +240,16 @@ void Bench::reset(int low_cycles, bool access_after, bool write_after,
   for (JobSpec& job : release_traffic_) send(std::move(job));
   release_traffic_.clear();
 
-  // release between edges; the internal reset ends on the second edge after this
+  // Release between edges. The internal reset ends on the second edge after this, or here with
+  // test_en high, where the synchronizer is bypassed.
   dut_->rst_ni = 1;
   dut_->eval();
   in_reset_ = false;
-  reset_edges_ = 0;
+  reset_edges_ = test_en_ ? 2 : 0;
   cover_.hit("reset");
   if (access_after) {
     cover_.hit("apb_first_cycle_after_reset");
+    if (test_en_) cover_.hit("apb_first_cycle_after_reset_test_en");
     if (!write_after || rng_.chance(0.5)) {
       const ApbOutcome id = apb_read(HX_ID);
       if (id.prdata != HX_ID_VALUE) fail("ID read in the first cycle after reset is wrong");
@@ -266,6 +274,7 @@ void Bench::set_test_en(bool high) {
     std::printf("trace %" PRIu64 ": test_en %d\n", cycle_, high);
   }
   test_en_ = high;
+  if (high && !in_reset_) reset_edges_ = 2;
 }
 
 // ONE CLOCK CYCLE
@@ -323,6 +332,13 @@ void Bench::sample_and_check_reset_outputs() {
     fail(std::string("in reset:") + (dut_->s_axis_tready ? " s_axis_tready" : "") +
          (dut_->m_axis_tvalid ? " m_axis_tvalid" : "") + (dut_->pready ? " pready" : "") +
          (dut_->irq ? " irq" : "") + " high");
+  }
+  if (dut_->m_axis_tlast || dut_->m_axis_tkeep || dut_->m_axis_tuser) {
+    char text[120];
+    std::snprintf(text, sizeof(text), "in reset: m_axis_tlast %d, m_axis_tkeep %04x, m_axis_tuser "
+                  "%04x, all zero in reset", dut_->m_axis_tlast, dut_->m_axis_tkeep,
+                  dut_->m_axis_tuser);
+    fail(text);
   }
 }
 
@@ -565,6 +581,11 @@ void Bench::on_input(const SourceBeat& beat) {
       std::printf("trace %" PRIu64 ": header job %" PRIu64 " tag %u set %u status %u word0 %08x\n",
                   cycle_, beat.job, job.tag, set, job.status, beat.beat.data[0]);
     }
+    // a prior job whose header follows the TLAST of another in the next cycle
+    const bool prior = job.cfg.prior && !hx::rejected(job.status);
+    if (test_en_ && prior && last_close_prior_ && cycle_ == last_close_cycle_ + 2) {
+      cover_.hit("prior_back_to_back_test_en");
+    }
     jobs_.push_back(job);
     cover_.hit("status_" + std::to_string(job.status));
     cover_.hit("streams_" + std::to_string(job.cfg.streams));
@@ -586,7 +607,11 @@ void Bench::on_input(const SourceBeat& beat) {
       job.in_cycles.size() == static_cast<size_t>(beat.vector)) {
     job.in_cycles.push_back(cycle_);
   }
-  if (beat.beat.last) job.closed = true;
+  if (beat.beat.last) {
+    job.closed = true;
+    last_close_cycle_ = cycle_;
+    last_close_prior_ = job.cfg.prior && !hx::rejected(job.status);
+  }
 
   // where TLAST fell in a prior job
   if (beat.beat.last && job.cfg.prior && !hx::rejected(job.status)) {
@@ -601,6 +626,7 @@ void Bench::on_apb_complete(ApbOutcome seen) {
   apb_phase_ = ApbPhase::kIdle;
   apb_done_ = true;
   apb_seen_ = seen;
+  apb_timing_ = {apb_write_, apb_addr_, static_cast<int>(cycle_ - apb_start_) - 2};
   hx::ApbResult expected = apb_write_ ? model_.apb_write(apb_addr_, apb_data_, apb_strb_)
                                       : model_.apb_read(apb_addr_);
 
@@ -870,6 +896,10 @@ void Bench::check_vector_beat(ExpectedJob& job, const hx::OutBeat& beat) {
     }
     cover_.hit("vector_out");
     if (test_en_) cover_.hit("vector_out_test_en");
+    if (test_en_ && job.cfg.prior) {
+      cover_.hit("prior_vector_out_test_en");
+      cover_.hit(job.cfg.extrinsic ? "prior_ext_out_test_en" : "prior_app_out_test_en");
+    }
   } else {
     ++job.next_beat;
   }

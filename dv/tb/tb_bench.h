@@ -43,6 +43,13 @@ struct ApbOutcome {
   bool pslverr = false;
 };
 
+// The last completed APB access and the cycles of its access phase with pready low
+struct ApbTiming {
+  bool write = false;
+  uint32_t addr = 0;
+  int waits = -1;
+};
+
 // Cover points counted over a run and printed at its end
 struct Cover {
   std::map<std::string, uint64_t> hits;
@@ -57,6 +64,7 @@ class Bench {
   Rng& rng() { return rng_; }
   uint64_t cycle() const { return cycle_; }
   int errors() const { return errors_; }
+  bool keep_going() const { return keep_going_; }
   Cover& cover() { return cover_; }
   void fail(const std::string& message);
 
@@ -85,13 +93,15 @@ class Bench {
   void send(JobSpec job);
   ApbOutcome apb_write(uint32_t addr, uint32_t data, uint8_t strb = 0xF, bool compare = true);
   ApbOutcome apb_read(uint32_t addr, bool compare = true);
+  const ApbTiming& last_apb() const { return apb_timing_; }
   bool program_set(uint8_t set, const hx::Cfg& cfg);  // true when the commit was taken
   JobSpec job(const hx::Cfg& cfg, const JobOptions& options);
   void run(uint64_t cycles);
   void drain(uint64_t limit = 400000);  // until every packet has left and every beat was checked
   // access_after starts an APB access in the first cycle after rst_ni rises; test_en_in_reset
   // changes test_en while rst_ni is low. Jobs handed to send_at_release are offered on s_axis
-  // from the first cycle after rst_ni rises.
+  // from the first cycle after rst_ni rises. The internal reset ends on the second rising edge
+  // after rst_ni rises, or with rst_ni itself where test_en is high.
   void send_at_release(JobSpec job);
   void reset(int low_cycles, bool access_after, bool write_after = false,
              std::optional<bool> test_en_in_reset = std::nullopt);
@@ -210,6 +220,8 @@ class Bench {
   bool apb_write_ = false;
   bool apb_compare_ = true;
   bool apb_done_ = false;
+  uint64_t apb_start_ = 0;
+  ApbTiming apb_timing_;
   ApbOutcome apb_seen_;
   // other answers that a read may give in free order (interface.rst, Requests that meet)
   std::vector<std::pair<ApbOutcome, const char*>> apb_alternatives_;  // with its cover point
@@ -237,6 +249,8 @@ class Bench {
   int previous_mode_ = -1;    // and its output mode: 0 no priors, 1 a posteriori, 2 extrinsic
   bool report_all_ = false;
   bool prior_all_ = false;
+  uint64_t last_close_cycle_ = 0;  // TLAST of the last job taken
+  bool last_close_prior_ = false;  // and that job was an accepted prior job
   uint64_t input_hold_ = 0;
   uint64_t longest_input_hold_ = 0;
   std::vector<JobSpec> release_traffic_;
