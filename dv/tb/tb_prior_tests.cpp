@@ -38,6 +38,36 @@ JobOptions prior_job(Bench& bench, int vectors, PriorKind kind, double snr_db) {
 
 PriorKind any_kind(Bench& bench) { return kAllKinds[bench.rng().range(0, 4)]; }
 
+// Puts the a priori codes of one vector into its prior beats, byte k of beat j for LLR position
+// 32 j + k
+void write_priors(JobSpec& spec, size_t vector, const std::vector<int8_t>& codes) {
+  const int priors = prior_beats(spec.cfg);
+  for (int beat = 0; beat < priors; ++beat) {
+    const size_t at = spec.vector_beat[vector] + 1 + static_cast<size_t>(beat);
+    if (at >= spec.beats.size()) break;
+    for (int byte = 0; byte < 32; ++byte) {
+      const size_t position = 32 * static_cast<size_t>(beat) + byte;
+      if (position >= codes.size()) break;
+      uint32_t& word = spec.beats[at].data[byte / 4];
+      const int shift = 8 * (byte % 4);
+      const auto code = static_cast<uint32_t>(static_cast<uint8_t>(codes[position]));
+      word = (word & ~(0xFFu << shift)) | (code << shift);
+    }
+  }
+  spec.la[vector] = codes;
+}
+
+// Replaces every zero a priori code of a job by a random non-zero one
+void nonzero_priors(Bench& bench, JobSpec& spec) {
+  for (size_t vector = 0; vector < spec.la.size(); ++vector) {
+    std::vector<int8_t> codes = spec.la[vector];
+    for (int8_t& code : codes) {
+      while (code == 0) code = static_cast<int8_t>(bench.rng().range(-128, 127));
+    }
+    write_priors(spec, vector, codes);
+  }
+}
+
 // Commits a set once every header sent so far has been taken, so that no job waiting in the
 // source meets a version of its set other than the one it was built for
 void program(Bench& bench, uint8_t set, const hx::Cfg& cfg) {
@@ -647,7 +677,6 @@ constexpr uint8_t kResetScale = 0x20;
 // Rewrites the priors of every vector sent to magnitude 127 against the bit sent, with the code
 // -128 on some bits 0
 void contradict_priors(Bench& bench, JobSpec& spec) {
-  const int priors = prior_beats(spec.cfg);
   for (size_t vector = 0; vector < spec.vector_beat.size(); ++vector) {
     std::vector<int8_t> codes;
     for (int stream = 0; stream < spec.cfg.streams; ++stream) {
@@ -658,18 +687,7 @@ void contradict_priors(Bench& bench, JobSpec& spec) {
         }
       }
     }
-    for (int beat = 0; beat < priors; ++beat) {
-      const size_t at = spec.vector_beat[vector] + 1 + static_cast<size_t>(beat);
-      for (int byte = 0; byte < 32; ++byte) {
-        const size_t position = 32 * static_cast<size_t>(beat) + byte;
-        if (position >= codes.size()) break;
-        uint32_t& word = spec.beats[at].data[byte / 4];
-        const int shift = 8 * (byte % 4);
-        const auto code = static_cast<uint32_t>(static_cast<uint8_t>(codes[position]));
-        word = (word & ~(0xFFu << shift)) | (code << shift);
-      }
-    }
-    spec.la[vector] = codes;
+    write_priors(spec, vector, codes);
   }
 }
 
@@ -842,6 +860,136 @@ void test_prior_regs(Bench& bench, bool) {
   }
   bench.drain();
   bench.apb_read(HX_ID);
+}
+
+// TEST MODE
+
+namespace {
+
+// Words of the reported case: 3x3, 1024-QAM on every stream, fixed K = 4 and the prior option
+constexpr uint32_t kCaseShape = 0x00040331u;
+constexpr uint32_t kCaseMod = 0x00924924u;
+constexpr uint32_t kCaseK = 0x000C0204u;
+constexpr int64_t kCaseSigma2 = 7864;
+
+// A job whose zero priors are replaced, checked by a model of its own first
+void send_nonzero(Bench& bench, uint8_t set, JobOptions options) {
+  options.set = set;
+  JobSpec spec = bench.job(bench.shadow(set), options);
+  if (spec.cfg.prior) {
+    nonzero_priors(bench, spec);
+    check_model_status(bench, spec);
+  }
+  bench.send(spec);
+}
+
+hx::Cfg random_option_set(Rng& rng, bool prior, bool extrinsic, bool report) {
+  const int streams = rng.range(1, 8);
+  hx::Cfg cfg = random_cfg(rng, streams, rng.range(streams, 8));
+  cfg.k_policy = static_cast<uint8_t>(rng.range(0, 3));
+  cfg.sic_en = rng.chance(0.4);
+  cfg.k_low = static_cast<uint8_t>(rng.range(1, 8));
+  cfg.k_high = static_cast<uint8_t>(rng.range(cfg.k_low, 16));
+  cfg.k_gamma_low = static_cast<uint8_t>(rng.range(4, 16));
+  cfg.k_gamma_mid = static_cast<uint8_t>(rng.range(2, cfg.k_gamma_low));
+  cfg.k_gamma_high = static_cast<uint8_t>(rng.range(1, cfg.k_gamma_mid));
+  cfg.prior = prior;
+  cfg.extrinsic = extrinsic;
+  cfg.report = report;
+  return cfg;
+}
+
+// Set 0 committed through the staging registers with the case's words, the others at their
+// reset values, then one packet of three vectors, each with one prior beat of non-zero codes,
+// sent one beat a cycle with m_axis_tready high. The packet is printed for replay.
+void prior_case(Bench& bench) {
+  bench.in_gap = 0.0;
+  bench.out_stall = 0.0;
+  const hx::Cfg cfg = prior_cfg(3, 3, hx::k1024Qam, 4, false);
+  const auto words = cfg_words(cfg);
+  const auto reset_words = cfg_words(hx::Cfg{});
+  if (words[0] != kCaseShape || words[1] != kCaseMod || words[2] != kCaseK ||
+      !std::equal(words.begin() + 3, words.end(), reset_words.begin() + 3)) {
+    bench.fail("test error: the set of the reported case has other words");
+  }
+  program(bench, 0, cfg);
+
+  JobOptions options = prior_job(bench, 3, PriorKind::kRandom, 20.0);
+  options.set = 0;
+  options.sigma2_code = kCaseSigma2;
+  JobSpec spec = bench.job(bench.shadow(0), options);
+  nonzero_priors(bench, spec);
+  check_model_status(bench, spec);
+  for (size_t beat = 0; beat < spec.beats.size(); ++beat) {
+    const InWords& data = spec.beats[beat].data;
+    std::printf("prior_test_mode: case beat %2zu %08x_%08x_%08x_%08x_%08x_%08x_%08x_%08x last %d\n",
+                beat, data[7], data[6], data[5], data[4], data[3], data[2], data[1], data[0],
+                spec.beats[beat].last);
+  }
+  bench.send(spec);
+  bench.drain();
+}
+
+}  // namespace
+
+// test_en high from before a reset to the end. First the reported case, then three phases of
+// prior jobs of 2 to 12 vectors with non-zero priors, queued back to back: eight sets of random
+// shape, modulations and K policy, one a posteriori, one extrinsic, one without priors and the
+// rest at random, some with reports, first with continuous input and m_axis_tready high, then
+// with input gaps, random backpressure and output bursts. The last phase alternates 8x8
+// 1024-QAM extrinsic, 1x2 QPSK a posteriori, a 4x4 γ-K set with SIC and reports, and 2x2
+// without priors under output bursts. The model gives the output with test_en low.
+void test_prior_test_mode(Bench& bench, bool full) {
+  Rng& rng = bench.rng();
+  bench.set_test_en(true);
+  bench.reset(4, true);
+  prior_case(bench);
+
+  const int jobs = full ? 80 : 24;
+  for (int phase = 0; phase < 3 && (bench.errors() == 0 || bench.keep_going()); ++phase) {
+    bench.drain();
+    bench.in_gap = phase == 1 ? 0.2 : 0.0;
+    bench.out_stall = phase == 1 ? 0.3 : 0.0;
+    int sets = 8;
+    if (phase < 2) {
+      for (uint8_t set = 0; set < 8; ++set) {
+        const bool prior = set < 2 || (set < 7 && rng.chance(0.8));
+        const bool extrinsic = set == 1 || (set > 1 && rng.chance(0.5));
+        program(bench, set, random_option_set(rng, prior, extrinsic, rng.chance(0.3)));
+      }
+    } else {
+      sets = 4;
+      hx::Cfg gamma = random_cfg(rng, 4, 4);
+      gamma.k_policy = hx::kKGamma;
+      gamma.sic_en = true;
+      gamma.prior = true;
+      gamma.report = true;
+      program(bench, 0, prior_cfg(8, 8, hx::k1024Qam, 10, true));
+      program(bench, 1, prior_cfg(1, 2, hx::kQpsk, 2, false));
+      program(bench, 2, gamma);
+      program(bench, 3, make_cfg(2, 2, hx::k16Qam, 6));
+    }
+
+    const uint64_t first_job = bench.sent_jobs();
+    for (int job = 0; job < jobs; ++job) {
+      const auto set = static_cast<uint8_t>(phase < 2 ? rng.range(0, sets - 1) : job % sets);
+      const JobOptions options = prior_job(bench, rng.range(2, 12), any_kind(bench),
+                                           rng.range(5, 30));
+      send_nonzero(bench, set, options);
+      if (phase > 0 && rng.chance(0.15)) {
+        bench.stall_output_at(bench.last_sent_job(), rng.range(50, 400));
+      }
+    }
+    if (phase > 0) {
+      bench.stall_output_at(first_job + rng.range(0, jobs - 1), rng.range(50, 400));
+    }
+  }
+  bench.drain();
+  require_cover(bench, "prior_vector_out_test_en", "no prior vector left with test_en high");
+  require_cover(bench, "prior_app_out_test_en", "no a posteriori vector with test_en high");
+  require_cover(bench, "prior_ext_out_test_en", "no extrinsic vector with test_en high");
+  require_cover(bench, "prior_back_to_back_test_en", "no prior job right after another");
+  require_cover(bench, "m_axis_held_in_burst", "no output burst held an offered beat");
 }
 
 }  // namespace tb

@@ -860,6 +860,7 @@ const std::map<std::string, TestFunction>& tests() {
       {"prior_report", test_prior_report},
       {"prior_regs", test_prior_regs},
       {"prior_saturate", test_prior_saturate},
+      {"prior_test_mode", test_prior_test_mode},
       {"perf_t1_8x8", test_perf_t1_8x8},
       {"perf_t1_4x4", test_perf_t1_4x4},
       {"perf_t2_latency", test_perf_t2_latency},

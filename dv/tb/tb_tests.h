@@ -58,6 +58,7 @@ void test_prior_reset(Bench& bench, bool full);
 void test_prior_report(Bench& bench, bool full);
 void test_prior_regs(Bench& bench, bool full);
 void test_prior_saturate(Bench& bench, bool full);
+void test_prior_test_mode(Bench& bench, bool full);
 
 // commits that meet headers, in tb_commit_tests.cpp
 void test_commit_header(Bench& bench, bool full);
