@@ -3,6 +3,7 @@
 #include <algorithm>
 #include <cstdio>
 #include <map>
+#include <optional>
 
 #include "hx_detector_regs.h"
 
@@ -614,6 +615,118 @@ void test_test_mode_toggle(Bench& bench, bool full) {
   bench.drain();
 }
 
+constexpr int kSyncEdges = 2;  // reset synchronizer
+
+// Wait states of a read of ID and of a write of IRQ_ENABLE made with no reset before them
+struct AccessWaits {
+  int read = -1;
+  int write = -1;
+};
+
+AccessWaits reference_waits(Bench& bench) {
+  AccessWaits waits;
+  bench.run(8);
+  bench.apb_read(HX_ID);
+  waits.read = bench.last_apb().waits;
+  bench.apb_write(HX_IRQ_ENABLE, static_cast<uint32_t>(bench.rng().range(0, 15)));
+  waits.write = bench.last_apb().waits;
+  if (waits.read != 0 || waits.write != 0) {
+    bench.fail("with test_en " + std::to_string(bench.test_en()) + " and no reset before them, " +
+               "a read of ID waited " + std::to_string(waits.read) + " cycles and a write of " +
+               "IRQ_ENABLE " + std::to_string(waits.write) + ", where registers have none");
+  }
+  return waits;
+}
+
+// A reset of random length, and a read of ID or a write of IRQ_ENABLE that starts `delay`
+// cycles after rst_ni rises (0 through the bench's access-after option). With test_en high at
+// the release the internal reset is rst_ni itself, so the access waits as the same access with
+// no reset before it does. With test_en low the internal reset lasts the synchronizer's two
+// edges longer, and an access that starts within them waits for the rest of them.
+void reset_and_access(Bench& bench, const AccessWaits reference[2], int delay,
+                      std::optional<bool> test_en_in_reset = std::nullopt) {
+  if (bench.errors() && !bench.keep_going()) return;
+  Rng& rng = bench.rng();
+  if (delay == 0) {
+    bench.reset(rng.range(1, 5), true, true, test_en_in_reset);
+  } else {
+    bench.reset(rng.range(1, 5), false, false, test_en_in_reset);
+    bench.run(static_cast<uint64_t>(delay));
+    if (rng.chance(0.5)) {
+      bench.apb_read(HX_ID);
+    } else {
+      bench.apb_write(HX_IRQ_ENABLE, static_cast<uint32_t>(rng.range(0, 15)));
+    }
+  }
+  const ApbTiming& access = bench.last_apb();
+  const bool high = bench.test_en();
+  const int base = access.write ? reference[high].write : reference[high].read;
+  const int expected = base + (high ? 0 : std::max(0, kSyncEdges - delay));
+  bench.cover().hit(std::string("reset_access_test_en_") + (high ? "1" : "0") + "_delay_" +
+                    std::to_string(delay));
+  if (access.waits != expected) {
+    char text[240];
+    std::snprintf(text, sizeof(text),
+                  "test_en %d: APB %s of 0x%03x starting %d cycles after rst_ni rose waited %d "
+                  "cycles with pready low, expected %d (%d with no reset before it)",
+                  high, access.write ? "write" : "read", access.addr, delay, access.waits,
+                  expected, base);
+    bench.fail(text);
+  }
+}
+
+// APB accesses in the first cycles after resets released with test_en high and low, each against
+// the same access with no reset before it, test_en changed while rst_ni is low both ways, then
+// resets in mid-traffic with test_en high, each with a job offered and an access made in the
+// first cycle after it, and the traffic after each checked against the model
+void test_test_mode_reset(Bench& bench, bool full) {
+  Rng& rng = bench.rng();
+  AccessWaits reference[2];
+  reference[0] = reference_waits(bench);
+  bench.set_test_en(true);
+  reference[1] = reference_waits(bench);
+
+  // idle resets, test_en high first
+  for (int delay : {0, 1, 2, 0}) reset_and_access(bench, reference, delay);
+  bench.set_test_en(false);
+  for (int delay : {0, 1, 2, 0}) reset_and_access(bench, reference, delay);
+  reset_and_access(bench, reference, 0, true);
+  reset_and_access(bench, reference, 0, false);
+  reset_and_access(bench, reference, 2, true);
+
+  // resets in mid-traffic; the last two lower test_en and raise it again while rst_ni is low
+  const int rounds = full ? 12 : 5;
+  for (int round = 0; round < rounds && (bench.errors() == 0 || bench.keep_going()); ++round) {
+    traffic_noise(bench);
+    setup_mixed_sets(bench);
+    send_mixed_jobs(bench, rng.range(3, 6));
+    run_with_bursts(bench, 300);
+    bench.drain();
+
+    send_mixed_jobs(bench, rng.range(6, 12));
+    if (round % 2 == 1) bench.out_stall_burst = rng.range(50, 300);
+    bench.run(static_cast<uint64_t>(rng.range(20, 600)));
+    bench.out_stall_burst = 0;
+    JobOptions late = vectors(rng.range(1, 4));
+    late.set = static_cast<uint8_t>(rng.range(0, 7));
+    bench.send_at_release(bench.job(hx::Cfg{}, late));
+    std::optional<bool> change;
+    if (round == rounds - 2) change = false;
+    if (round == rounds - 1) change = true;
+    reset_and_access(bench, reference, 0, change);
+  }
+  traffic_noise(bench);
+  setup_mixed_sets(bench);
+  send_mixed_jobs(bench, full ? 24 : 10);
+  run_with_bursts(bench, 300);
+  bench.drain();
+  for (const char* point : {"reset_in_flight_test_en", "apb_first_cycle_after_reset_test_en"}) {
+    if (bench.errors() == 0 && bench.cover().hits.count(point) == 0) {
+      bench.fail(std::string("test error: no ") + point);
+    }
+  }
+}
+
 // IDLE PERIODS
 
 // Jobs at 8x8 and in bundles, separated by idle gaps of many lengths, some with their vectors
@@ -835,6 +948,7 @@ const std::map<std::string, TestFunction>& tests() {
       {"random", test_random},
       {"test_mode", test_test_mode},
       {"test_mode_toggle", test_test_mode_toggle},
+      {"test_mode_reset", test_test_mode_reset},
       {"idle_gaps", test_idle_gaps},
       {"case_bias", test_case_bias},
       {"case_pass_through", test_case_pass_through},
