@@ -38,8 +38,11 @@ Every cycle the testbench:
   the value before or after the beat for a STATUS read that completes in the
   cycle a status or report beat is taken. These are the cases the interface
   leaves in free order. Every other read must match the model exactly;
-- checks that s_axis_tready, m_axis_tvalid, pready and irq are low while
-  rst_ni is low and until the second rising edge after it rises;
+- checks that s_axis_tready, m_axis_tvalid, pready and irq are low and
+  m_axis_tlast, m_axis_tkeep and m_axis_tuser are zero while rst_ni is low
+  and until the internal reset ends. That is the second rising edge after
+  rst_ni rises, or the rise of rst_ni itself where test_en is high, as the
+  interface gives under Reset;
 - drives test_en low from power-on, except in the test-mode tests, which
   change it only while rst_ni is low or while no packet is in flight and no
   APB access is open.
@@ -146,8 +149,8 @@ uses read data outside that cycle shows up as a mismatch with the model.
 
 The selection is smoke, shapes, joblen, errors, reconfig, reset_mid, random,
 case_backlog, case_backlog_full and idle_gaps on the seeds of the main
-suite, test_mode on seeds 1 and 2, qual_stall on seed 1, whose ŷ FIFO
-and R store of the quality unit sit behind the RAM wrappers,
+suite, test_mode and prior_test_mode on seeds 1 and 2, qual_stall on seed
+1, whose ŷ FIFO and R store of the quality unit sit behind the RAM wrappers,
 prior_shapes, prior_tlast and prior_full_buffer on seed 1, whose a priori
 LLRs pass through the front end with their vectors, and prior_saturate on
 seed 1, whose saturated partial distances pass through the parent arrays of
@@ -223,6 +226,17 @@ test_mode_toggle     the same sets in twelve bursts, with test_en changed betwee
                      bursts once every job has drained and STATUS.BUSY reads
                      0, then a reset in mid-traffic that changes test_en while
                      rst_ni is low
+test_mode_reset      an APB read of ID or write of IRQ_ENABLE that starts 0, 1
+                     or 2 cycles after a reset released with test_en high and
+                     with it low. With test_en high it must wait as long as the
+                     same access with no reset before it, and with test_en low
+                     also for each synchronizer edge still to come. Then resets
+                     that change test_en while rst_ni is low, both ways, and
+                     resets in mid-traffic with test_en high, each with a job
+                     offered and an access made in the first cycle after it and
+                     the traffic after it checked against the model. It fails
+                     unless a reset with test_en high met a job in flight.
+                     Seeds 1 to 4
 idle_gaps            jobs at 8x8 (fixed K = 10, and γ K with SIC), 4x8, 4x4, 2x2
                      and 1x2, separated by idle gaps of 1 to 1,500 cycles, half
                      of them with their vectors spread by gaps of 0 to 64
@@ -360,6 +374,21 @@ prior_saturate       priors of 127 against every bit sent at 1x2 16-QAM, 4x4
                      extrinsic, each job on a set at LLR scale 2 or 4 or at the
                      reset scale and a lower SNR, so that the penalties
                      saturate partial distances (see A priori LLRs below)
+prior_test_mode      test_en high from before a reset to the end. On every seed
+                     it first sends one job of three vectors with non-zero
+                     priors on a 3x3 1024-QAM set at fixed K = 4 with the prior
+                     option, with no input gaps and tready high. Then three
+                     phases of back-to-back prior jobs with non-zero priors:
+                     eight random sets, a posteriori, extrinsic and without
+                     priors, some with reports, first with continuous input
+                     and tready high, then with input gaps, backpressure and
+                     output bursts, and last 8x8 1024-QAM extrinsic, 1x2 QPSK
+                     a posteriori, a 4x4 γ-K set with SIC and reports and a
+                     plain 2x2 set alternating under output bursts. Every beat
+                     is checked against the model, which gives the output with
+                     test_en low. It fails unless a posteriori and extrinsic
+                     vectors left and one prior job followed another with no
+                     gap. Seeds 1 to 6, and 7 under ``+full``
 ===================  ==============================================================
 
 The target tests run again with ``+report`` on seed 2 and with ``+prior`` on
@@ -593,9 +622,23 @@ the suite into ``build/tb/test/cover.txt`` and names every point of
 - ``apb_pslverr``, ``apb_first_cycle_after_reset`` and ``apb_read_meets_input``
   (a STATUS or SET_LOCK read in a header's acceptance cycle that shows the
   value before the header);
+- ``apb_first_cycle_after_reset_test_en``: an APB access in the first cycle
+  after a reset released with test_en high;
+- ``reset_in_flight_test_en``: a reset with test_en high that met a job in
+  flight;
+- ``test_en_changed_in_reset``: test_en changed while rst_ni is low;
+- ``reset_access_test_en_T_delay_D`` for T of 0 and 1 and D of 0 to 2: an
+  access of ``test_mode_reset`` that starts D cycles after a reset released
+  with test_en at T;
 - ``sigma2_clamped``, ``noise_free_beat``, ``vector_before_job_end``,
   ``vector_out``, ``status_out`` and ``reset``;
 - ``vector_out_test_en``: a vector packet that left with test_en high;
+- ``prior_vector_out_test_en``, ``prior_app_out_test_en`` and
+  ``prior_ext_out_test_en``: a vector of a prior job, of an a posteriori job
+  and of an extrinsic job that left with test_en high;
+- ``prior_back_to_back_test_en``: with test_en high, an accepted prior job
+  whose header beat was taken in the cycle after the TLAST of another
+  accepted prior job;
 - ``m_axis_held_in_burst``: a cycle in which an offered output beat waits
   because the sink holds tready low in a burst;
 - ``m_axis_held_across_switch``: such a cycle while a later job on another
@@ -751,6 +794,24 @@ the run when nothing moves for 50,000 cycles. The run ends with the line
 and 2. ``make coverage`` runs it as
 ``cov-unit-qual``. The cases above are checked by the bench itself, and the
 cover points below belong to the top-level suite alone.
+
+Reset synchronizer bench
+------------------------
+
+``make test-rst`` runs ``hx_rst_sync`` alone in ``dv/unit/rst/`` with
+400 resets a seed on seeds 1 to 4, every change of rst_ni placed between two
+clock edges. With test_en high, rst_no must follow rst_ni at once when it is
+asserted and when it is released. With test_en low, rst_no must be asserted
+at once and released on exactly the second rising edge after rst_ni rises,
+never between edges. Some resets start and end between the same two edges,
+and test_en changes between edges, with the reset released, where rst_no
+must not move, and while rst_ni is low, where rst_no must stay asserted. A
+run fails unless it saw releases in both modes.
+
+A last run forces the wrapper's own test_en low, as a wrapper without the
+bypass would be. It must fail on the check of a release with test_en high,
+and the target fails if it passes. ``make test`` runs the target with the
+other unit benches.
 
 Design review cases
 -------------------
