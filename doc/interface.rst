@@ -63,12 +63,13 @@ Test mode
 ---------
 
 test_en drives the test enable of every clock gate in the block. While it is
-high every gated clock runs, so that scan reaches the flops behind the gates.
-It must be held low in functional operation and changed only while the block
-is idle or in reset. The gates only stop clocks of logic whose state is not
-used while they are stopped, so traffic run with test_en held high gives the
-same output as with it low. We check this at the top level, but it is not
-part of the functional contract.
+high every gated clock runs, so that scan reaches the flops behind the gates,
+and the internal reset is rst_ni itself (see Reset). It must be held low in
+functional operation and changed only while the block is idle or in reset.
+Every register behind a gate also loads only on the gate's own enable, so it
+keeps its value while test_en holds the gate open, and traffic run with
+test_en held high gives the same output as with it low. We check this at the
+top level, but it is not part of the functional contract.
 
 Numbers
 -------
