@@ -1,25 +1,34 @@
 Sign-off
 ========
 
-The detector synthesizes to about 2.6 million cells (``make synth``), far
+The detector synthesizes to about 3.3 million cells (``make synth``), far
 past the 40,000 cells that the layout flow takes whole, so we take it through
 layout unit by unit. Every unit is synthesized alone and placed and routed on
 ASAP7 under the stock OpenROAD-flow-scripts from one config
 (``pnr/config.mk``) and one SDC (``pnr/hx_unit.sdc``). Every unit is laid out
-whole at its full size, because none has a parameter that shrinks it. The
-level engine (``hx_lvl``) is laid out once, and ``hx_tree`` holds sixteen of
-them. Which tool runs each step is in ``tools/README.rst``.
+whole at its full size, because none has a parameter that shrinks it.
+``hx_tree`` holds sixteen level engines (``hx_lvl``), which take three forms,
+and the engine is laid out at positions 0, 1 and 15, one of each. Engine 0
+keeps its arrays in flops and engines 1 to 15 in register-file macros, and
+engine 15 has no next level to pass residuals and priors to. Positions 2 to
+14 differ from 1 and 15 only in the widths of the macro arrays. Which tool runs each step is in ``tools/README.rst``.
 
 Place and route
 ---------------
 
-``make pnr`` runs outside CI. For each unit of ``PNR_UNITS`` it synthesizes
-the unit with the RVT slow-corner libraries and the platform's don't-use list,
+``make pnr`` runs outside CI. For each run of ``PNR_RUNS``, a unit or a unit
+with parameters of its top, it synthesizes the unit with the RVT slow-corner libraries and the platform's don't-use list,
 places and routes it to ``finish``, reads the figures below from the routed
 design and proves the routed netlist equal to the RTL. A unit passes when
 every signal net is routed, the router reports no DRC violation, setup and
 hold slack are not negative at either corner and the equivalence check
-passes. ``make pnr-UNIT`` runs one unit.
+passes. ``make pnr-UNIT`` runs one unit into ``build/pnr/UNIT``, and ``make
+pnr-hx_lvl PNR_PARAMS=Position=N`` one engine position into
+``build/pnr/hx_lvl.Position-N``. ``make pnr`` then reads the summary of
+every run and fails if one is missing, incomplete or misses a limit. It
+also runs ``make synth``, which fails on any path of the estimate below
+zero and on a constraint that synthesis could not apply, and the
+gate-level runs.
 
 Constraints
 ~~~~~~~~~~~
@@ -554,6 +563,9 @@ hx_front      1        edc0f74  62,981   32,900   199.6/266.5  124.6/169.7  149.
 hx_front      2        2c67936  62,469   32,549   220.2/254.2  129.6/156.7  149.1   43.6    27.4    262.2     45.6     349.3     17.1     0    pass         ``make pnr-hx_front``
 hx_lvl (1)    1        0a82dc9  125,579  56,938   322.6/378.0  181.4/219.9  213.3   61.1    42.6    94.6      52.9     299.5     10.1     0    pass         ``make pnr-hx_lvl``
 hx_lvl (0)    1        0a82dc9  74,570   30,150   321.1/357.3  176.6/210.2  175.9   49.2    35.9    112.7     40.5     304.9     16.6     0    pass         ``make pnr-hx_lvl``
+hx_lvl (0)    1        c204bca  83,937   37,056   309.3/350.1  175.4/211.8  n/a     59.1    38.7    105.0     59.9     294.7     11.8     0    pass         ``make pnr-hx_lvl PNR_PARAMS=Position=0``
+hx_lvl (1)    1        c204bca  136,900  58,223   347.3/405.9  204.1/231.7  n/a     61.1    33.6    129.5     36.7     308.9     14.7     0    pass         ``make pnr-hx_lvl PNR_PARAMS=Position=1``
+hx_lvl (15)   1        c204bca  95,047   33,629   258.6/288.5  148.8/172.3  n/a     55.7    30.7    125.4     58.2     292.1     16.5     0    pass         ``make pnr-hx_lvl PNR_PARAMS=Position=15``
 ============  =======  =======  =======  =======  ===========  ===========  ======  ======  ======  ========  =======  ========  =======  ===  ===========  ===================================================
 
 Every unit in the table meets both corners with no DRC and, but for the first
@@ -839,39 +851,31 @@ itself (17.7 ps at ``BC``).
 Level engine
 ^^^^^^^^^^^^
 
-Both positions of ``hx_lvl`` were laid out with ``make pnr-hx_lvl
-PNR_PARAMS=Position=N PNR_CORES=2`` on the same commit, which
-holds the engine without its prior output register and with the clock gates
-of its stored priors and penalty tables split (``doc/tree.rst``, Penalties in
-the engine), the first-child pipeline with its products registered apart
-(06b7529) and the new constraints. Both pass at the first attempt, so no
-setting of the unit was changed. The spread before is that of the second
-attempt at position 1 (dd10236) and of the first at position 0 (b400488) in
-A priori input.
+The engine is laid out at positions 0, 1 and 15 by ``make pnr-hx_lvl
+PNR_PARAMS=Position=N PNR_CORES=2``, the runs of ``make pnr``. On commit
+c204bca, whose registers behind the clock gates load only on their gate's
+enable (``doc/tree.rst``), the three runs pass at their first attempt with
+the settings of ``pnr/config.mk``. They ran side by side on the same machine
+and took 3 min 46 s, 6 min 36 s and 5 min 9 s, and the largest process of
+each held 2.6, 3.2 and 2.7 GB.
 
-- At position 1 the latest path at ``WC`` runs from ``in_rec_i[20]`` to the
-  slicer register ``u_fc.near_q[3][22]`` (94.6 ps), and the tightest hold at
-  ``BC`` is between two registers of the slot table, from
-  ``u_param.rcol_q[45]`` to ``u_param.slot_q[1259]`` (10.1 ps). The output
-  ``out_next_valid_o``, whose hold at ``BC`` missed by 93.9 ps from
-  ``emitting_q`` before, now meets it, and the path from ``out_free_i[2]``
-  to it has 299.5 ps of setup slack at ``BC``.
-- At position 0 the latest path at ``WC`` runs from ``in_rec_i[0]`` to
-  ``u_fc.near_q[3][8]`` (112.7 ps), and the tightest hold paths run from
-  ``in_pri_i`` into the stored priors (40.5 ps at ``WC``, 16.6 ps at ``BC``).
+- The latest path at ``WC`` runs from ``in_rec_i`` to the slicer register
+  ``u_fc.near_q`` at every position (105.0, 129.5 and 125.4 ps at positions
+  0, 1 and 15).
+- The tightest hold at ``BC`` is between registers: from ``stage2_q`` into
+  the passenger array's flops at position 0 (11.8 ps), a loop of
+  ``u_out.product_q`` onto itself at position 1 (14.7 ps) and from one bit
+  of ``out_ctl_q`` to another at position 15 (16.5 ps).
+- The output ``out_next_valid_o``, which ``out_free_i`` also reaches, keeps
+  292 to 309 ps of setup slack at ``BC``.
 
-The hold buffers fell from 93,914 to 56,938 at position 1 and from 69,798
-to 30,150 at position 0. Most of the fall in the spread comes from the new
-reference and not from the tree. Read as before from the reference pins,
-the late arrival at ``WC`` less the early one at ``BC`` is 196.6 ps at
-position 1 and 180.7 ps at position 0, against 213.3 and 175.9 ps. The late
-reference pin at ``WC`` is reached at 378.0 ps at position 1, against 456.4
-ps on dd10236 and 428.1 ps on eb54fd5, and at 357.3 ps at position 0, against
-365.6 ps on b400488. The latest pins of the routed trees are reached at
-378.1 and 365.8 ps.
+The load enables add 9,367 cells at position 0 and 11,321 at position 1 in
+the layout's synthesis, one select for each register behind a gate, and
+6,906 and 1,285 hold buffers against the runs on 0a82dc9.
 
-We read the clock arrival of every clock gate and register of the two routed
-designs at ``WC``, from ``6_final.odb`` with placement parasitics, which is
+On commit 0a82dc9, whose clock gates are those of c204bca, we read the
+clock arrival of every clock gate and register of the two routed designs at
+``WC``, from ``6_final.odb`` with placement parasitics, which is
 not part of ``make pnr-hx_lvl``. It gives the depth of the tree behind each
 gate, from the gate's clock pin to its last register:
 
@@ -903,8 +907,8 @@ within about 60 by 50 µm.
 K controller
 ~~~~~~~~~~~~
 
-``hx_kctl`` is signed off through the ``hx_lvl`` layout and is not in
-``PNR_UNITS``. Every engine holds one, and its paths run from registers of
+``hx_kctl`` is signed off through the ``hx_lvl`` layouts and is not in
+``PNR_RUNS``. Every engine holds one, and its paths run from registers of
 ``hx_lvl`` through ``hx_kctl`` back into ``hx_lvl``, so the engine's layout
 times them register to register. Laid out alone (``make pnr-hx_kctl``), it
 misses setup at the slow corner by 62.6 ps on its paths from ``win_ped_i`` to
@@ -917,7 +921,7 @@ finder's comparison registers to ``emit_bank_q`` with 138.2 ps to spare. The
 latest path between registers of the whole engine, from ``out_ctl_q`` to
 ``u_out.product_q``, has 84.2 ps.
 
-On the ideal clock nine of the ten units of ``PNR_UNITS`` passed. The one
+On the ideal clock nine of the ten units of the unit list of that time passed. The one
 that missed is listed below with its best figures on that model (see Port
 clock for the model now in use).
 
@@ -1275,7 +1279,12 @@ tests are:
   backpressure (5,985 cycles);
 - ``prior_report``, seed 5: prior jobs with the report option, a posteriori
   and extrinsic, with truncated, prior-cut and overlong jobs among them
-  (3,168 cycles).
+  (3,168 cycles);
+- ``prior_test_mode``, seed 1: prior jobs back to back with test_en held
+  high, which opens every clock gate (8,943 cycles);
+- ``test_mode_reset``, seed 1: APB accesses in the first cycles after resets
+  released with test_en high and low, and resets in mid-traffic with test_en
+  high (8,546 cycles).
 
 On the netlist of commit 773992b, every other test of ``dv/tb/suite.txt``
 of that time was also run by hand at seed 1 alone, the short target
@@ -1285,6 +1294,39 @@ been run on the netlist.
 
 Gate-level results
 ~~~~~~~~~~~~~~~~~~
+
+On commit c204bca ``make synth``, with the layout's don't-use list, gave
+3,301,299 cells, 589,067 of them registers, 510,101 µm² with the same macros
+as version 1.2 (six fakeram7_256x256, 179 fakeregfile_32x46 and 19
+fakeregfile_64x64) and 544 clock gates, and no listed path below zero. The
+flattened detector met the clock with 52 ps to spare, and the modules that
+synthesis builds apart kept 4.6 ps (``hx_lvl_bank``) or more. It took 2 min
+26 s on eight threads with a peak of 8.3 GB. ``make pnr-gls`` and ``make
+pnr-gls-top`` passed on its netlist, the second in 6 s at 4.5 GB.
+
+``make gls-top-test`` passed on the same netlist, 8 of 8, with the test-mode
+tests ``prior_test_mode`` seed 1 and ``test_mode_reset`` seed 1 added to
+``pnr/gls/suite.txt``. It ran with a swap file of 16 GB. The simulator built
+its slower program by itself, memory and swap in use on the machine peaked
+at 24.7 GB during the build, and the whole target took 37 min 46 s with
+nothing else running but a short model check and, in its last quarter
+hour, one build and run of the top-level suite on two cores. The tests took:
+
+=====================  ===========
+test                   time
+=====================  ===========
+``smoke`` seed 1       27.1 s
+``smoke`` seed 2       26.4 s
+``kfixed`` seed 1      144.4 s
+``shapes`` seed 1      272.6 s
+``prior_alternate`` 7  339.7 s
+``prior_report`` 5     178.2 s
+``prior_test_mode`` 1  689.7 s
+``test_mode_reset`` 1  506.2 s
+=====================  ===========
+
+The runs below are earlier, without the don't-use list in the full-size
+synthesis.
 
 On commit 157bf6f, the final RTL of this closure, ``make synth`` gave
 3,125,918 cells, 589,070 of them registers, 448,368 µm² with the same macros
