@@ -47,7 +47,81 @@ compile of the instrumented top level (about 5 minutes alone).
 Results
 -------
 
-The coverage stage of ``.ci/run`` on a fresh clone of commit 157bf6f, the
+The coverage stage of ``.ci/run`` on a fresh clone of commit e4f5917, whose RTL
+is that of c204bca, gave 7,025 of 7,067 lines (99.4%) and 1,371 of 1,388
+branches (98.8%), with 191 of 191 cover points, and the table below is from
+that run. ``hx_lvl_prior.sv`` has 45 of 49 lines, and the four it misses are
+the ``return`` arms of the case in ``pair_term``, the kind of arm that this
+Verilator does not count (see the level engine package below). We did not
+examine them further.
+
+========================  ==============  =============
+file                      lines           branches
+========================  ==============  =============
+hx_cfg.sv                 94/94           10/10
+hx_cond.sv                157/162         58/58
+hx_cond_chol.sv           216/216         74/74
+hx_cond_kappa.sv          125/125         44/44
+hx_cond_power.sv          144/144         42/42
+hx_cond_rsqrt.sv          28/28           6/6
+hx_cond_seed.sv           149/149         0/0
+hx_ctx.sv                 204/204         48/48
+hx_front.sv               244/244         76/76
+hx_front_rawbuf.sv        42/42           24/24
+hx_kctl.sv                56/56           14/14
+hx_lib/hx_clkgate.sv      3/3             2/2
+hx_lib/hx_fifo.sv         16/16           10/10
+hx_lib/hx_rf_1r1w.sv      6/6             4/4
+hx_lib/hx_rst_sync.sv     6/6             4/4
+hx_lib/hx_sram_sp.sv      6/6             4/4
+hx_llr.sv                 223/223         44/44
+hx_llr_emit.sv            50/50           16/16
+hx_llr_extrinsic.sv       14/14           6/6
+hx_llr_hard.sv            57/57           18/18
+hx_llr_prior.sv           18/18           8/8
+hx_llr_slot.sv            55/55           14/14
+hx_lvl.sv                 140/140         52/52
+hx_lvl_bank.sv            69/70           32/33
+hx_lvl_fc.sv              142/142         32/32
+hx_lvl_free.sv            26/26           20/20
+hx_lvl_out.sv             45/45           24/24
+hx_lvl_param.sv           74/74           20/20
+hx_lvl_pkg.sv             69/76           11/18
+hx_lvl_prior.sv           45/49           20/20
+hx_out.sv                 89/89           22/22
+hx_qr.sv                  73/73           32/32
+hx_qr_factor.sv           156/159         54/56
+hx_qr_givens.sv           190/198         71/74
+hx_qr_gparam.sv           19/19           6/6
+hx_qr_gparam_coef.sv      11/11           6/6
+hx_qr_gparam_mul.sv       9/9             0/0
+hx_qr_gparam_node.sv      29/29           8/8
+hx_qr_gparam_norm.sv      37/37           0/0
+hx_qr_gram.sv             70/70           29/29
+hx_qr_grot.sv             207/218         11/14
+hx_qr_grot_scale.sv       27/27           8/8
+hx_qr_mul.sv              16/16           6/6
+hx_qr_out.sv              52/52           10/10
+hx_qr_rsqrt.sv            26/26           4/4
+hx_qr_schur.sv            15/15           10/10
+hx_qr_tables.sv           2309/2309       0/0
+hx_qual.sv                181/181         74/74
+hx_qual_code.sv           135/138         39/40
+hx_qual_err.sv            125/125         26/26
+hx_qual_log2.sv           19/19           8/8
+hx_qual_report.sv         43/43           14/14
+hx_regs.sv                156/156         46/46
+hx_rot.sv                 208/208         90/90
+hx_rot_prior.sv           57/57           18/18
+hx_rot_recip.sv           31/31           18/18
+hx_rot_row.sv             40/40           8/8
+hx_rot_seed.sv            130/130         0/0
+hx_tree.sv                42/42           16/16
+**total**                 7025/7067       1371/1388
+                          (99.4%)         (98.8%)
+========================  ==============  =============
+
+Earlier runs gave these figures. The coverage stage of ``.ci/run`` on a fresh clone of commit 157bf6f, the
 final RTL, gave 7,021 of 7,063 lines (99.4%) and 1,363 of 1,380 branches
 (98.8%), with 178 of 178 cover points.
 The coverage stage of ``.ci/run`` on a fresh clone of commit 473f987, with
@@ -60,12 +134,10 @@ branch of ``hx_cfg.sv``, ``hx_front.sv``, ``hx_rot.sv``, ``hx_lvl_fc.sv``,
 is covered there. ``hx_lvl_prior.sv`` has 43 of 47 lines, and the four it
 misses (77 to 80) are the ``return`` arms of the case in ``pair_term``, the
 kind of arm that this Verilator does not count (see the level engine
-package below). We did not examine them further. The per-file table below
-is from the earlier run.
+package below). We did not examine them further.
 
-The figures below are from ``make coverage`` on the RTL of the a priori
-input (RTL of commit 3e92753), with the exclusions of the next section applied.
-Cover points: 149 of 149 hit. The coverage stage of ``.ci/run`` on a fresh
+On the RTL of the a priori input (commit 3e92753) ``make coverage`` gave
+149 of 149 cover points. The coverage stage of ``.ci/run`` on a fresh
 clone of commit 47370d8, whose level engine sums its penalty table in two
 steps, gave 6,947 of 6,989 lines (99.4%) and 1,341 of 1,358 branches
 (98.7%), with 149 of 149 cover points. On a fresh clone of b89f296, with the
@@ -85,73 +157,9 @@ QR bench took 740 s of the runner's 900 s limit for a unit target, and on a
 machine loaded with layouts it ran past that limit. The unit benches are now
 compiled in small files, and on b3bb7e4 the same target took 147 s.
 
-========================  ==============  =============
-file                      lines           branches
-========================  ==============  =============
-hx_cfg.sv                 82/82           8/8
-hx_cond.sv                157/162         58/58
-hx_cond_chol.sv           216/216         74/74
-hx_cond_kappa.sv          125/125         44/44
-hx_cond_power.sv          144/144         42/42
-hx_cond_rsqrt.sv          28/28           6/6
-hx_cond_seed.sv           149/149         0/0
-hx_ctx.sv                 204/204         48/48
-hx_front.sv               239/239         72/72
-hx_front_rawbuf.sv        42/42           24/24
-hx_kctl.sv                56/56           14/14
-hx_lib/hx_clkgate.sv      3/3             2/2
-hx_lib/hx_fifo.sv         16/16           10/10
-hx_lib/hx_rf_1r1w.sv      6/6             4/4
-hx_lib/hx_rst_sync.sv     5/5             2/2
-hx_lib/hx_sram_sp.sv      6/6             4/4
-hx_llr.sv                 271/271         60/60
-hx_llr_extrinsic.sv       14/14           6/6
-hx_llr_hard.sv            57/57           18/18
-hx_llr_prior.sv           18/18           8/8
-hx_llr_slot.sv            55/55           14/14
-hx_lvl.sv                 139/139         50/50
-hx_lvl_bank.sv            69/70           32/33
-hx_lvl_fc.sv              125/125         32/32
-hx_lvl_free.sv            26/26           20/20
-hx_lvl_out.sv             45/45           24/24
-hx_lvl_param.sv           74/74           20/20
-hx_lvl_pkg.sv             69/76           11/18
-hx_lvl_prior.sv           23/23           6/6
-hx_out.sv                 89/89           22/22
-hx_qr.sv                  73/73           32/32
-hx_qr_factor.sv           156/159         54/56
-hx_qr_givens.sv           190/198         71/74
-hx_qr_gparam.sv           19/19           6/6
-hx_qr_gparam_coef.sv      11/11           6/6
-hx_qr_gparam_mul.sv       9/9             0/0
-hx_qr_gparam_node.sv      29/29           8/8
-hx_qr_gparam_norm.sv      37/37           0/0
-hx_qr_gram.sv             70/70           29/29
-hx_qr_grot.sv             202/213         11/14
-hx_qr_grot_scale.sv       27/27           8/8
-hx_qr_mul.sv              16/16           6/6
-hx_qr_out.sv              52/52           10/10
-hx_qr_rsqrt.sv            26/26           4/4
-hx_qr_schur.sv            15/15           10/10
-hx_qr_tables.sv           2309/2309       0/0
-hx_qual.sv                221/221         86/86
-hx_qual_code.sv           135/138         39/40
-hx_qual_err.sv            125/125         26/26
-hx_qual_log2.sv           19/19           8/8
-hx_regs.sv                156/156         46/46
-hx_rot.sv                 188/188         84/84
-hx_rot_prior.sv           57/57           18/18
-hx_rot_recip.sv           31/31           18/18
-hx_rot_row.sv             40/40           8/8
-hx_rot_seed.sv            130/130         0/0
-hx_tree.sv                42/42           16/16
-**total**                 6937/6975       1339/1356
-                          (99.5%)         (98.7%)
-========================  ==============  =============
-
 The generated QR table, the κ seed table and the reciprocal seed table of
 rotation are 2,588 of the counted lines. Without them the line figure is
-4,349 of 4,387 (99.1%). The new points left uncovered are seven lines and
+4,437 of 4,479 (99.1%). Among the points left uncovered are seven lines and
 seven branches of functions in ``hx_lvl_pkg.sv`` and one line and branch of
 ``hx_lvl_bank.sv``, listed in ``build/coverage/report.txt``. Those of
 ``hx_lvl_pkg.sv`` are described below. In a coverage build of the engine
