@@ -41,7 +41,8 @@ register reads 0x48580102.
   bit 19, extrinsic LLRs; a job without the option is detected as in
   version 1.1
 - RAMs on the PDK's one-port macros and register files above 4,096 bits on
-  its 1R1W macros, with a test-mode input for the clock gates
+  its 1R1W macros, with a test-mode input that opens the clock gates and
+  takes the reset around its synchronizer for scan
 
 The ports, packets and registers are in `doc/interface.rst`, the unit
 boundaries in `doc/units.rst` and the test plan in `doc/verification.rst`.
@@ -75,12 +76,14 @@ closure of version 1.2 (rotation's third bundle buffer, the set checks
 registered with each commit, the level engine without its prior output
 register, and the split quality and LLR files), and `make perf` on it gave
 every rate, latency, switch and input-rate figure of the table again. Its
-RTL differs from that of 473f987, on which the coverage, mutant and
-eight-core CI figures were measured, only in the QR rotation unit's root
-sum, whose values are the same. Commit 87709c6, whose RTL is that of
-every later commit, sums the level engine's penalty table in two steps with
+RTL differs from that of 473f987 only in the QR rotation unit's root sum,
+whose values are the same. Commit 87709c6 sums the level engine's penalty table in two steps with
 the same values and cycles, and every measurement line of the top-level
-suite came out the same on it. Without priors the figures are those of
+suite came out the same on it. Commit c204bca gives every register behind a
+clock gate a load enable of its own and takes the reset around its
+synchronizer while test_en is high. With test_en low neither changes a value
+or a cycle, and every measurement line of the top-level suite is the same on
+it as on ad52d88. Without priors the figures are those of
 version 1.1 to the cycle: every measurement line of `make test` is the same
 on 3e92753 and on f76707a. The 1024-QAM rate and latency figures were
 measured on commit efb0fd3, whose RTL is that of 87709c6, in a run of
@@ -129,21 +132,21 @@ from port activity only. Coverage and proof results are in `doc/coverage.rst` an
 | model vectors with a PED saturated by penalties, at the points of `make ber` with its priors and with priors of 127 with and against every bit | reported; the LLRs of such a vector are stated in `doc/tree.rst` | none at any point of `make ber`; against every bit, 53% of vectors 2 dB below them; both minima saturated gave at most 3 codes | `make prior-saturation` |
 | κ within a factor of two of the SVD value, model | 95% of 10,000 8x8 channels | 99.76% | `make kappa` |
 | κ within a factor of two of the SVD value, RTL | 95% of 10,000 8x8 channels | 99.79% | `make kappa-rtl` |
-| line / branch coverage of `rtl/` | ≥ 90% / ≥ 90% | 99.4% / 98.8% (7,021 of 7,063 lines, 1,363 of 1,380 branches, fresh clone of 157bf6f); version 1.2 99.4% / 98.7% (b89f296) | `make coverage` |
-| cover points of the test plan hit | all | 178 of 178 (fresh clones of 473f987 and 157bf6f), 23 of them for `commit_header`; version 1.2 155 of 155 | `make coverage` |
-| mutants killed, proved equivalent, waived, listed | 30 rows, at most 2 waived | 48 rows (30 across the units, 8 over the quality unit, 10 over the files of the a priori input): 34 killed, 12 proved equivalent, 2 waived, none listed (fresh clones of 473f987 and 157bf6f) | `make mutants` |
-| cells after synthesis, ASAP7 RVT slow corner | | 3,125,918 (589,070 registers) on 157bf6f; version 1.2 (87709c6) 3,089,727 (599,745 registers) | `make synth` |
-| cell area after synthesis, macros included | | 448,368 µm² (157bf6f); version 1.2 447,683 µm² | `make synth` |
-| SRAM and register-file macros after synthesis | | 6 fakeram7_256x256, 179 fakeregfile_32x46 (8 of them the quality unit's R store, none in engine 0) and 19 fakeregfile_64x64 (10 of them the LLR generator's L_A FIFO), the same as version 1.2 (157bf6f) | `make synth` |
-| worst setup slack at 2.5 ns, synthesis estimate of the layout | ≥ 0 | +0.2 ps, no endpoint below zero; the flattened detector +49.8 ps (157bf6f). The run on 473f987 missed by 34.7 ps on four endpoints of the QR rotation unit's root sum, which 157bf6f mends; version 1.2 +0.2 ps | `make synth` |
-| cells of the level engine at position 1 / of the rotation unit, synthesized for layout | | 125,579 without the prior output register (0a82dc9) / 72,244 with three bundle buffers (4129b6f); version 1.2 129,289 / 62,990 | `make pnr-hx_lvl PNR_PARAMS=Position=1`, `make pnr-hx_rot` |
-| layout of every unit of `PNR_UNITS`, engine at positions 0 and 1, ports referenced to each corner's own tree | every net routed, no router DRC, setup and hold ≥ 0 at WC and BC, routed netlist proved equal | every unit passes on its final RTL, each at its first or second attempt; worst setup 39.2 ps (`hx_cfg`, APB read-back at WC), worst hold 4.8 ps (`hx_qr` at BC, 157bf6f); `doc/signoff.rst`, Per-corner port clock | `make pnr-UNIT` |
-| gate-level: the detector netlist through the top-level tests of `pnr/gls/suite.txt` | pass | not run on the netlist of this version, whose build does not fit the machine without swap (Known issues); version 1.2: 6 of 6 passed on the netlist of 9889eee with a swap file | `make gls-top-test` |
-| gate-level: the detector netlist from X through reset and register reads | pass | pass (netlist of 157bf6f, 17 s, 4.2 GB) | `make pnr-gls-top` |
-| gate-level: the register block netlist from X through reset and APB accesses | pass | pass (157bf6f) | `make pnr-gls` |
+| line / branch coverage of `rtl/` | ≥ 90% / ≥ 90% | 99.4% / 98.8% (7,025 of 7,067 lines, 1,371 of 1,388 branches, fresh clone of e4f5917) | `make coverage` |
+| cover points of the test plan hit | all | 191 of 191 (fresh clone of e4f5917), 13 of them for the test-mode tests | `make coverage` |
+| mutants killed, proved equivalent, waived, listed | 30 rows, at most 2 waived | 48 rows (30 across the units, 8 over the quality unit, 10 over the files of the a priori input): 34 killed, 12 proved equivalent, 2 waived, none listed (fresh clone of e4f5917) | `make mutants` |
+| cells after synthesis, ASAP7 RVT slow corner, with the layout's don't-use list | | 3,301,299 (589,067 registers) on c204bca | `make synth` |
+| cell area after synthesis, macros included | | 510,101 µm² (c204bca) | `make synth` |
+| SRAM and register-file macros after synthesis | | 6 fakeram7_256x256, 179 fakeregfile_32x46 (8 of them the quality unit's R store, none in engine 0) and 19 fakeregfile_64x64 (10 of them the LLR generator's L_A FIFO), the same as version 1.2 (c204bca) | `make synth` |
+| worst setup slack at 2.5 ns, synthesis estimate of the layout | ≥ 0 | +4.6 ps (`hx_lvl_bank`), no listed path below zero; the flattened detector +52 ps (c204bca) | `make synth` |
+| cells of the level engine at positions 0 / 1 / 15 and of the rotation unit, synthesized for layout | | 83,937 / 136,900 / 95,047 (c204bca) and 72,244 (4129b6f) | `make pnr-hx_lvl PNR_PARAMS=Position=N`, `make pnr-hx_rot` |
+| layout of every run of `PNR_RUNS`, the level engine at positions 0, 1 and 15, ports referenced to each corner's own tree | every net routed, no router DRC, setup and hold ≥ 0 at WC and BC, routed netlist proved equal | the level engine passes at positions 0, 1 and 15 on c204bca, each at its first attempt (worst setup 105.0 ps at WC and worst hold 11.8 ps at BC, both at position 0); every other unit passes on its final RTL, which c204bca does not change, each at its first or second attempt (worst setup 39.2 ps, `hx_cfg` at WC; worst hold 4.8 ps, `hx_qr` at BC); `doc/signoff.rst`, Per-corner port clock | `make pnr-UNIT`, `make pnr-hx_lvl PNR_PARAMS=Position=N` |
+| gate-level: the detector netlist through the top-level tests of `pnr/gls/suite.txt`, the test-mode tests among them | pass | 8 of 8 passed on the netlist of c204bca, with a swap file of 16 GB (Known issues) | `make gls-top-test` |
+| gate-level: the detector netlist from X through reset and register reads | pass | pass (netlist of c204bca, 6 s, 4.5 GB) | `make pnr-gls-top` |
+| gate-level: the register block netlist from X through reset and APB accesses | pass | pass (c204bca) | `make pnr-gls` |
 | raw vector buffer: items of a vector and up to three prior entries leave in order, whole, once, and within the stated waits | proved | proved unbounded by induction at RawDepth 4 and 8 (commit 65ca163) | `make formal` (hx_front_rawbuf, hx_front_rawbuf_order) |
 | every property of the proof harnesses as concurrent SVA in the simulator, 20,000 random cycles each | no failure | no failure in the four harnesses | `make formal` (formal-sim-4state) |
-| whole CI run from a fresh clone, 8 cores | about 30 min (aim), 120 min (limit) | 38 min 17 s, every stage passed (commit 473f987, on a machine shared with the two-core run below and a layout: lint 0.3, test 4.8, elab 0.0, coverage 4.7, formal 1.3, mutants 27.2 min); version 1.2 18 min 7 s with the machine otherwise idle (5f7b55a) | `.ci/run` |
+| whole CI run from a fresh clone, 8 cores | about 30 min (aim), 120 min (limit) | 22 min 59 s, every stage passed (commit e4f5917, with the machine otherwise idle: lint 0.2, test 3.7, elab 0.0, coverage 3.4, formal 0.8, mutants 14.9 min) | `.ci/run` |
 | whole CI run from a fresh clone, pinned to 2 cores | under 100 min | 85 min 43 s on commit 157bf6f, every stage passed (lint 0.7, test 25.0, elab 0.1, coverage 12.5, formal 3.4, mutants 44.2 min), with the eight-core run, a layout and test runs on the other cores; version 1.2 60 min 51 s on b89f296 with the other six cores idle | `taskset -c 0,1 .ci/run` |
 
 The run pinned to two cores shared the machine with a layout, builds and
@@ -151,43 +154,19 @@ tests on its other six cores. An earlier run of the same kind, on commit
 e98ec10, took 56 min 12 s and failed only the rule proof of mutant row 5,
 which a1662bc mended.
 
-`make synth` ends with the worst estimate slack of every module that the
-estimate lists and every listed path below zero. On commit 48ea858 the
-flattened detector meets 2.5 ns with 26.9 ps to spare, on the power
-iteration of the condition-number unit (`u_cond.u_power.state_q` to
-`prod_q`), and the ten latest endpoints of the run are these:
-
-| slack (ps) | unit | module | endpoint |
-|---|---|---|---|
-| 0.2 | hx_qr | hx_qr_grot_scale | `low_high_q[21]` |
-| 0.7 | hx_qr | hx_qr_grot_scale | `high_high_q[22]` |
-| 2.1 | hx_qr | hx_qr_mul | `prod_o[52]` |
-| 2.3 | hx_qr | hx_qr_gparam_node | `u_rsqrt.u_newton_mul.low_high_q[22]` |
-| 5.3 | hx_qr | hx_qr_mul | `high_high_q[25]` |
-| 5.4 | hx_qr | hx_qr_grot_scale | `low_high_q[22]` |
-| 6.9 | hx_qr | hx_qr_mul | `low_low_q[23]` |
-| 9.6 | hx_lvl | hx_lvl_bank | `before_q[12][8]` |
-| 9.9 | hx_qr | hx_qr_grot_scale | `high_high_q[21]` |
-| 9.9 | hx_qr | hx_qr_rsqrt | `u_newton_mul.low_high_q[22]` |
-
-Synthesis builds these modules apart and sizes each path down until it just
-meets the clock, so most of them sit a few ps above zero in every run. Before
-this work the run missed by 67 ps on the norm sums of the QR unit's
-parameter stage. On the way to 48ea858 one run (c3c3706) missed by 8 ps on
-the leaf sums of the QR rotation pipeline, which now resolve the low bits of
-every sum one stage ahead of the high bits (`doc/qr.rst`).
-
-With the a priori input (commit 87709c6) the flattened detector meets
-2.5 ns with 18.6 ps to spare, on the leaf sums of the QR unit's norm stage,
-and the modules that synthesis builds apart keep their few ps: 0.2 ps in
-`hx_qr_grot_scale`, 2.1 ps in `hx_qr_mul` and in `hx_lvl_fc`, 2.3 ps in
-`hx_qr_gparam_node` and 3.7 ps in `hx_lvl_bank`. The first run of the
-feature missed by 86.5 ps from an engine's registered level weights into its
-penalty table, five weights summed in one cycle. The two pairs of low label
-bits are now summed when the bundle arrives. The feature adds 512,000 cells
-and 127,000 registers, most of them in the level engines (about 9,600
-registers each, of which two thirds hold the priors of the levels below) and
-the front end's and rotation's item and bundle registers.
+`make synth` synthesizes the whole detector at the slow corner without the
+cells that the layout's don't-use list bars, and ends with the worst estimate
+slack of every module that the estimate lists. It fails on any listed path
+below zero and on a constraint that synthesis could not apply. On commit
+c204bca the flattened detector meets 2.5 ns with 52 ps to spare, on an
+engine's table write (`u_prior.level_q` to `group_q`), and the modules that
+synthesis builds apart keep 4.6 ps (`hx_lvl_bank`, `before_q` to
+`before_q`), 18.9 ps (`hx_lvl_fc`) and 55.0 ps (`hx_qr_mul`), every other
+module 105 ps or more. Synthesis sizes each path of these modules down
+until it just meets the clock, so they sit a few ps above zero in every
+run. Without the don't-use list the RTL of ad52d88 synthesized to 3,125,918
+cells and 448,368 µm², against 3,236,863 cells and 502,043 µm² with it, and
+63% of the cells of that netlist were sizes that the layout may not use.
 
 The switch figure is the extra time of a run alternating between two sets
 against the mean of runs that stay on each set, per switch. For 8x8 1024-QAM
@@ -206,8 +185,8 @@ None of these is a data corruption or a hang.
   whole, as `doc/signoff.rst` records, and `hx_kctl` is signed off inside
   the `hx_lvl` layout. After the clock tree the ports of a unit are
   referenced to the earliest and latest register clock pins of its own tree
-  at each corner. Under these constraints every unit of `PNR_UNITS` (the
-  level engine at positions 0 and 1) routes with no DRC, no negative setup
+  at each corner. Under these constraints every run of `PNR_RUNS` (the
+  level engine at positions 0, 1 and 15) routes with no DRC, no negative setup
   or hold slack at either corner and a proved equivalence, each at its
   first or second attempt. The reference pins are chosen after the clock
   tree, and the routed tree reaches up to 47 ps past them (`hx_qr` at the
@@ -223,10 +202,9 @@ None of these is a data corruption or a hang.
   (`make gls-top-test`) does not fit the machine's 23 GB without swap. It
   peaks in the simulator's own process, which elaborates and plans the
   netlist before any code is compiled, and no build option lowers that
-  peak by more than about a fifth. On the netlist of this version both
-  builds tried without swap were stopped at 21.3 and 22.5 GB while still
-  growing (`doc/signoff.rst`, Gate-level results). Version 1.2's netlist
-  passed the suite with a swap file of 16 GB.
+  peak by more than about a fifth. With a swap file of 16 GB the build on
+  the netlist of c204bca passed, and the memory and swap in use on the
+  machine peaked at 24.7 GB (`doc/signoff.rst`, Gate-level results).
 - No DRC deck was run beyond the router's own checks, because the platform
   has none for ASAP7.
 - The top-level tests on the detector netlist (`make gls-top-test`) run in a
