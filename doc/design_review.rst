@@ -170,8 +170,8 @@ the synthesis and layout targets.
        build), never the register-file-macro build of positions 1 to 15,
        and runs at two positions write one folder.
      - moderate
-     - ``make pnr`` lays out hx_lvl at positions 0 and 1, each in a folder
-       with its own summary, and fails if either fails.
+     - ``make pnr`` lays out hx_lvl at positions 0, 1 and 15, each in a
+       folder with its own summary, and fails if any of them fails.
      - ``make pnr``
    * - ``make synth`` passes with a negative slack estimate and when the
        constraint file has not fully applied, and it synthesizes without the
