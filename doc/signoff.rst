@@ -561,8 +561,8 @@ hx_llr        1        31b80a1  97,836   29,852   226.5/289.9  122.8/173.5  163.
 hx_qual       1        31b80a1  116,629  31,737   202.4/270.6  124.3/166.1  154.8   68.3    41.8    64.7      57.6     254.3     14.6     0    pass         ``make pnr-hx_qual``
 hx_front      1        edc0f74  62,981   32,900   199.6/266.5  124.6/169.7  149.1   69.5    45.1    16.8      58.3     227.3     17.5     0    pass         ``make pnr-hx_front``
 hx_front      2        2c67936  62,469   32,549   220.2/254.2  129.6/156.7  149.1   43.6    27.4    262.2     45.6     349.3     17.1     0    pass         ``make pnr-hx_front``
-hx_lvl (1)    1        0a82dc9  125,579  56,938   322.6/378.0  181.4/219.9  213.3   61.1    42.6    94.6      52.9     299.5     10.1     0    pass         ``make pnr-hx_lvl``
-hx_lvl (0)    1        0a82dc9  74,570   30,150   321.1/357.3  176.6/210.2  175.9   49.2    35.9    112.7     40.5     304.9     16.6     0    pass         ``make pnr-hx_lvl``
+hx_lvl (1)    1        0a82dc9  125,579  56,938   322.6/378.0  181.4/219.9  213.3   61.1    42.6    94.6      52.9     299.5     10.1     0    pass         ``make pnr-hx_lvl PNR_PARAMS=Position=1``
+hx_lvl (0)    1        0a82dc9  74,570   30,150   321.1/357.3  176.6/210.2  175.9   49.2    35.9    112.7     40.5     304.9     16.6     0    pass         ``make pnr-hx_lvl PNR_PARAMS=Position=0``
 hx_lvl (0)    1        c204bca  83,937   37,056   309.3/350.1  175.4/211.8  n/a     59.1    38.7    105.0     59.9     294.7     11.8     0    pass         ``make pnr-hx_lvl PNR_PARAMS=Position=0``
 hx_lvl (1)    1        c204bca  136,900  58,223   347.3/405.9  204.1/231.7  n/a     61.1    33.6    129.5     36.7     308.9     14.7     0    pass         ``make pnr-hx_lvl PNR_PARAMS=Position=1``
 hx_lvl (15)   1        c204bca  95,047   33,629   258.6/288.5  148.8/172.3  n/a     55.7    30.7    125.4     58.2     292.1     16.5     0    pass         ``make pnr-hx_lvl PNR_PARAMS=Position=15``
