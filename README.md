@@ -147,12 +147,7 @@ from port activity only. Coverage and proof results are in `doc/coverage.rst` an
 | raw vector buffer: items of a vector and up to three prior entries leave in order, whole, once, and within the stated waits | proved | proved unbounded by induction at RawDepth 4 and 8 (commit 65ca163) | `make formal` (hx_front_rawbuf, hx_front_rawbuf_order) |
 | every property of the proof harnesses as concurrent SVA in the simulator, 20,000 random cycles each | no failure | no failure in the four harnesses | `make formal` (formal-sim-4state) |
 | whole CI run from a fresh clone, 8 cores | about 30 min (aim), 120 min (limit) | 22 min 59 s, every stage passed (commit e4f5917, with the machine otherwise idle: lint 0.2, test 3.7, elab 0.0, coverage 3.4, formal 0.8, mutants 14.9 min) | `.ci/run` |
-| whole CI run from a fresh clone, pinned to 2 cores | under 100 min | 85 min 43 s on commit 157bf6f, every stage passed (lint 0.7, test 25.0, elab 0.1, coverage 12.5, formal 3.4, mutants 44.2 min), with the eight-core run, a layout and test runs on the other cores; version 1.2 60 min 51 s on b89f296 with the other six cores idle | `taskset -c 0,1 .ci/run` |
-
-The run pinned to two cores shared the machine with a layout, builds and
-tests on its other six cores. An earlier run of the same kind, on commit
-e98ec10, took 56 min 12 s and failed only the rule proof of mutant row 5,
-which a1662bc mended.
+| whole CI run from a fresh clone, pinned to 2 cores | under 100 min | 84 min 39 s on commit f6cf808, every stage passed (lint 0.4, test 20.7, elab 0.1, coverage 13.0, formal 3.4, mutants 47.2 min), with a testbench build and two tests on the other cores in its first minutes and those cores idle after | `taskset -c 0,1 .ci/run` |
 
 `make synth` synthesizes the whole detector at the slow corner without the
 cells that the layout's don't-use list bars, and ends with the worst estimate
